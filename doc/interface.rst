@@ -1,0 +1,1064 @@
+Melonite-SSM interface specification
+====================================
+
+Melonite-SSM applies the linear-attention recurrence of many independent
+heads on one 16-by-16 array of FP32 cells. Each head keeps a d-by-d FP32
+state ``S`` and a normalizer vector ``z`` (d = 64 or 128) in device memory.
+For every token the engine computes ``S = diag(a) S + phi(k) v^T`` and
+``z = a * z + phi(k)`` and reads out ``o = phi(q)^T S``, divided by
+``phi(q)^T z + eps`` when normalization is on.
+
+The host places 64-byte job descriptors in submission rings in device
+memory. The engine fetches each descriptor, loads the state of every head
+of the job into an on-chip page, streams the job's tokens through the
+array, writes the new state to the context's other area and then flips the
+context's per-head area select. The select changes only after every write of
+the job has returned OKAY, so an error, an abort or a reset never exposes a
+half-written state. A completion record goes to the completion ring paired
+with the submission ring.
+
+This document specifies everything that can be seen at the ports, in the
+registers and in device memory. The units behind it are described in the
+design notes and are not needed to verify the block.
+
+Build parameters
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Shipped
+     - Tested range
+   * - Contexts
+     - 4,096
+     - 256 to 4,096
+   * - Resident state pages
+     - 8
+     - 4 to 16
+   * - Jobs in flight (job-table entries)
+     - 16
+     - 4 to 32
+   * - Submission and completion rings
+     - 4 + 4
+     - fixed
+   * - Profile slots
+     - 8, each with 4 buffers
+     - fixed
+   * - Context cache
+     - 64 entries
+     - fixed
+   * - AXI IDs and outstanding read bursts
+     - 16 and 32
+     - fixed
+
+The build is selected by the defines ``MEL_NUM_CTX``, ``MEL_NUM_PAGES`` and
+``MEL_NUM_JOBS`` of the file lists in ``rtl/``. The CONFIG register reports
+the values.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``clk``
+     - in
+     - the only clock, 333 MHz in the reference flow
+   * - ``rst_n``
+     - in
+     - asynchronous active-low reset
+   * - ``s_axil_*``
+     - sub
+     - AXI4-Lite subordinate, 16-bit byte address, 32-bit data, registers
+   * - ``m_axi_*``
+     - man
+     - AXI4 manager, 64-bit address, 512-bit data, 4-bit ID
+   * - ``irq[3:0]``
+     - out
+     - level interrupt of each completion ring
+
+The AXI4-Lite port takes one write and one read at a time. AW and W may
+arrive in either order. The ``*prot`` inputs are ignored. A write to a
+read-only or unlisted register is ignored and answered OKAY, and a read of
+an unlisted address returns 0 with OKAY. The only SLVERR is a CMD_POST
+write while the command queue is full.
+
+The AXI4 manager port issues INCR bursts of 1 to 64 beats of 64 bytes
+(``AxSIZE`` = 6), every burst 64-byte aligned and never crossing a 4 KiB
+boundary. ``AxCACHE`` is 0011 and ``AxPROT`` is 000. Read data and write
+responses are always accepted (``m_axi_rready`` and ``m_axi_bready`` are
+high outside reset). The engine never has a read outstanding to an address
+that it has a write outstanding to. Completion records of ring n are
+written with AXI ID n, so their responses return in order. Every other
+transaction uses IDs 4 to 15, and the host must not assume any order among
+them. Write strobes are all ones except for completion records, which
+enable exactly the 16 bytes of the record.
+
+Reset
+-----
+
+``rst_n`` is asynchronous. It is synchronized inside the block by two
+flops, so the internal reset ends on the second rising edge of ``clk``
+after ``rst_n`` has risen. While the internal reset is asserted every
+``ready`` and ``valid`` output of the block is low and no input transfer
+is accepted. The ready outputs of the AXI4-Lite port rise after the third
+rising edge, so the first transfer is accepted on the fourth rising edge
+of ``clk`` after ``rst_n`` rises, and never earlier. The
+manager port issues nothing until the host has enabled the engine and a
+ring.
+
+Every register returns to its reset value, every ring and command queue is
+emptied, the job table, the context cache, the pages and the profile slots
+are cleared (every slot becomes never-committed with version 0), and the
+watchdog fault is cleared.
+
+The engine must be reset together with the memory behind its AXI manager
+port, or after a quiesce: the host sets CTRL.QUIESCE, waits for
+STATUS.IDLE, and only then asserts ``rst_n``. A response that arrives for a
+transaction issued before the reset is not expected and must not occur.
+After a watchdog fault only the joint reset is safe.
+
+Reset does not change device memory. The context table in memory still
+selects, for every head, an area whose every write returned OKAY. To
+recover, the host reads each context's table entry and resubmits only the
+jobs issued after the entry's last committed host tag, so no token is
+applied twice.
+
+Registers
+---------
+
+Registers are 32 bits wide at 32-bit aligned byte addresses. Access types
+are RW (read and write), RO (read only), WO (write only, reads return 0)
+and W1C (write 1 to clear). Reserved fields read 0 and ignore writes.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 8 62
+
+   * - Address
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x4D454C31
+   * - 0x004
+     - CONFIG
+     - RO
+     - [15:0] contexts, [23:16] pages, [31:24] jobs in flight
+   * - 0x008
+     - CTRL
+     - RW
+     - [0] ENABLE, descriptor fetch allowed. [1] QUIESCE, no new fetch
+       and no new AXI transaction, while outstanding ones complete.
+       Reset 0
+   * - 0x00C
+     - STATUS
+     - RO
+     - [0] IDLE, no job in the table and no AXI transaction outstanding.
+       [1] FATAL, the response watchdog fired. [2] RD_IDLE, no read
+       outstanding. [3] WR_IDLE, no write outstanding
+   * - 0x010
+     - CTX_BASE_LO
+     - RW
+     - context table base [31:6], bits [5:0] read 0
+   * - 0x014
+     - CTX_BASE_HI
+     - RW
+     - context table base [63:32]
+   * - 0x018
+     - WATCHDOG
+     - RW
+     - response watchdog limit in cycles, 0 turns it off. Reset 0x00100000
+   * - 0x020
+     - PERF_CYCLES
+     - RO
+     - cycles since the last clear, 32 bits, wraps
+   * - 0x024
+     - PERF_ARRAY_BUSY
+     - RO
+     - cycles in which a tile entered the array
+   * - 0x028
+     - PERF_R_BEATS
+     - RO
+     - read data beats transferred
+   * - 0x02C
+     - PERF_W_BEATS
+     - RO
+     - write data beats transferred
+   * - 0x030
+     - PERF_CTRL
+     - WO
+     - [0] write 1 to clear the four counters
+
+CTX_BASE may be changed only while STATUS.IDLE is set and no context is
+cached, which holds after reset.
+
+Submission rings
+~~~~~~~~~~~~~~~~
+
+Ring n (0 to 3) has its registers at 0x100 + 0x20 * n.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 8 62
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - +0x00
+     - SQ_BASE_LO
+     - RW
+     - ring base [31:6], bits [5:0] read 0
+   * - +0x04
+     - SQ_BASE_HI
+     - RW
+     - ring base [63:32]
+   * - +0x08
+     - SQ_SIZE
+     - RW
+     - [3:0] log2 of the entry count, 1 to 12
+   * - +0x0C
+     - SQ_TAIL
+     - RW
+     - [11:0] producer index, the doorbell
+   * - +0x10
+     - SQ_HEAD
+     - RW
+     - [11:0] index of the next descriptor to fetch. Writable only while
+       SQ_CTRL.ENABLE is clear or the ring is halted
+   * - +0x14
+     - SQ_WEIGHT
+     - RW
+     - [7:0] descriptors per arbitration round, 0 acts as 1. Reset 1
+   * - +0x18
+     - SQ_CTRL
+     - RW
+     - [0] ENABLE. [1] RESTART, write 1 to clear HALTED, taken once no
+       entry of this ring is in the job table; reads 0
+   * - +0x1C
+     - SQ_STATUS
+     - RO
+     - [0] HALTED after a descriptor read error. [15:8] entries of this
+       ring in the job table
+
+Completion rings
+~~~~~~~~~~~~~~~~
+
+Ring n (0 to 3) has its registers at 0x200 + 0x20 * n. Records are 16
+bytes, so a ring of 2^k entries takes 16 * 2^k bytes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 8 62
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - +0x00
+     - CQ_BASE_LO
+     - RW
+     - ring base [31:6], bits [5:0] read 0
+   * - +0x04
+     - CQ_BASE_HI
+     - RW
+     - ring base [63:32]
+   * - +0x08
+     - CQ_SIZE
+     - RW
+     - [3:0] log2 of the entry count, 1 to 12
+   * - +0x0C
+     - CQ_TAIL
+     - RO
+     - [11:0] index after the newest record whose write returned OKAY
+   * - +0x10
+     - CQ_HEAD
+     - RW
+     - [11:0] consumer index written by the host
+   * - +0x14
+     - CQ_IRQ_COUNT
+     - RW
+     - [11:0] interrupt threshold in records, 0 acts as 1
+   * - +0x18
+     - CQ_IRQ_TIMER
+     - RW
+     - [23:0] cycles after which a nonempty ring interrupts anyway, 0
+       turns the timer off. [31] IRQ_ENABLE
+   * - +0x1C
+     - CQ_STATUS
+     - RW
+     - [0] FAULTED after a record write error, W1C, and clearing it
+       restarts the ring. [31:16] records dropped while faulted, cleared
+       with FAULTED
+
+``irq[n]`` is high while IRQ_ENABLE is set, CQ_TAIL differs from CQ_HEAD,
+and either ``(CQ_TAIL - CQ_HEAD) mod size`` has reached the threshold or
+the timer has expired. The timer counts while the ring is nonempty and
+restarts whenever CQ_HEAD is written.
+
+Context commands
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 8 62
+
+   * - Address
+     - Name
+     - Access
+     - Fields
+   * - 0x300
+     - CMD_CTX
+     - RW
+     - [15:0] context
+   * - 0x304
+     - CMD_AREA_A_LO
+     - RW
+     - new area A [31:12], bits [11:0] read 0
+   * - 0x308
+     - CMD_AREA_A_HI
+     - RW
+     - new area A [63:32]
+   * - 0x30C
+     - CMD_AREA_B_LO
+     - RW
+     - new area B [31:12], bits [11:0] read 0
+   * - 0x310
+     - CMD_AREA_B_HI
+     - RW
+     - new area B [63:32]
+   * - 0x314
+     - CMD_CONFIG
+     - RW
+     - [5:0] head count, 1 to 32. [8] DIM128. [9] NEW_AREAS (RESET
+       takes the areas above)
+   * - 0x318
+     - CMD_TAG
+     - RW
+     - host tag carried into the command's record
+   * - 0x31C
+     - CMD_POST
+     - WO
+     - [3:0] opcode. [5:4] completion ring. [8] ALL, INVALIDATE of every
+       context. The write queues the command assembled from the registers
+       above; it is answered SLVERR and dropped when the queue is full
+   * - 0x320
+     - CMD_STATUS
+     - RO
+     - [2:0] free entries of the 4-entry command queue
+
+Profiles
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 8 62
+
+   * - Address
+     - Name
+     - Access
+     - Fields
+   * - 0x400
+     - PROF_SLOT
+     - RW
+     - [2:0] slot whose staging buffer the next three registers write
+   * - 0x404
+     - PROF_PARAM0
+     - RW
+     - [0] DIM128. [3:2] feature map. [5:4] gating. [6] NORMALIZE. [7]
+       ROUND_TZ, round outputs toward zero instead of to nearest even
+   * - 0x408
+     - PROF_EPS
+     - RW
+     - epsilon, FP32
+   * - 0x40C
+     - PROF_TABLE_INDEX
+     - RW
+     - [7:0] word index 0 to 191, incremented by every PROF_TABLE_DATA
+       write
+   * - 0x410
+     - PROF_TABLE_DATA
+     - WO
+     - quadratic table word ``3 * segment + coefficient``
+   * - 0x414
+     - PROF_COMMIT
+     - WO
+     - [2:0] slot to commit
+   * - 0x440 + 4 * slot
+     - PROF_STATUS
+     - RO
+     - [15:0] current version, 0 when never committed. [16] PENDING. [23:20]
+       superseded commits, saturating at 15. [31:24] reference count of
+       the old buffer, saturating at 255
+
+PROF_PARAM0 and PROF_EPS read back the staging buffer of the selected slot.
+
+Descriptors
+-----------
+
+Descriptor i of submission ring n is the 64 bytes at SQ_BASE + 64 * i. The
+engine fetches descriptors from SQ_HEAD up to SQ_TAIL. All fields are
+little-endian.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 78
+
+   * - Byte
+     - Bits
+     - Field
+   * - 0x00
+     - [15:0]
+     - context
+   * - 0x00
+     - [18:16]
+     - profile slot
+   * - 0x00
+     - [31:19]
+     - reserved, must be 0
+   * - 0x04
+     - [4:0]
+     - first head h0
+   * - 0x04
+     - [13:8]
+     - head count, 1 to 32
+   * - 0x04
+     - [28:16]
+     - token count T, 1 to 4,096
+   * - 0x04
+     - [7:5], [15:14], [31:29]
+     - reserved, must be 0
+   * - 0x08
+     - [31:0]
+     - host tag
+   * - 0x0C
+     - [31:0]
+     - reserved, must be 0
+   * - 0x10
+     - [63:0]
+     - q base
+   * - 0x18
+     - [63:0]
+     - k base
+   * - 0x20
+     - [63:0]
+     - v base
+   * - 0x28
+     - [63:0]
+     - log-decay g base
+   * - 0x30
+     - [63:0]
+     - output o base
+   * - 0x38
+     - [31:0]
+     - head stride in bytes
+   * - 0x3C
+     - [31:0]
+     - token stride in bytes
+
+The five bases must be 64-byte aligned and the two strides multiples of 64.
+The g base must meet the rule even when the profile has no gating.
+
+Tensors
+-------
+
+Element i of head h and token t of q, k, v and o is the BF16 value at
+``base + (h - h0) * head_stride + t * token_stride + 2 * i``, for i below
+the head dimension d. In vector gating g has the same layout. In scalar
+gating g holds one BF16 value per head and token, packed at
+``g_base + ((h - h0) * T + t) * 2``. The engine reads q, k, v and g and
+writes o, a whole number of 64-byte beats per token row (2d bytes). The
+host should keep the output rows of different heads and tokens apart
+because the order of overlapping writes is not defined.
+
+Completion records
+------------------
+
+Record i of completion ring n is the 16 bytes at CQ_BASE + 16 * i.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 78
+
+   * - Byte
+     - Bits
+     - Field
+   * - 0x00
+     - [31:0]
+     - host tag of the job, or CMD_TAG of a command
+   * - 0x04
+     - [7:0]
+     - completion code (table in section Errors), 0 for success
+   * - 0x04
+     - [8]
+     - NONFINITE, an output element was an infinity or a NaN
+   * - 0x04
+     - [9]
+     - phase, 1 on the first pass through the ring and inverted on every
+       wrap
+   * - 0x04
+     - [11:10]
+     - submission ring of the descriptor (0 for a command)
+   * - 0x04
+     - [13:12]
+     - kind: 0 job, 1 command, 2 fence (INVALIDATE)
+   * - 0x04
+     - [27:16]
+     - ring index of the descriptor (0 for a command)
+   * - 0x08
+     - [15:0]
+     - context, as given by the descriptor or command
+   * - 0x08
+     - [18:16]
+     - profile slot
+   * - 0x08
+     - [23:19]
+     - first head h0
+   * - 0x08
+     - [29:24]
+     - head count
+   * - 0x0C
+     - [15:0]
+     - profile version the job ran with, 0 when none was taken
+   * - 0x0C
+     - [28:16]
+     - token count
+   * - other
+     -
+     - reserved, written 0
+
+A descriptor whose read failed has no fields, so its record carries the
+code, phase, ring and ring index and zeros elsewhere. Every fetched
+descriptor and every queued command yields exactly one record, except
+while the target completion ring is faulted (section Errors). Records are
+placed in the order the jobs retire, the ring index is assigned when the
+record is written, and CQ_TAIL moves over a record only after its write has
+returned OKAY and every earlier record of the ring has. A record at or
+after CQ_TAIL is therefore never read by a host that follows CQ_TAIL. The
+engine writes a record only into a slot that the host has released, so a
+ring of 2^k entries holds at most 2^k - 1 unread records. A descriptor or
+command is fetched only when its completion ring has a free slot that no
+earlier fetch has claimed, so a full ring stalls only its own submission
+ring.
+
+Context table and state areas
+-----------------------------
+
+Context c has a 64-byte entry at CTX_BASE + 64 * c.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 78
+
+   * - Byte
+     - Bits
+     - Field
+   * - 0x00
+     - [63:0]
+     - area A base, 4 KiB aligned
+   * - 0x08
+     - [63:0]
+     - area B base, 4 KiB aligned
+   * - 0x10
+     - [31:0]
+     - select, bit h set when head h's current state is in area B
+   * - 0x14
+     - [31:0]
+     - FRESH, bit h set when no area holds a state for head h yet
+   * - 0x18
+     - [1:0]
+     - state: 0 INVALID, 1 ACTIVE, 2 SUSPENDED, 3 FAULTED
+   * - 0x18
+     - [13:8]
+     - head count, 1 to 32
+   * - 0x18
+     - [16]
+     - DIM128, head dimension 128 when set, 64 when clear
+   * - 0x18
+     - [31:24]
+     - code of the last fault
+   * - 0x1C
+     - [31:0]
+     - host tag of the last committed job
+   * - 0x20
+     - [31:0]
+     - commit count
+   * - other
+     -
+     - reserved; the engine writes 0
+
+An area holds the state of head h at ``area + 65536 * h`` and its
+normalizer block at ``area + 32 * 65536 + 512 * h``. The state is row-major
+FP32, row i being key dimension i, so element (i, j) is at
+``4 * (d * i + j)``. For d = 64 only the first 16 KiB of the head's 64 KiB
+are used. ``z`` fills the first 4d bytes of the normalizer block, and the
+engine neither reads nor writes the rest of the block. A FRESH head starts
+from a zero state and a zero ``z``.
+
+A job reads head h from ``area[select[h]]`` and writes it to
+``area[!select[h]]``. When every write of the job has returned OKAY the
+engine writes the whole table entry with the job's heads' select bits
+inverted, their FRESH bits cleared, the job's host tag and the commit count
+plus one. The cached copy of the entry takes the new value only when that
+write returns OKAY. The engine writes the table entry whenever it changes
+the entry (commit, fault, command), always as a whole 64-byte write, and
+never reads an entry while a write to it is outstanding.
+
+Profiles
+--------
+
+A profile holds the head dimension, the feature map, the gating mode, the
+normalizer setting with its epsilon, the output rounding and, for the
+quadratic map, a table of 64 segments of three FP32 coefficients. Each of
+the 8 slots has four buffers. The host writes the slot's staging buffer
+through PROF_PARAM0, PROF_EPS and the table registers, then writes the slot
+number to PROF_COMMIT.
+
+A commit makes the staging buffer the slot's pending buffer. The pending
+buffer becomes current, with the version incremented, once no admitted job
+holds the slot's old buffer, and this happens within 32 cycles of the last
+such job's completion record being acknowledged. The first commit of a slot
+becomes current at once. Jobs admitted after that take the new current
+buffer, and jobs already admitted keep the buffer they took until their
+record is written, so a job runs on exactly one version, which its record
+reports. A commit posted while another one of the same slot is pending
+supersedes it: the superseded version never becomes current and is never
+seen by a job, and the slot's superseded count increments. A commit is
+never refused. Commits to different slots never wait for each other.
+After a commit the slot's staging buffer holds stale contents, so the host
+writes every field, and the table for the quadratic map, before each
+commit. A job that names a slot that was never committed completes with
+BAD_PROFILE.
+
+Jobs
+----
+
+Admission and order
+~~~~~~~~~~~~~~~~~~~
+
+The engine fetches a descriptor only when a job-table entry and a slot of
+the paired completion ring are free. Submission rings share the fetch path
+by weighted round-robin: a round gives each ring with work up to SQ_WEIGHT
+fetches, and weights are sampled at the start of each round, so a weight
+written during a round takes effect in the next. The command queue competes
+with the rings and goes first when it is not empty.
+
+Entries are admitted in fetch order. Nothing of an entry is validated or
+acted on until the descriptors of every older entry have arrived or failed.
+Jobs and commands of one context therefore take effect in fetch order,
+which is ring order for jobs on one ring. The order between rings is the
+arbitration order, so a host that needs an order between two jobs of one
+context places them on the same ring. Jobs of different contexts run in
+parallel, and their records may be written in any order.
+
+A job starts when every older job or command of its context has completed.
+It then reads the context's fields, so every command before it is seen.
+The heads of one job run in parallel, and no two jobs of one context ever
+hold state at once.
+
+Validation
+~~~~~~~~~~
+
+A job completes without touching device memory, and without changing the
+context, when a check fails. The first check that fails gives the code.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Check, at admission
+     - Code
+     - Note
+   * - a reserved descriptor field is not 0
+     - BAD_DESC (0x01)
+     -
+   * - context not below the number of contexts
+     - BAD_CTX (0x02)
+     -
+   * - head count 0, or h0 + head count above 32
+     - BAD_HEADS (0x03)
+     -
+   * - token count 0 or above 4,096
+     - BAD_TOKENS (0x04)
+     -
+   * - a base not 64-byte aligned, or a stride not a multiple of 64
+     - BAD_ALIGN (0x05)
+     -
+   * - profile slot never committed
+     - BAD_PROFILE (0x06)
+     -
+   * - **at start**, context state INVALID
+     - CTX_INVALID (0x08)
+     -
+   * - context SUSPENDED
+     - CTX_SUSPENDED (0x09)
+     -
+   * - context FAULTED
+     - CTX_FAULTED (0x0A)
+     -
+   * - h0 + head count above the context's head count
+     - HEAD_RANGE (0x0B)
+     -
+   * - profile dimension differs from the context's
+     - DIM_MISMATCH (0x0C)
+     -
+
+Context commands
+~~~~~~~~~~~~~~~~
+
+A command is written through the CMD registers and takes a job-table entry
+in fetch order like a job, so it orders with the jobs of its context. Every
+command yields one record of kind 1 (kind 2 for INVALIDATE) in the ring
+named by CMD_POST. No command waits for a context to be unpinned.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Opcode
+     - Effect
+   * - 1 RESET
+     - Aborts the older unfinished jobs of the context, then writes a fresh
+       entry: state ACTIVE, head count and DIM128 from CMD_CONFIG, both
+       areas from the command when NEW_AREAS is set (else unchanged),
+       every select A, every FRESH bit set, commit count 0, host tag
+       CMD_TAG
+   * - 2 DELETE
+     - Aborts the older unfinished jobs of the context, then writes state
+       INVALID
+   * - 3 SUSPEND
+     - Waits for the older jobs, then writes state SUSPENDED. Later jobs
+       complete with CTX_SUSPENDED
+   * - 4 RESUME
+     - Writes state ACTIVE when the state is SUSPENDED or FAULTED
+   * - 5 MIGRATE
+     - Waits for the older jobs, copies every non-FRESH head from
+       ``area[select[h]]`` to the new area A, and once every copy write has
+       returned OKAY writes the entry with the new areas and every select
+       A. A copy holds at most one page at a time
+   * - 6 INVALIDATE
+     - Waits for the older entries of the context and for any outstanding
+       write of its entry, then reads the entry again from memory. With
+       ALL, waits for every older entry and rereads every cached entry.
+       Completes with a fence record once the reads are done
+
+A command on a context whose state does not allow it (RESUME of an ACTIVE
+context, SUSPEND, MIGRATE or INVALIDATE of an INVALID one) completes with
+CTX_INVALID or the state's code and changes nothing. An aborted job that
+has not started completes at once with ABORTED. One that has started stops
+issuing passes, discards its pages without writing them back, waits for all
+its outstanding reads and writes, and completes with ABORTED, so the
+context keeps the selects it had. The host may change a table entry in
+memory only for a context that is suspended, deleted or not cached, and
+then issues INVALIDATE.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Case
+     - Code
+     - Outcome
+   * - descriptor read returned SLVERR or DECERR
+     - DESC_READ (0x10)
+     - record with the ring and ring index; the submission ring halts, and
+       younger descriptors of that ring already fetched complete with
+       SQ_HALTED (0x19) without running, until SQ_CTRL.RESTART
+   * - context table read returned an error
+     - CTX_READ (0x11)
+     - every admitted job of the context completes with this code; the
+       cached entry is dropped and nothing is written to the table
+   * - state or normalizer read error
+     - STATE_READ (0x12)
+     - job fails, no select changes, context FAULTED
+   * - token input read error
+     - INPUT_READ (0x13)
+     - job fails, no select changes, context FAULTED
+   * - state or normalizer write error
+     - STATE_WRITE (0x14)
+     - job fails, no select changes, context FAULTED
+   * - output write error
+     - OUTPUT_WRITE (0x15)
+     - job fails, no select changes, context FAULTED
+   * - table entry write error
+     - TABLE_WRITE (0x16)
+     - job fails, the cached select is unchanged, the cached state is
+       FAULTED
+   * - record write error
+     - none
+     - the completion ring is FAULTED and its submission ring stops
+       fetching; jobs holding slots in it still complete and release their
+       resources, and their records are dropped and counted, until the
+       host clears FAULTED
+   * - no AXI response within WATCHDOG cycles
+     - none
+     - STATUS.FATAL, every ``irq`` line rises, no new transaction is issued
+       and no select changes; a joint reset is required
+   * - an output element is infinite or NaN
+     - none
+     - NONFINITE set in the record, the job succeeds
+
+Other contexts keep running through every case but the watchdog fault. A
+failed job writes its context's table entry with state FAULTED and the
+code. FAULTED clears with RESUME or RESET. A job completes only after every
+read and write it issued has returned, so no late write of a failed job can
+land in an area that a later job uses.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requests
+     - Outcome
+   * - Jobs of one context on one ring
+     - run and complete in ring order
+   * - Jobs of one context on different rings
+     - run in fetch order, which the host does not control
+   * - Jobs of different contexts
+     - free order; records in completion order
+   * - A command and the jobs of its context
+     - in fetch order; RESET and DELETE abort the older unfinished jobs
+   * - Two commits to one slot while the old buffer is held
+     - the later supersedes the earlier
+   * - A commit and a job admitted in the same cycle
+     - the job takes the buffer that was current before the commit
+   * - Staging writes while a commit is pending
+     - go to the new staging buffer; the pending one is unchanged
+   * - A doorbell written twice
+     - the last value counts
+   * - CMD_POST with a full queue
+     - SLVERR, the command is dropped
+   * - Output rows of different heads or jobs at one address
+     - free order
+   * - Areas shared by two contexts
+     - not allowed; the result is undefined
+   * - Host write of a table entry while the context is cached
+     - not allowed; use SUSPEND, write, INVALIDATE
+   * - Interrupt and CQ_HEAD write in the same cycle
+     - the level follows the new head from the next cycle
+
+Arithmetic
+==========
+
+Every result of the engine is defined bit for bit by this section, and the
+reference model follows the same steps. Values are IEEE 754 binary32 (FP32)
+or bfloat16 (BF16) bit patterns.
+
+FP32 operations
+---------------
+
+The engine has three FP32 operations: multiply ``mul(a, b)``, add
+``add(a, b)`` and fused multiply-add ``fma(a, b, c)``, which computes
+``a * b + c`` with a single rounding. All three follow IEEE 754 round to
+nearest, ties to even, with these exceptions:
+
+* A subnormal input is read as a zero of the same sign.
+* The exact result is rounded to 24 significant bits with an unbounded
+  exponent range. A rounded magnitude of at least 2^128 gives an infinity
+  of the result's sign. A rounded magnitude below 2^-126 gives a zero with
+  the sign of the exact result, so no subnormal is ever produced.
+* Every NaN result is the canonical NaN ``0x7FC00000``. A NaN input gives
+  the canonical NaN, and so does an invalid operation (``0 * inf``, or the
+  sum of infinities of opposite sign, including the final addition of
+  ``fma``).
+
+Exact zeros keep the IEEE 754 signs: ``add(x, -x)`` is +0, ``add(-0, -0)``
+is -0, the sign of a zero product is the exclusive or of the operand signs,
+and ``fma`` adds its exact product to ``c`` under the same rule. Note that
+``add(x, -0)`` returns ``x`` for every ``x`` that is not a NaN. The
+intermediate product of ``fma`` is exact and is never flushed.
+
+BF16 conversion
+---------------
+
+A BF16 input ``h`` is widened to the FP32 pattern ``h << 16``. A subnormal
+BF16 value therefore becomes a subnormal FP32 pattern, which every FP32
+operation then reads as zero. A NaN input becomes the canonical NaN.
+
+An FP32 output is narrowed to BF16 under the profile's rounding mode:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Value
+     - Result
+   * - 0
+     - Round to nearest, ties to even
+     - the upper 16 bits after adding ``0x7FFF + bit 16`` to the pattern;
+       a carry into the exponent is kept, so the largest finite values
+       round to infinity
+   * - 1
+     - Round toward zero
+     - the upper 16 bits
+
+A NaN always gives ``0x7FC0``. Infinities and zeros keep their sign.
+
+Feature maps
+------------
+
+The feature map ``phi`` is applied to each element of q and k after
+widening. v is never mapped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Map
+     - Definition
+   * - 0
+     - identity
+     - ``x``
+   * - 1
+     - ReLU
+     - ``x`` if ``x > 0``, otherwise +0 (a NaN gives the canonical NaN)
+   * - 2
+     - ELU+1
+     - ``add(x, 1.0)`` if ``x > 0``, otherwise ``exp(x)``
+   * - 3
+     - quadratic
+     - ``fma(fma(c2, t, c1), t, c0)`` over 64 segments
+
+The comparison ``x > 0`` is taken on the value of the pattern, so a
+positive subnormal passes ReLU unchanged and is read as zero later.
+
+For the quadratic map the segment is ``s = floor(4x + 32)`` taken on the
+exact value of ``x`` and clamped to 0..63, so the segments are 0.25 wide
+and cover -8 to 8. Then ``t = add(x, -(s/4 - 8))``, and ``c0``, ``c1``,
+``c2`` are the FP32 coefficients at words ``3s``, ``3s + 1`` and ``3s + 2``
+of the profile's table. A NaN input gives the canonical NaN; infinities
+take the end segments and follow the FP32 rules.
+
+Exponential
+-----------
+
+The decay ``a = exp(g)`` and the negative half of ELU+1 use one function
+``exp(x)`` on an FP32 input, computed as ``2^y`` with ``y = mul(x, L)`` and
+``L = 0x3FB8AA3B`` (log2 e):
+
+#. A NaN ``y`` gives the canonical NaN. ``y >= 128`` gives +inf.
+   ``y < -150`` gives +0.
+#. ``n`` is ``y`` rounded to the nearest integer, halves away from zero,
+   and ``f = y - n``, which is exact and lies in [-0.5, 0.5].
+#. ``i`` is ``64 f`` rounded to the nearest integer, halves away from zero,
+   in -32..32, and ``t = f - i/64``, which is exact and lies in
+   [-1/128, 1/128].
+#. ``p = fma(fma(E2[i], t, E1[i]), t, E0[i])``.
+#. The result is ``p * 2^n``, formed by adding ``n`` to the exponent of
+   ``p``. A biased exponent of 0 or less gives +0, and one of 255 or more
+   gives +inf.
+
+The table has 65 rows, ``i`` from -32 to 32, each the FP32 value nearest to
+(ties to even) ``E0[i] = 2^(i/64)``, ``E1[i] = ln 2 * 2^(i/64)`` and
+``E2[i] = (ln 2)^2 / 2 * 2^(i/64)``, computed in binary64 and rounded once.
+``E0[0]`` is exactly 1.0, so ``exp(0)`` and ``exp(-0)`` are exactly 1.0, and
+``exp(-inf)`` is exactly +0.
+
+Decay
+-----
+
+The profile's gating mode gives the decay vector ``a`` of a token:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Gating
+     - Decay
+   * - 0
+     - none
+     - ``a_i = 1.0`` (g is not read)
+   * - 1
+     - scalar
+     - ``a_i = exp(widen(g))`` for every i, one g per head and token
+   * - 2
+     - vector
+     - ``a_i = exp(widen(g_i))``, one g per key dimension
+
+State update and readout
+------------------------
+
+A pass applies one token to one head. For every state element ``(i, j)``,
+with ``i`` the key dimension (row) and ``j`` the value dimension (column):
+
+.. code-block:: text
+
+   kv_ij = mul(k_i, v_j)
+   s_ij  = fma(a_i, s_ij, kv_ij)
+   p_ij  = mul(q_i, s_ij)
+
+where ``k`` and ``q`` are already mapped and ``s_ij`` on the right is the
+state before the token. The state is held as tiles of 16 by 16 elements.
+Tile ``(r, c)`` holds rows ``16r`` to ``16r + 15`` and columns ``16c`` to
+``16c + 15``, and a pass visits the ``C = d/16`` row tiles in increasing
+order, each with its ``C`` column tiles in increasing order.
+
+The readout partial of column ``j`` in row tile ``r`` is a balanced tree
+over the 16 rows of the tile, with ``x_m = p_(16r+m),j``:
+
+.. code-block:: text
+
+   level 1: y_m = add(x_2m, x_2m+1)       m = 0..7
+   level 2: y_m = add(y_2m, y_2m+1)       m = 0..3
+   level 3: y_m = add(y_2m, y_2m+1)       m = 0..1
+   level 4: P_r,j = add(y_0, y_1)
+
+The row-tile partials are then summed in row-tile order:
+``R_j = P_0,j``, then ``R_j = add(R_j, P_r,j)`` for ``r = 1 .. C-1``.
+
+Normalizer
+----------
+
+The normalizer is updated on every token, whatever the normalizer setting:
+``z_i = fma(a_i, z_i, k_i)``. The denominator is formed from the updated
+``z`` in the same shape as a readout column: ``u_i = mul(q_i, z_i)``, a
+balanced tree over each group of 16 (``U_r`` for rows ``16r`` to
+``16r + 15``), the group sums added in order (``D = U_0``, then
+``D = add(D, U_r)``), and finally ``D = add(D, eps)`` with the profile's
+epsilon.
+
+A denominator below epsilon is replaced by epsilon: when ``D`` is not a NaN
+and ``D < eps``, ``D = eps``. This covers negative and zero sums, which can
+occur with the identity map. A NaN ``D`` stays NaN.
+
+Reciprocal
+----------
+
+The reciprocal ``r = 1/D`` starts from a table seed and takes two Newton
+steps:
+
+#. A NaN gives the canonical NaN, a zero or subnormal gives an infinity of
+   its sign and
+   an infinity gives a zero of its sign, and steps 2 to 4 are skipped.
+#. With ``D = (-1)^s * 2^(e - 127) * 1.m``, the seed is
+   ``y = (-1)^s * 2^(126 - e) * 1.T[m >> 16]``, whose biased exponent is
+   ``253 - e``. ``T`` has 128
+   rows, and row ``k`` holds the 23-bit fraction of the FP32 value nearest
+   to ``2 / (1 + (k + 0.5)/128)``, which lies in [1, 2). A seed exponent
+   ``253 - e`` of 0 or less gives a seed of zero with sign ``s``.
+#. ``h = fma(-D, y, 1.0)`` and ``y = fma(y, h, y)``.
+#. Step 3 again, and ``r = y``.
+
+Output
+------
+
+With normalization on, ``o_j = mul(R_j, r)``, otherwise ``o_j = R_j``. The
+output element is ``o_j`` narrowed to BF16 in the profile's rounding mode.
+A completion record's non-finite flag is set when any output element of
+the job, before narrowing, is an infinity or a NaN.
