@@ -1,0 +1,65 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := test
+
+include tools/tools.mk
+
+BUILDS := rtl/mel.f rtl/mel_p4.f rtl/mel_p16.f rtl/mel_c256.f rtl/mel_j4.f rtl/mel_j32.f
+TOP := mel_top
+FILELIST ?= rtl/mel.f
+JOBS ?= $(shell nproc)
+TESTS ?=
+UNIT ?=
+PYTHON ?= python3
+
+RUNNER := $(PYTHON) dv/run_tests.py --sim '$(SIM_RUN)' --random-init '$(SIM_RANDOM_INIT)' --jobs $(JOBS)
+
+.PHONY: lint test test-unit elab mutants model synth synth-unit coverage formal pnr clean
+
+lint:
+	@for build in $(BUILDS); do \
+	  echo "lint $$build"; \
+	  verilator --lint-only -Wall --top-module $(TOP) -f $$build; \
+	  slang -q -Werror --top $(TOP) -f $$build; \
+	done
+
+test:
+	$(RUNNER) --tests '$(TESTS)'
+
+test-unit:
+	@test -n "$(UNIT)" || { echo "test-unit needs UNIT=name"; exit 1; }
+	$(RUNNER) --unit '$(UNIT)' --tests '$(TESTS)'
+
+elab:
+	@for build in $(BUILDS); do \
+	  echo "elab $$build"; \
+	  $(call ELAB_CHECK,$(TOP),$$build); \
+	done
+
+mutants:
+	$(PYTHON) dv/mutants/run.py --sim '$(SIM_RUN)' --build '$(SIM_BUILD)' --random-init '$(SIM_RANDOM_INIT)' --jobs $(JOBS)
+
+model:
+	@command -v rumur >/dev/null || { apt-get update && apt-get install -y rumur; }
+	@models=$$(ls dv/protocol/*.m 2>/dev/null) || { echo "no models in dv/protocol"; exit 1; }; \
+	mkdir -p build/model; \
+	for model in $$models; do \
+	  name=$$(basename $$model .m); \
+	  echo "model $$name"; \
+	  rumur --output build/model/$$name.c $$model; \
+	  cc -std=c11 -O2 -mcx16 -o build/model/$$name build/model/$$name.c -lpthread; \
+	  timeout 300 build/model/$$name | tee build/model/$$name.log; \
+	done
+
+synth:
+	$(call SYNTH,mel_top,rtl/mel.f,build/synth/mel_top)
+
+synth-unit:
+	@test -n "$(filter-out mel_top,$(TOP))" || { echo "synth-unit needs TOP=unit"; exit 1; }
+	$(call SYNTH,$(TOP),$(FILELIST),build/synth/$(TOP))
+
+coverage formal pnr:
+	@echo "$@: no flow is set up yet"; exit 1
+
+clean:
+	rm -rf build

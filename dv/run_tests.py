@@ -1,0 +1,219 @@
+#!/usr/bin/env python3
+"""Run the tests registered in dv/**/tests.list on the simulator, in parallel."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import signal
+import subprocess
+import sys
+import time
+from dataclasses import dataclass, field
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+PASS_MARK = "TEST PASSED"
+FAIL_MARK = "TEST FAILED"
+
+
+@dataclass
+class Test:
+    name: str
+    kind: str
+    filelist: str
+    top: str
+    seed: int
+    timeout_s: float
+    c_files: list = field(default_factory=list)
+    plusargs: list = field(default_factory=list)
+    random_init: str = ""
+    source: str = ""
+
+
+@dataclass
+class Result:
+    test: Test
+    status: str
+    detail: str
+    seconds: float
+
+
+def parse_list(path):
+    tests = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        line = line.split("#", 1)[0].strip()
+        if not line:
+            continue
+        words = line.split()
+        where = f"{path.relative_to(ROOT)}:{number}"
+        if len(words) < 6:
+            sys.exit(f"{where}: expected name kind filelist top seed timeout_s")
+        name, kind, filelist, top, seed, timeout_s = words[:6]
+        if kind not in ("unit", "top", "py"):
+            sys.exit(f"{where}: kind must be unit, top or py, not {kind}")
+        test = Test(name, kind, filelist, top, int(seed), float(timeout_s), source=str(path.relative_to(ROOT)))
+        for word in words[6:]:
+            if word.startswith("+"):
+                test.plusargs.append(word)
+            elif word.startswith("@random_init="):
+                test.random_init = word.split("=", 1)[1]
+            elif word.endswith(".c"):
+                test.c_files.append(word)
+            else:
+                sys.exit(f"{where}: cannot place field {word}")
+        tests.append(test)
+    return tests
+
+
+def collect(root=ROOT):
+    tests = []
+    for path in sorted((root / "dv").rglob("tests.list")):
+        tests.extend(parse_list(path))
+    seen = set()
+    for test in tests:
+        if test.name in seen:
+            sys.exit(f"test {test.name} is registered twice")
+        seen.add(test.name)
+    return tests
+
+
+def read_known(path):
+    known = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                known[name] = reason.strip()
+    return known
+
+
+# command templates come from the Makefile, so the tool and its options live in one place
+def expand(template, test, extra=""):
+    fields = {
+        "filelist": test.filelist,
+        "c_files": " ".join(test.c_files),
+        "top": test.top,
+        "seed": str(test.seed),
+        "plusargs": " ".join(test.plusargs),
+        "module": test.random_init,
+        "extra": extra,
+    }
+    return shlex.split(template.format(**fields))
+
+
+def prepare_workdir(workdir, source_root, rtl_dir=None):
+    # file lists name paths from the repository root, so the work folder mirrors it with links
+    workdir.mkdir(parents=True, exist_ok=True)
+    for entry in source_root.iterdir():
+        if entry.name in ("build", ".git") or entry.name.startswith("."):
+            continue
+        link = workdir / entry.name
+        target = rtl_dir if (entry.name == "rtl" and rtl_dir) else entry
+        if link.is_symlink() or link.is_file():
+            link.unlink()
+        elif link.exists():
+            continue
+        link.symlink_to(Path(target).resolve())
+
+
+def run_command(command, workdir, log_path, timeout_s):
+    start = time.monotonic()
+    with open(log_path, "w") as log:
+        log.write("# " + shlex.join(command) + "\n")
+        log.flush()
+        process = subprocess.Popen(command, cwd=workdir, stdout=log, stderr=subprocess.STDOUT,
+                                   stdin=subprocess.DEVNULL, start_new_session=True)
+        try:
+            code = process.wait(timeout=timeout_s)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            code = None
+    return code, time.monotonic() - start
+
+
+def run_test(test, args, workdir, rtl_dir=None):
+    prepare_workdir(workdir, ROOT, rtl_dir)
+    extra = args.random_init.format(seed=test.seed, module=test.random_init) if test.random_init else ""
+
+    if args.build and test.kind != "py":
+        code, _ = run_command(expand(args.build, test, extra), workdir, workdir / "build.log", test.timeout_s)
+        if code != 0:
+            return Result(test, "nobuild", "build failed" if code is not None else "build timed out", 0.0)
+
+    # kind py runs a Python check of the reference model, with the file list field naming the script
+    if test.kind == "py":
+        command = [sys.executable, test.filelist, "--seed", str(test.seed)]
+    else:
+        command = expand(args.sim, test, extra)
+    log_path = workdir / "sim.log"
+    code, seconds = run_command(command, workdir, log_path, test.timeout_s)
+    if code is None:
+        return Result(test, "timeout", f"no end within {test.timeout_s:g} s", seconds)
+    text = log_path.read_text(errors="replace")
+    if code != 0:
+        return Result(test, "fail", f"exit status {code}", seconds)
+    if FAIL_MARK in text:
+        return Result(test, "fail", f"log holds {FAIL_MARK}", seconds)
+    if PASS_MARK not in text:
+        return Result(test, "fail", f"log lacks {PASS_MARK}", seconds)
+    return Result(test, "pass", "", seconds)
+
+
+def select(tests, args):
+    chosen = tests
+    if args.unit:
+        prefix = f"dv/unit/{args.unit}/"
+        chosen = [t for t in chosen if t.source.startswith(prefix)]
+    if args.tests:
+        pattern = re.compile(args.tests)
+        chosen = [t for t in chosen if pattern.search(t.name)]
+    return chosen
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--sim", required=True, help="simulation command template")
+    parser.add_argument("--build", default="", help="optional compile-only template run first")
+    parser.add_argument("--random-init", default="", help="options for a random start state")
+    parser.add_argument("--tests", default="", help="regular expression on test names")
+    parser.add_argument("--unit", default="", help="only the tests under dv/unit/UNIT")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--out", default=str(ROOT / "build" / "test"))
+    parser.add_argument("--known", default=str(ROOT / "dv" / "tests" / "known_failures.list"))
+    args = parser.parse_args()
+
+    tests = select(collect(), args)
+    known = read_known(Path(args.known))
+    out = Path(args.out)
+
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = [pool.submit(run_test, t, args, out / t.name) for t in tests]
+        for future in concurrent.futures.as_completed(futures):
+            result = future.result()
+            results.append(result)
+            name = result.test.name
+            if result.status == "pass":
+                note = "  (listed as a known failure, can be removed)" if name in known else ""
+                print(f"PASS   {name}  {result.seconds:.1f} s{note}", flush=True)
+            elif name in known:
+                print(f"KNOWN  {name}  {result.detail}: {known[name]}", flush=True)
+            else:
+                print(f"FAIL   {name}  {result.detail}  (log {out / name})", flush=True)
+
+    passed = sum(r.status == "pass" for r in results)
+    known_failed = sum(r.status != "pass" and r.test.name in known for r in results)
+    failed = len(results) - passed - known_failed
+    if not results:
+        print("no tests selected")
+    print(f"{known_failed} known failures")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed or not results else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

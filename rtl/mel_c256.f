@@ -1,0 +1,4 @@
++define+MEL_NUM_CTX=256
++define+MEL_NUM_PAGES=8
++define+MEL_NUM_JOBS=16
+-f rtl/mel_src.f

@@ -1,0 +1,4 @@
++define+MEL_NUM_CTX=4096
++define+MEL_NUM_PAGES=4
++define+MEL_NUM_JOBS=16
+-f rtl/mel_src.f
