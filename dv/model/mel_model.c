@@ -1,0 +1,824 @@
+#include <stdlib.h>
+#include <string.h>
+
+#include "mel_fp_ops.h"
+#include "mel_model_internal.h"
+
+#define PAGE_BITS 12
+#define PAGE_BYTES (1u << PAGE_BITS)
+#define MAX_ERROR_RANGES 64
+
+#define HEAD_STATE_BYTES 65536ull
+#define NORM_OFFSET (32ull * 65536ull)
+#define NORM_BLOCK_BYTES 512ull
+#define ENTRY_BYTES 64ull
+#define MAX_HEADS 32
+#define MAX_DIM 128
+#define MAX_TOKENS 4096
+
+enum {
+  CODE_OK = 0x00,
+  CODE_BAD_DESC = 0x01,
+  CODE_BAD_CTX = 0x02,
+  CODE_BAD_HEADS = 0x03,
+  CODE_BAD_TOKENS = 0x04,
+  CODE_BAD_ALIGN = 0x05,
+  CODE_BAD_PROFILE = 0x06,
+  CODE_BAD_CMD = 0x07,
+  CODE_CTX_INVALID = 0x08,
+  CODE_CTX_SUSPENDED = 0x09,
+  CODE_CTX_FAULTED = 0x0A,
+  CODE_HEAD_RANGE = 0x0B,
+  CODE_DIM_MISMATCH = 0x0C,
+  CODE_STATE_READ = 0x12,
+  CODE_INPUT_READ = 0x13,
+  CODE_STATE_WRITE = 0x14,
+  CODE_OUTPUT_WRITE = 0x15,
+  CODE_TABLE_WRITE = 0x16
+};
+
+enum { CTX_INVALID, CTX_ACTIVE, CTX_SUSPENDED, CTX_FAULTED };
+
+enum { CMD_RESET = 1, CMD_DELETE, CMD_SUSPEND, CMD_RESUME, CMD_MIGRATE, CMD_INVALIDATE };
+
+enum { RECORD_JOB, RECORD_COMMAND, RECORD_FENCE };
+
+typedef struct {
+  uint64_t key;
+  uint8_t *data;
+} memory_page_t;
+
+typedef struct {
+  uint64_t lo;
+  uint64_t hi;
+  int resp;
+} error_range_t;
+
+typedef struct {
+  uint64_t area[2];
+  uint32_t select;
+  uint32_t fresh;
+  uint32_t state;
+  uint32_t head_count;
+  uint32_t dim128;
+  uint32_t fault_code;
+  uint32_t host_tag;
+  uint32_t commit_count;
+} ctx_entry_t;
+
+typedef struct {
+  uint32_t ctx;
+  uint32_t slot;
+  uint32_t head0;
+  uint32_t head_count;
+  uint32_t tokens;
+  uint32_t host_tag;
+  uint64_t q;
+  uint64_t k;
+  uint64_t v;
+  uint64_t g;
+  uint64_t o;
+  uint64_t head_stride;
+  uint64_t token_stride;
+} job_t;
+
+static memory_page_t *pages;
+static size_t page_capacity;
+static size_t page_count;
+
+static mel_profile_t *profiles;
+static size_t profile_count;
+static size_t profile_capacity;
+
+static error_range_t read_errors[MAX_ERROR_RANGES];
+static error_range_t write_errors[MAX_ERROR_RANGES];
+static int read_error_count;
+static int write_error_count;
+
+static uint64_t ctx_table_base;
+static uint32_t num_contexts = 4096;
+
+/* sparse memory */
+
+static size_t page_slot(uint64_t key)
+{
+  return (size_t)((key * 0x9E3779B97F4A7C15ull) >> 20) & (page_capacity - 1);
+}
+
+static void grow_pages(void)
+{
+  memory_page_t *old = pages;
+  size_t old_capacity = page_capacity;
+  size_t i;
+
+  page_capacity = page_capacity ? 2 * page_capacity : 1024;
+  pages = (memory_page_t *)calloc(page_capacity, sizeof *pages);
+  for (i = 0; i < old_capacity; i++) {
+    if (old[i].data) {
+      size_t slot = page_slot(old[i].key);
+
+      while (pages[slot].data)
+        slot = (slot + 1) & (page_capacity - 1);
+      pages[slot] = old[i];
+    }
+  }
+  free(old);
+}
+
+static uint8_t *find_page(uint64_t addr, int create)
+{
+  uint64_t key = addr >> PAGE_BITS;
+  size_t slot;
+
+  if (page_capacity == 0) {
+    if (!create)
+      return NULL;
+    grow_pages();
+  }
+  slot = page_slot(key);
+  while (pages[slot].data) {
+    if (pages[slot].key == key)
+      return pages[slot].data;
+    slot = (slot + 1) & (page_capacity - 1);
+  }
+  if (!create)
+    return NULL;
+  if (2 * (page_count + 1) > page_capacity) {
+    grow_pages();
+    return find_page(addr, create);
+  }
+  pages[slot].key = key;
+  pages[slot].data = (uint8_t *)calloc(PAGE_BYTES, 1);
+  page_count++;
+  return pages[slot].data;
+}
+
+void mel_model_mem_write8(uint64_t addr, uint8_t data)
+{
+  find_page(addr, 1)[addr & (PAGE_BYTES - 1)] = data;
+}
+
+uint8_t mel_model_mem_read8(uint64_t addr)
+{
+  uint8_t *page = find_page(addr, 0);
+
+  return page ? page[addr & (PAGE_BYTES - 1)] : 0;
+}
+
+void mel_model_mem_write32(uint64_t addr, uint32_t data)
+{
+  int i;
+
+  if ((addr & (PAGE_BYTES - 1)) <= PAGE_BYTES - 4) {
+    uint8_t *page = find_page(addr, 1) + (addr & (PAGE_BYTES - 1));
+
+    for (i = 0; i < 4; i++)
+      page[i] = (uint8_t)(data >> (8 * i));
+    return;
+  }
+  for (i = 0; i < 4; i++)
+    mel_model_mem_write8(addr + (uint64_t)i, (uint8_t)(data >> (8 * i)));
+}
+
+uint32_t mel_model_mem_read32(uint64_t addr)
+{
+  uint32_t data = 0;
+  int i;
+
+  if ((addr & (PAGE_BYTES - 1)) <= PAGE_BYTES - 4) {
+    uint8_t *page = find_page(addr, 0);
+
+    if (!page)
+      return 0;
+    page += addr & (PAGE_BYTES - 1);
+    for (i = 0; i < 4; i++)
+      data |= (uint32_t)page[i] << (8 * i);
+    return data;
+  }
+  for (i = 0; i < 4; i++)
+    data |= (uint32_t)mel_model_mem_read8(addr + (uint64_t)i) << (8 * i);
+  return data;
+}
+
+static uint32_t read16(uint64_t addr)
+{
+  return mel_model_mem_read8(addr) | ((uint32_t)mel_model_mem_read8(addr + 1) << 8);
+}
+
+static void write16(uint64_t addr, uint32_t data)
+{
+  mel_model_mem_write8(addr, (uint8_t)data);
+  mel_model_mem_write8(addr + 1, (uint8_t)(data >> 8));
+}
+
+static uint64_t read64(uint64_t addr)
+{
+  return mel_model_mem_read32(addr) | ((uint64_t)mel_model_mem_read32(addr + 4) << 32);
+}
+
+static void write64(uint64_t addr, uint64_t data)
+{
+  mel_model_mem_write32(addr, (uint32_t)data);
+  mel_model_mem_write32(addr + 4, (uint32_t)(data >> 32));
+}
+
+/* configuration */
+
+void mel_model_reset(void)
+{
+  size_t i;
+
+  for (i = 0; i < page_capacity; i++)
+    free(pages[i].data);
+  free(pages);
+  pages = NULL;
+  page_capacity = 0;
+  page_count = 0;
+
+  free(profiles);
+  profiles = NULL;
+  profile_count = 0;
+  profile_capacity = 0;
+
+  mel_model_clear_errors();
+}
+
+void mel_model_set_ctx_table_base(uint64_t base)
+{
+  ctx_table_base = base;
+}
+
+void mel_model_set_num_contexts(int count)
+{
+  num_contexts = (uint32_t)count;
+}
+
+const mel_profile_t *mel_profile_find(int slot, int version)
+{
+  size_t i;
+
+  for (i = 0; i < profile_count; i++)
+    if (profiles[i].slot == slot && profiles[i].version == version)
+      return &profiles[i];
+  return NULL;
+}
+
+static mel_profile_t *profile_entry(int slot, int version)
+{
+  mel_profile_t *profile = (mel_profile_t *)mel_profile_find(slot, version);
+
+  if (profile)
+    return profile;
+  if (profile_count == profile_capacity) {
+    profile_capacity = profile_capacity ? 2 * profile_capacity : 16;
+    profiles = (mel_profile_t *)realloc(profiles, profile_capacity * sizeof *profiles);
+  }
+  profile = &profiles[profile_count++];
+  memset(profile, 0, sizeof *profile);
+  profile->slot = slot;
+  profile->version = version;
+  return profile;
+}
+
+void mel_model_profile_set(int slot, int version, uint32_t param0, uint32_t eps_bits)
+{
+  mel_profile_t *profile = profile_entry(slot, version);
+
+  profile->param0 = param0;
+  profile->eps = eps_bits;
+}
+
+void mel_model_profile_set_table(int slot, int version, int index, uint32_t value)
+{
+  if (index >= 0 && index < MEL_QUAD_WORDS)
+    profile_entry(slot, version)->table[index] = value;
+}
+
+static void add_range(error_range_t *list, int *count, uint64_t lo, uint64_t hi, int resp)
+{
+  if (*count < MAX_ERROR_RANGES) {
+    list[*count].lo = lo;
+    list[*count].hi = hi;
+    list[*count].resp = resp;
+    (*count)++;
+  }
+}
+
+void mel_model_inject_read_error(uint64_t addr_lo, uint64_t addr_hi, int resp)
+{
+  add_range(read_errors, &read_error_count, addr_lo, addr_hi, resp);
+}
+
+void mel_model_inject_write_error(uint64_t addr_lo, uint64_t addr_hi, int resp)
+{
+  add_range(write_errors, &write_error_count, addr_lo, addr_hi, resp);
+}
+
+void mel_model_clear_errors(void)
+{
+  read_error_count = 0;
+  write_error_count = 0;
+}
+
+static int touches_error(const error_range_t *list, int count, uint64_t lo, uint64_t bytes)
+{
+  int i;
+
+  for (i = 0; i < count; i++)
+    if (lo < list[i].hi && list[i].lo < lo + bytes && list[i].resp >= 2)
+      return 1;
+  return 0;
+}
+
+/* context table entries */
+
+static uint64_t entry_addr(uint32_t ctx)
+{
+  return ctx_table_base + ENTRY_BYTES * ctx;
+}
+
+static ctx_entry_t read_entry(uint32_t ctx)
+{
+  uint64_t addr = entry_addr(ctx);
+  uint32_t word6 = mel_model_mem_read32(addr + 0x18);
+  ctx_entry_t entry;
+
+  entry.area[0] = read64(addr);
+  entry.area[1] = read64(addr + 0x08);
+  entry.select = mel_model_mem_read32(addr + 0x10);
+  entry.fresh = mel_model_mem_read32(addr + 0x14);
+  entry.state = word6 & 3u;
+  entry.head_count = (word6 >> 8) & 0x3Fu;
+  entry.dim128 = (word6 >> 16) & 1u;
+  entry.fault_code = word6 >> 24;
+  entry.host_tag = mel_model_mem_read32(addr + 0x1C);
+  entry.commit_count = mel_model_mem_read32(addr + 0x20);
+  return entry;
+}
+
+static void store_entry(uint32_t ctx, const ctx_entry_t *entry)
+{
+  uint64_t addr = entry_addr(ctx);
+  uint64_t offset;
+
+  write64(addr, entry->area[0]);
+  write64(addr + 0x08, entry->area[1]);
+  mel_model_mem_write32(addr + 0x10, entry->select);
+  mel_model_mem_write32(addr + 0x14, entry->fresh);
+  mel_model_mem_write32(addr + 0x18, (entry->state & 3u) | ((entry->head_count & 0x3Fu) << 8) |
+                                         ((entry->dim128 & 1u) << 16) | (entry->fault_code << 24));
+  mel_model_mem_write32(addr + 0x1C, entry->host_tag);
+  mel_model_mem_write32(addr + 0x20, entry->commit_count);
+  for (offset = 0x24; offset < ENTRY_BYTES; offset += 4)
+    mel_model_mem_write32(addr + offset, 0);
+}
+
+/* on an injected table write error the shadow keeps the entry the engine
+   caches, which is the old entry marked FAULTED */
+static int commit_entry(uint32_t ctx, const ctx_entry_t *entry)
+{
+  if (touches_error(write_errors, write_error_count, entry_addr(ctx), ENTRY_BYTES)) {
+    ctx_entry_t faulted = read_entry(ctx);
+
+    faulted.state = CTX_FAULTED;
+    faulted.fault_code = CODE_TABLE_WRITE;
+    store_entry(ctx, &faulted);
+    return CODE_TABLE_WRITE;
+  }
+  store_entry(ctx, entry);
+  return CODE_OK;
+}
+
+static void fault_context(uint32_t ctx, ctx_entry_t entry, int code)
+{
+  entry.state = CTX_FAULTED;
+  entry.fault_code = (uint32_t)code;
+  commit_entry(ctx, &entry);
+}
+
+/* jobs */
+
+static job_t parse_descriptor(const uint32_t desc[16])
+{
+  job_t job;
+
+  job.ctx = desc[0] & 0xFFFFu;
+  job.slot = (desc[0] >> 16) & 7u;
+  job.head0 = desc[1] & 0x1Fu;
+  job.head_count = (desc[1] >> 8) & 0x3Fu;
+  job.tokens = (desc[1] >> 16) & 0x1FFFu;
+  job.host_tag = desc[2];
+  job.q = desc[4] | ((uint64_t)desc[5] << 32);
+  job.k = desc[6] | ((uint64_t)desc[7] << 32);
+  job.v = desc[8] | ((uint64_t)desc[9] << 32);
+  job.g = desc[10] | ((uint64_t)desc[11] << 32);
+  job.o = desc[12] | ((uint64_t)desc[13] << 32);
+  job.head_stride = desc[14];
+  job.token_stride = desc[15];
+  return job;
+}
+
+static int admission_check(const uint32_t desc[16], const job_t *job)
+{
+  if ((desc[0] & 0xFFF80000u) || (desc[1] & 0xE000C0E0u) || desc[3])
+    return CODE_BAD_DESC;
+  if (job->ctx >= num_contexts)
+    return CODE_BAD_CTX;
+  if (job->head_count == 0 || job->head0 + job->head_count > MAX_HEADS)
+    return CODE_BAD_HEADS;
+  if (job->tokens == 0 || job->tokens > MAX_TOKENS)
+    return CODE_BAD_TOKENS;
+  if (((job->q | job->k | job->v | job->g | job->o) & 63u) || (job->head_stride & 63u) ||
+      (job->token_stride & 63u))
+    return CODE_BAD_ALIGN;
+  return CODE_OK;
+}
+
+static int start_check(const job_t *job, const ctx_entry_t *entry, const mel_profile_t *profile)
+{
+  if (entry->state == CTX_INVALID)
+    return CODE_CTX_INVALID;
+  if (entry->state == CTX_SUSPENDED)
+    return CODE_CTX_SUSPENDED;
+  if (entry->state == CTX_FAULTED)
+    return CODE_CTX_FAULTED;
+  if (job->head0 + job->head_count > entry->head_count)
+    return CODE_HEAD_RANGE;
+  if (MEL_PROF_DIM128(profile->param0) != entry->dim128)
+    return CODE_DIM_MISMATCH;
+  return CODE_OK;
+}
+
+static uint64_t row_addr(const job_t *job, uint64_t base, uint32_t head, uint32_t token)
+{
+  return base + (head - job->head0) * job->head_stride + token * job->token_stride;
+}
+
+static uint64_t scalar_g_addr(const job_t *job, uint32_t head, uint32_t token)
+{
+  return job->g + ((uint64_t)(head - job->head0) * job->tokens + token) * 2;
+}
+
+static int input_read_error(const job_t *job, uint32_t head, uint32_t gating, uint64_t row_bytes)
+{
+  const error_range_t *list = read_errors;
+  uint32_t t;
+
+  for (t = 0; t < job->tokens; t++) {
+    if (touches_error(list, read_error_count, row_addr(job, job->q, head, t), row_bytes) ||
+        touches_error(list, read_error_count, row_addr(job, job->k, head, t), row_bytes) ||
+        touches_error(list, read_error_count, row_addr(job, job->v, head, t), row_bytes))
+      return 1;
+    if (gating == 2 && touches_error(list, read_error_count, row_addr(job, job->g, head, t), row_bytes))
+      return 1;
+    if (gating == 1 &&
+        touches_error(list, read_error_count, scalar_g_addr(job, head, t) & ~63ull, 64))
+      return 1;
+  }
+  return 0;
+}
+
+static int output_write_error(const job_t *job, uint32_t head, uint64_t row_bytes)
+{
+  uint32_t t;
+
+  for (t = 0; t < job->tokens; t++)
+    if (touches_error(write_errors, write_error_count, row_addr(job, job->o, head, t), row_bytes))
+      return 1;
+  return 0;
+}
+
+/* read errors rank above write errors, state above token data */
+static int job_access_error(const job_t *job, const ctx_entry_t *entry, uint32_t gating, uint32_t dim)
+{
+  uint64_t state_bytes = 4ull * dim * dim;
+  uint64_t row_bytes = 2ull * dim;
+  uint32_t head;
+
+  for (head = job->head0; head < job->head0 + job->head_count; head++) {
+    uint64_t source = entry->area[(entry->select >> head) & 1u];
+
+    if (((entry->fresh >> head) & 1u) == 0 &&
+        (touches_error(read_errors, read_error_count, source + HEAD_STATE_BYTES * head, state_bytes) ||
+         touches_error(read_errors, read_error_count, source + NORM_OFFSET + NORM_BLOCK_BYTES * head,
+                       4ull * dim)))
+      return CODE_STATE_READ;
+  }
+  for (head = job->head0; head < job->head0 + job->head_count; head++)
+    if (input_read_error(job, head, gating, row_bytes))
+      return CODE_INPUT_READ;
+  for (head = job->head0; head < job->head0 + job->head_count; head++) {
+    uint64_t target = entry->area[((entry->select >> head) & 1u) ^ 1u];
+
+    if (touches_error(write_errors, write_error_count, target + HEAD_STATE_BYTES * head, state_bytes) ||
+        touches_error(write_errors, write_error_count, target + NORM_OFFSET + NORM_BLOCK_BYTES * head,
+                      4ull * dim))
+      return CODE_STATE_WRITE;
+  }
+  for (head = job->head0; head < job->head0 + job->head_count; head++)
+    if (output_write_error(job, head, row_bytes))
+      return CODE_OUTPUT_WRITE;
+  return CODE_OK;
+}
+
+static uint32_t state[MAX_DIM * MAX_DIM];
+static uint32_t norm[MAX_DIM];
+
+static int run_head(const job_t *job, const mel_profile_t *profile, uint32_t head, uint32_t dim)
+{
+  uint32_t fmap = MEL_PROF_FMAP(profile->param0);
+  uint32_t gating = MEL_PROF_GATING(profile->param0);
+  int round_mode = (int)MEL_PROF_ROUND_TZ(profile->param0);
+  uint32_t tiles = dim / 16;
+  uint32_t q[MAX_DIM], k[MAX_DIM], v[MAX_DIM], a[MAX_DIM];
+  uint32_t readout[MAX_DIM];
+  uint32_t column[16];
+  int nonfinite = 0;
+  uint32_t t, i, j, r;
+
+  for (t = 0; t < job->tokens; t++) {
+    uint64_t q_row = row_addr(job, job->q, head, t);
+    uint64_t k_row = row_addr(job, job->k, head, t);
+    uint64_t v_row = row_addr(job, job->v, head, t);
+    uint64_t g_row = row_addr(job, job->g, head, t);
+    uint32_t scalar_decay = MEL_FP_ONE;
+    uint32_t reciprocal;
+
+    /* operands */
+    if (gating == 1)
+      scalar_decay = mel_model_exp(mel_model_bf16_to_fp32(read16(scalar_g_addr(job, head, t))));
+    for (i = 0; i < dim; i++) {
+      q[i] = mel_fmap_with_table(mel_model_bf16_to_fp32(read16(q_row + 2 * i)), (int)fmap, profile->table);
+      k[i] = mel_fmap_with_table(mel_model_bf16_to_fp32(read16(k_row + 2 * i)), (int)fmap, profile->table);
+      v[i] = mel_model_bf16_to_fp32(read16(v_row + 2 * i));
+      if (gating == 2)
+        a[i] = mel_model_exp(mel_model_bf16_to_fp32(read16(g_row + 2 * i)));
+      else
+        a[i] = scalar_decay;
+    }
+
+    /* state update and readout, row tile by row tile */
+    for (r = 0; r < tiles; r++) {
+      for (j = 0; j < dim; j++) {
+        uint32_t partial;
+
+        for (i = 0; i < 16; i++) {
+          uint32_t row = 16 * r + i;
+          uint32_t *element = &state[row * dim + j];
+
+          *element = fp_fma(a[row], *element, fp_mul(k[row], v[j]));
+          column[i] = fp_mul(q[row], *element);
+        }
+        partial = mel_tree16(column);
+        readout[j] = r == 0 ? partial : fp_add(readout[j], partial);
+      }
+    }
+
+    /* normalizer and output */
+    for (i = 0; i < dim; i++)
+      norm[i] = fp_fma(a[i], norm[i], k[i]);
+    reciprocal = mel_model_recip(mel_denominator(q, norm, (int)dim, profile->eps));
+    for (j = 0; j < dim; j++) {
+      uint32_t out = MEL_PROF_NORMALIZE(profile->param0) ? fp_mul(readout[j], reciprocal)
+                                                          : readout[j];
+
+      if ((out & 0x7F800000u) == 0x7F800000u)
+        nonfinite = 1;
+      write16(row_addr(job, job->o, head, t) + 2 * j, mel_model_fp32_to_bf16(out, round_mode));
+    }
+  }
+  return nonfinite;
+}
+
+static void load_head(uint64_t area, uint32_t head, uint32_t dim, int fresh)
+{
+  uint32_t i;
+
+  for (i = 0; i < dim * dim; i++)
+    state[i] = fresh ? 0 : mel_model_mem_read32(area + HEAD_STATE_BYTES * head + 4ull * i);
+  for (i = 0; i < dim; i++)
+    norm[i] = fresh ? 0 : mel_model_mem_read32(area + NORM_OFFSET + NORM_BLOCK_BYTES * head + 4ull * i);
+}
+
+static void store_head(uint64_t area, uint32_t head, uint32_t dim)
+{
+  uint32_t i;
+
+  for (i = 0; i < dim * dim; i++)
+    mel_model_mem_write32(area + HEAD_STATE_BYTES * head + 4ull * i, state[i]);
+  for (i = 0; i < dim; i++)
+    mel_model_mem_write32(area + NORM_OFFSET + NORM_BLOCK_BYTES * head + 4ull * i, norm[i]);
+}
+
+static void fill_record(uint32_t record[4], const job_t *job, int code, int nonfinite, int version)
+{
+  record[0] = job->host_tag;
+  record[1] = ((uint32_t)code & 0xFFu) | ((uint32_t)(nonfinite != 0) << 8) | (RECORD_JOB << 12);
+  record[2] = (job->ctx & 0xFFFFu) | (job->slot << 16) | (job->head0 << 19) | (job->head_count << 24);
+  record[3] = ((uint32_t)version & 0xFFFFu) | ((job->tokens & 0x1FFFu) << 16);
+}
+
+int mel_model_run_job(const uint32_t desc[16], int version, uint32_t record[4])
+{
+  job_t job = parse_descriptor(desc);
+  const mel_profile_t *profile;
+  ctx_entry_t entry;
+  ctx_entry_t updated;
+  uint32_t dim;
+  uint32_t head;
+  int nonfinite = 0;
+  int code;
+
+  /* admission */
+  code = admission_check(desc, &job);
+  if (code != CODE_OK) {
+    fill_record(record, &job, code, 0, 0);
+    return code;
+  }
+  profile = version > 0 ? mel_profile_find((int)job.slot, version) : NULL;
+  if (!profile) {
+    fill_record(record, &job, CODE_BAD_PROFILE, 0, 0);
+    return CODE_BAD_PROFILE;
+  }
+
+  /* start */
+  entry = read_entry(job.ctx);
+  code = start_check(&job, &entry, profile);
+  if (code != CODE_OK) {
+    fill_record(record, &job, code, 0, version);
+    return code;
+  }
+  dim = MEL_PROF_DIM128(profile->param0) ? 128 : 64;
+
+  /* injected bus errors */
+  code = job_access_error(&job, &entry, MEL_PROF_GATING(profile->param0), dim);
+  if (code != CODE_OK) {
+    fault_context(job.ctx, entry, code);
+    fill_record(record, &job, code, 0, version);
+    return code;
+  }
+
+  /* heads */
+  updated = entry;
+  for (head = job.head0; head < job.head0 + job.head_count; head++) {
+    uint32_t select = (entry.select >> head) & 1u;
+
+    load_head(entry.area[select], head, dim, (entry.fresh >> head) & 1u);
+    nonfinite |= run_head(&job, profile, head, dim);
+    store_head(entry.area[select ^ 1u], head, dim);
+    updated.select ^= 1u << head;
+    updated.fresh &= ~(1u << head);
+  }
+
+  /* commit */
+  updated.host_tag = job.host_tag;
+  updated.commit_count = entry.commit_count + 1;
+  code = commit_entry(job.ctx, &updated);
+  fill_record(record, &job, code, nonfinite, version);
+  return code;
+}
+
+/* context commands */
+
+static int state_code(uint32_t state)
+{
+  switch (state) {
+  case CTX_SUSPENDED:
+    return CODE_CTX_SUSPENDED;
+  case CTX_FAULTED:
+    return CODE_CTX_FAULTED;
+  default:
+    return CODE_CTX_INVALID;
+  }
+}
+
+static int migrate(uint32_t ctx, ctx_entry_t entry, uint64_t new_a, uint64_t new_b)
+{
+  uint64_t state_bytes = entry.dim128 ? 65536ull : 16384ull;
+  uint64_t norm_bytes = entry.dim128 ? 512ull : 256ull;
+  uint32_t head;
+  uint64_t offset;
+
+  /* injected bus errors */
+  for (head = 0; head < MAX_HEADS; head++) {
+    uint64_t source = entry.area[(entry.select >> head) & 1u];
+
+    if ((entry.fresh >> head) & 1u)
+      continue;
+    if (touches_error(read_errors, read_error_count, source + HEAD_STATE_BYTES * head, state_bytes) ||
+        touches_error(read_errors, read_error_count, source + NORM_OFFSET + NORM_BLOCK_BYTES * head,
+                      norm_bytes)) {
+      fault_context(ctx, entry, CODE_STATE_READ);
+      return CODE_STATE_READ;
+    }
+  }
+  for (head = 0; head < MAX_HEADS; head++) {
+    if ((entry.fresh >> head) & 1u)
+      continue;
+    if (touches_error(write_errors, write_error_count, new_a + HEAD_STATE_BYTES * head, state_bytes) ||
+        touches_error(write_errors, write_error_count, new_a + NORM_OFFSET + NORM_BLOCK_BYTES * head,
+                      norm_bytes)) {
+      fault_context(ctx, entry, CODE_STATE_WRITE);
+      return CODE_STATE_WRITE;
+    }
+  }
+
+  /* copy */
+  for (head = 0; head < MAX_HEADS; head++) {
+    uint64_t source = entry.area[(entry.select >> head) & 1u];
+
+    if ((entry.fresh >> head) & 1u)
+      continue;
+    for (offset = 0; offset < state_bytes; offset += 4)
+      mel_model_mem_write32(new_a + HEAD_STATE_BYTES * head + offset,
+                            mel_model_mem_read32(source + HEAD_STATE_BYTES * head + offset));
+    for (offset = 0; offset < norm_bytes; offset += 4)
+      mel_model_mem_write32(new_a + NORM_OFFSET + NORM_BLOCK_BYTES * head + offset,
+                            mel_model_mem_read32(source + NORM_OFFSET + NORM_BLOCK_BYTES * head + offset));
+  }
+
+  entry.area[0] = new_a;
+  entry.area[1] = new_b;
+  entry.select = 0;
+  return commit_entry(ctx, &entry);
+}
+
+int mel_model_run_cmd(const uint32_t cmd[8], uint32_t record[4])
+{
+  uint32_t ctx = cmd[0] & 0xFFFFu;
+  uint64_t new_a = (cmd[1] & 0xFFFFF000u) | ((uint64_t)cmd[2] << 32);
+  uint64_t new_b = (cmd[3] & 0xFFFFF000u) | ((uint64_t)cmd[4] << 32);
+  uint32_t config = cmd[5];
+  uint32_t opcode = cmd[7] & 0xFu;
+  int all = (cmd[7] >> 8) & 1u;
+  ctx_entry_t entry;
+  int code = CODE_OK;
+
+  record[0] = cmd[6];
+  record[2] = ctx;
+  record[3] = 0;
+
+  if (opcode < CMD_RESET || opcode > CMD_INVALIDATE) {
+    code = CODE_BAD_CMD;
+  } else if (!(opcode == CMD_INVALIDATE && all) && ctx >= num_contexts) {
+    code = CODE_BAD_CTX;
+  } else {
+    entry = read_entry(ctx);
+    switch (opcode) {
+    case CMD_RESET:
+      if ((config & 0x3Fu) == 0 || (config & 0x3Fu) > MAX_HEADS) {
+        code = CODE_BAD_CMD;
+        break;
+      }
+      if ((config >> 9) & 1u) {
+        entry.area[0] = new_a;
+        entry.area[1] = new_b;
+      }
+      entry.state = CTX_ACTIVE;
+      entry.head_count = config & 0x3Fu;
+      entry.dim128 = (config >> 8) & 1u;
+      entry.select = 0;
+      entry.fresh = 0xFFFFFFFFu;
+      entry.fault_code = 0;
+      entry.commit_count = 0;
+      entry.host_tag = cmd[6];
+      code = commit_entry(ctx, &entry);
+      break;
+    case CMD_DELETE:
+      entry.state = CTX_INVALID;
+      code = commit_entry(ctx, &entry);
+      break;
+    case CMD_SUSPEND:
+      if (entry.state != CTX_ACTIVE) {
+        code = state_code(entry.state);
+        break;
+      }
+      entry.state = CTX_SUSPENDED;
+      code = commit_entry(ctx, &entry);
+      break;
+    case CMD_RESUME:
+      if (entry.state != CTX_SUSPENDED && entry.state != CTX_FAULTED) {
+        code = CODE_CTX_INVALID;
+        break;
+      }
+      entry.state = CTX_ACTIVE;
+      code = commit_entry(ctx, &entry);
+      break;
+    case CMD_MIGRATE:
+      if (entry.state == CTX_INVALID) {
+        code = CODE_CTX_INVALID;
+        break;
+      }
+      code = migrate(ctx, entry, new_a, new_b);
+      break;
+    default:
+      if (!all && entry.state == CTX_INVALID)
+        code = CODE_CTX_INVALID;
+      break;
+    }
+  }
+
+  record[1] = ((uint32_t)code & 0xFFu) |
+              ((uint32_t)(opcode == CMD_INVALIDATE ? RECORD_FENCE : RECORD_COMMAND) << 12);
+  return code;
+}

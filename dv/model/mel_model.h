@@ -1,0 +1,46 @@
+#ifndef MEL_MODEL_H
+#define MEL_MODEL_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* shadow memory */
+void mel_model_reset(void);
+void mel_model_mem_write8(uint64_t addr, uint8_t data);
+uint8_t mel_model_mem_read8(uint64_t addr);
+void mel_model_mem_write32(uint64_t addr, uint32_t data);
+uint32_t mel_model_mem_read32(uint64_t addr);
+
+/* mirrored configuration */
+void mel_model_set_ctx_table_base(uint64_t base);
+void mel_model_set_num_contexts(int count);
+void mel_model_profile_set(int slot, int version, uint32_t param0, uint32_t eps_bits);
+void mel_model_profile_set_table(int slot, int version, int index, uint32_t value);
+void mel_model_inject_read_error(uint64_t addr_lo, uint64_t addr_hi, int resp);
+void mel_model_inject_write_error(uint64_t addr_lo, uint64_t addr_hi, int resp);
+void mel_model_clear_errors(void);
+
+/* jobs and context commands */
+int mel_model_run_job(const uint32_t desc[16], int version, uint32_t record[4]);
+int mel_model_run_cmd(const uint32_t cmd[8], uint32_t record[4]);
+
+/* fp32 operations */
+uint32_t mel_model_fp_mul(uint32_t a, uint32_t b);
+uint32_t mel_model_fp_add(uint32_t a, uint32_t b);
+uint32_t mel_model_fp_fma(uint32_t a, uint32_t b, uint32_t c);
+
+/* conversions and functions */
+uint32_t mel_model_bf16_to_fp32(uint32_t h);
+uint32_t mel_model_fp32_to_bf16(uint32_t f, int mode);
+uint32_t mel_model_exp(uint32_t g);
+uint32_t mel_model_fmap(uint32_t x, int kind, int slot, int version);
+uint32_t mel_model_recip(uint32_t d);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

@@ -1,0 +1,2 @@
+dv/tb/mel_model_dpi.sv
+dv/model/tb_model_dpi.sv
