@@ -538,7 +538,10 @@ Record i of completion ring n is the 16 bytes at CQ_BASE + 16 * i.
      - reserved, written 0
 
 A descriptor whose read failed has no fields, so its record carries the
-code, phase, ring and ring index and zeros elsewhere. Every fetched
+code, phase, ring and ring index and zeros elsewhere. A job that fails an
+admission check has version 0 in its record, and one that fails a start
+check has the version it took. A command's record carries CMD_TAG, the
+context, the code, the phase and the kind, with zeros elsewhere. Every fetched
 descriptor and every queued command yields exactly one record, except
 while the target completion ring is faulted (section Errors). Records are
 placed in the order the jobs retire, the ring index is assigned when the
@@ -752,9 +755,17 @@ named by CMD_POST. No command waits for a context to be unpinned.
        ALL, waits for every older entry and rereads every cached entry.
        Completes with a fence record once the reads are done
 
-A command on a context whose state does not allow it (RESUME of an ACTIVE
-context, SUSPEND, MIGRATE or INVALIDATE of an INVALID one) completes with
-CTX_INVALID or the state's code and changes nothing. An aborted job that
+A command on a context at or beyond the context count completes with
+BAD_CTX. A command on a context whose state does not allow it completes
+with the code of that state (CTX_INVALID, CTX_SUSPENDED or CTX_FAULTED) and
+changes nothing: SUSPEND needs ACTIVE, RESUME needs SUSPENDED or FAULTED
+(RESUME of an ACTIVE context gives CTX_INVALID), MIGRATE needs any state
+but INVALID. DELETE of an INVALID context succeeds. RESET clears the fault
+code. MIGRATE copies 4d^2 bytes of state and 4d bytes of ``z`` for every
+non-FRESH head and keeps the FRESH bits, the host tag and the commit count.
+INVALIDATE of one context completes with CTX_INVALID when the entry read
+from memory is INVALID, and then drops it from the cache. INVALIDATE with
+ALL always succeeds. An aborted job that
 has not started completes at once with ABORTED. One that has started stops
 issuing passes, discards its pages without writing them back, waits for all
 its outstanding reads and writes, and completes with ABORTED, so the
@@ -764,6 +775,37 @@ then issues INVALIDATE.
 
 Errors
 ------
+
+Completion codes:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 28 60
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0x00
+     - OK
+     - success
+   * - 0x01 to 0x06
+     - BAD_DESC to BAD_PROFILE
+     - admission checks (section Validation)
+   * - 0x07
+     - BAD_CMD
+     - unknown command opcode, or a RESET head count of 0 or above 32
+   * - 0x08 to 0x0C
+     - CTX_INVALID to DIM_MISMATCH
+     - start checks (section Validation)
+   * - 0x10 to 0x16
+     - DESC_READ to TABLE_WRITE
+     - AXI errors, below
+   * - 0x18
+     - ABORTED
+     - aborted by RESET or DELETE
+   * - 0x19
+     - SQ_HALTED
+     - not run because its submission ring halted
 
 .. list-table::
    :header-rows: 1
@@ -813,7 +855,13 @@ Errors
 
 Other contexts keep running through every case but the watchdog fault. A
 failed job writes its context's table entry with state FAULTED and the
-code. FAULTED clears with RESUME or RESET. A job completes only after every
+code, and leaves the selects unchanged. Its output tensor, the areas it
+wrote and its NONFINITE flag are undefined. When a job meets several
+errors, its record carries the first that the engine observed. A read or
+write error counts for a job only when it hits bytes that the job uses:
+4d^2 bytes of state and 4d bytes of ``z`` per head, 2d bytes per token row,
+and the beat that holds a scalar g. No g is read when gating is none, and
+the areas of a FRESH head are never read. FAULTED clears with RESUME or RESET. A job completes only after every
 read and write it issued has returned, so no late write of a failed job can
 land in an area that a later job uses.
 
@@ -939,8 +987,10 @@ The comparison ``x > 0`` is taken on the value of the pattern, so a
 positive subnormal passes ReLU unchanged and is read as zero later.
 
 For the quadratic map the segment is ``s = floor(4x + 32)`` taken on the
-exact value of ``x`` and clamped to 0..63, so the segments are 0.25 wide
-and cover -8 to 8. Then ``t = add(x, -(s/4 - 8))``, and ``c0``, ``c1``,
+exact value of the pattern ``x`` (so a negative subnormal falls in segment
+31) and clamped to 0..63, so the segments are 0.25 wide and cover -8 to 8.
+Then ``t = add(x, 8 - s/4)``, where the constant ``8 - s/4`` is exact and is
++0 for segment 32, and ``c0``, ``c1``,
 ``c2`` are the FP32 coefficients at words ``3s``, ``3s + 1`` and ``3s + 2``
 of the profile's table. A NaN input gives the canonical NaN; infinities
 take the end segments and follow the FP32 rules.
@@ -1034,7 +1084,8 @@ balanced tree over each group of 16 (``U_r`` for rows ``16r`` to
 epsilon.
 
 A denominator below epsilon is replaced by epsilon: when ``D`` is not a NaN
-and ``D < eps``, ``D = eps``. This covers negative and zero sums, which can
+and ``D < eps``, ``D = eps``. The comparison is on the values of the
+patterns, with -0 equal to +0. This covers negative and zero sums, which can
 occur with the identity map. A NaN ``D`` stays NaN.
 
 Reciprocal
