@@ -1,0 +1,4 @@
+rtl/mel_pkg.sv
+rtl/mel_fifo.sv
+rtl/mel_ctx.sv
+dv/unit/ctx/tb_ctx.sv
