@@ -1,0 +1,1314 @@
+module tb_sched;
+  import mel_pkg::*;
+
+  localparam mel_cfg_t CFG = MEL_CFG_DEFAULT;
+  localparam int unsigned NumJobs = CFG.num_jobs;
+  localparam int unsigned NumPages = CFG.num_pages;
+  localparam int unsigned MaxSubs = 256;
+  localparam int unsigned NumCtx = 16;
+  localparam int unsigned ArrayHold = 6;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint unsigned cycle = 0;
+  int unsigned errors = 0;
+  longint unsigned watchdog = 200000;
+  string test_name = "decode";
+
+  always #5 clk = ~clk;
+
+  // dut ports
+  mel_ctrl_t ctrl;
+  logic fatal;
+  logic idle;
+  logic alloc_ready;
+  logic [MEL_JOB_W-1:0] alloc_idx;
+  logic alloc_valid;
+  mel_alloc_t alloc;
+  logic [MEL_NUM_SQ-1:0] sq_halted;
+  logic rd_beat_valid;
+  mel_rd_beat_t rd_beat;
+  logic rd_done_valid;
+  mel_rd_done_t rd_done;
+  logic [15:0] page_rd_busy;
+  logic prof_acq_valid;
+  logic [MEL_SLOT_W-1:0] prof_acq_slot;
+  mel_prof_acq_t prof_acq;
+  logic prof_rel_valid;
+  logic [MEL_BUF_W-1:0] prof_rel_buf;
+  mel_prof_params_t prof_params[MEL_NUM_BUFS];
+  logic ctx_lookup_valid;
+  logic ctx_lookup_ready;
+  mel_ctx_lookup_t ctx_lookup;
+  logic ctx_lookup_rsp_valid;
+  mel_ctx_lookup_rsp_t ctx_lookup_rsp;
+  logic [MEL_CSLOT_W-1:0] ctx_read_cslot;
+  mel_ctx_fields_t ctx_read_fields;
+  logic ctx_read_valid;
+  logic ctxu_valid;
+  logic ctxu_ready;
+  mel_ctxu_t ctxu;
+  logic ctxu_rsp_valid;
+  mel_ctxu_rsp_t ctxu_rsp;
+  logic ctx_unpin_valid;
+  logic [MEL_CSLOT_W-1:0] ctx_unpin_cslot;
+  logic fill_req_valid;
+  logic fill_req_ready;
+  mel_rd_req_t fill_req;
+  logic page_setup_valid;
+  mel_page_setup_t page_setup;
+  logic task_valid;
+  logic task_ready;
+  mel_task_t task_cmd;
+  logic [15:0] page_abort;
+  logic [15:0] opnd_ready;
+  logic array_pass_ready;
+  logic norm_pass_ready;
+  logic [15:0] page_hold;
+  logic pass_start;
+  mel_pass_t pass;
+  logic pass_done_valid;
+  logic [MEL_PAGE_W-1:0] pass_done_page;
+  logic norm_done_valid;
+  logic [MEL_PAGE_W-1:0] norm_done_page;
+  logic spill_valid;
+  logic sbuf_spill_ready;
+  logic norm_spill_ready;
+  mel_spill_t spill;
+  logic sbuf_spill_done_valid;
+  logic [MEL_PAGE_W-1:0] sbuf_spill_done_page;
+  logic norm_spill_done_valid;
+  logic [MEL_PAGE_W-1:0] norm_spill_done_page;
+  logic [31:0] job_wr_busy;
+  logic job_clear_valid;
+  logic [MEL_JOB_W-1:0] job_clear_job;
+  logic job_err_valid;
+  mel_job_err_t job_err;
+  logic [31:0] job_failed;
+  logic rec_valid;
+  logic rec_ready;
+  mel_rec_req_t rec;
+  logic rec_done_valid;
+  mel_rec_done_t rec_done;
+
+  mel_sched #(
+      .CFG(CFG)
+  ) dut (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .ctrl                 (ctrl),
+      .fatal                (fatal),
+      .idle                 (idle),
+      .alloc_ready          (alloc_ready),
+      .alloc_idx            (alloc_idx),
+      .alloc_valid          (alloc_valid),
+      .alloc                (alloc),
+      .sq_halted            (sq_halted),
+      .rd_beat_valid        (rd_beat_valid),
+      .rd_beat              (rd_beat),
+      .rd_done_valid        (rd_done_valid),
+      .rd_done              (rd_done),
+      .page_rd_busy         (page_rd_busy),
+      .prof_acq_valid       (prof_acq_valid),
+      .prof_acq_slot        (prof_acq_slot),
+      .prof_acq             (prof_acq),
+      .prof_rel_valid       (prof_rel_valid),
+      .prof_rel_buf         (prof_rel_buf),
+      .prof_params          (prof_params),
+      .ctx_lookup_valid     (ctx_lookup_valid),
+      .ctx_lookup_ready     (ctx_lookup_ready),
+      .ctx_lookup           (ctx_lookup),
+      .ctx_lookup_rsp_valid (ctx_lookup_rsp_valid),
+      .ctx_lookup_rsp       (ctx_lookup_rsp),
+      .ctx_read_cslot       (ctx_read_cslot),
+      .ctx_read_fields      (ctx_read_fields),
+      .ctx_read_valid       (ctx_read_valid),
+      .ctxu_valid           (ctxu_valid),
+      .ctxu_ready           (ctxu_ready),
+      .ctxu                 (ctxu),
+      .ctxu_rsp_valid       (ctxu_rsp_valid),
+      .ctxu_rsp             (ctxu_rsp),
+      .ctx_unpin_valid      (ctx_unpin_valid),
+      .ctx_unpin_cslot      (ctx_unpin_cslot),
+      .fill_req_valid       (fill_req_valid),
+      .fill_req_ready       (fill_req_ready),
+      .fill_req             (fill_req),
+      .page_setup_valid     (page_setup_valid),
+      .page_setup           (page_setup),
+      .task_valid           (task_valid),
+      .task_ready           (task_ready),
+      .task_cmd             (task_cmd),
+      .page_abort           (page_abort),
+      .opnd_ready           (opnd_ready),
+      .array_pass_ready     (array_pass_ready),
+      .norm_pass_ready      (norm_pass_ready),
+      .page_hold            (page_hold),
+      .pass_start           (pass_start),
+      .pass                 (pass),
+      .pass_done_valid      (pass_done_valid),
+      .pass_done_page       (pass_done_page),
+      .norm_done_valid      (norm_done_valid),
+      .norm_done_page       (norm_done_page),
+      .spill_valid          (spill_valid),
+      .sbuf_spill_ready     (sbuf_spill_ready),
+      .norm_spill_ready     (norm_spill_ready),
+      .spill                (spill),
+      .sbuf_spill_done_valid(sbuf_spill_done_valid),
+      .sbuf_spill_done_page (sbuf_spill_done_page),
+      .norm_spill_done_valid(norm_spill_done_valid),
+      .norm_spill_done_page (norm_spill_done_page),
+      .job_wr_busy          (job_wr_busy),
+      .job_clear_valid      (job_clear_valid),
+      .job_clear_job        (job_clear_job),
+      .job_err_valid        (job_err_valid),
+      .job_err              (job_err),
+      .job_failed           (job_failed),
+      .rec_valid            (rec_valid),
+      .rec_ready            (rec_ready),
+      .rec                  (rec),
+      .rec_done_valid       (rec_done_valid),
+      .rec_done             (rec_done)
+  );
+
+  // submissions and their expected outcome
+  typedef struct {
+    bit              is_cmd;
+    int              sq;
+    int              cq;
+    int              sq_index;
+    mel_desc_t       desc;
+    mel_cmd_t        cmd;
+    bit              desc_err;
+    int              fill_err_head;
+    bit              wr_err;
+    mel_err_e        exp_code;
+    bit              may_abort;
+    mel_ctx_fields_t start;
+    bit              dim128;
+  } sub_t;
+
+  sub_t subs[MaxSubs];
+  int num_subs = 0;
+
+  // runtime bookkeeping per submission
+  bit sub_alloc[MaxSubs];
+  bit sub_recorded[MaxSubs];
+  bit sub_done[MaxSubs];
+  bit sub_retired[MaxSubs];
+  bit sub_committed[MaxSubs];
+  bit sub_started[MaxSubs];
+  bit sub_admitted[MaxSubs];
+  mel_err_e sub_code[MaxSubs];
+  int sub_entry[MaxSubs];
+  logic [31:0] sub_fills_state[MaxSubs];
+  logic [31:0] sub_fills_z[MaxSubs];
+  logic [31:0] sub_spilled[MaxSubs];
+  int entry_sub[32];
+  int next_alloc = 0;
+  int last_admitted = -1;
+
+  // reference state of every context, advanced in submission order
+  mel_ctx_fields_t ref_ctx[NumCtx];
+  bit ref_unknown[NumCtx];
+
+  // profile slots
+  bit slot_committed[MEL_NUM_SLOTS];
+  bit slot_dim128[MEL_NUM_SLOTS];
+  mel_gate_e slot_gating[MEL_NUM_SLOTS];
+  int buf_count[MEL_NUM_BUFS];
+
+  function automatic logic [MEL_BUF_W-1:0] slot_buf(int slot);
+    return MEL_BUF_W'(slot * 4 + 1);
+  endfunction
+
+  always_comb begin
+    prof_acq.committed = slot_committed[prof_acq_slot];
+    prof_acq.buf_idx = slot_buf(int'(prof_acq_slot));
+    prof_acq.version = slot_committed[prof_acq_slot] ? MEL_VER_W'(prof_acq_slot + 3) : '0;
+    prof_acq.params = '0;
+    prof_acq.params.dim128 = slot_dim128[prof_acq_slot];
+    prof_acq.params.gating = slot_gating[prof_acq_slot];
+    for (int b = 0; b < MEL_NUM_BUFS; b++) begin
+      prof_params[b] = '0;
+      prof_params[b].dim128 = slot_dim128[b/4];
+    end
+  end
+
+  // context cache model
+  mel_ctx_fields_t table_ctx[NumCtx];
+  int cslot_ctx[MEL_CACHE_ENTRIES];
+  int cslot_pins[MEL_CACHE_ENTRIES];
+
+  always_comb begin
+    ctx_read_valid  = cslot_ctx[ctx_read_cslot] >= 0;
+    ctx_read_fields = ctx_read_valid ? table_ctx[cslot_ctx[ctx_read_cslot]] : '0;
+  end
+
+  // expected context checks, mirroring the job flow in order
+  function automatic mel_err_e desc_check(mel_desc_t d);
+    if (d.rsvd0 != 0 || d.rsvd1a != 0 || d.rsvd1b != 0 || d.rsvd1c != 0 || d.rsvd3 != 0)
+      return MEL_ERR_BAD_DESC;
+    if (int'(d.ctx) >= int'(CFG.num_ctx)) return MEL_ERR_BAD_CTX;
+    if (d.head_count == 0 || int'(d.head0) + int'(d.head_count) > 32) return MEL_ERR_BAD_HEADS;
+    if (d.tokens == 0 || int'(d.tokens) > 4096) return MEL_ERR_BAD_TOKENS;
+    if ((d.q_addr % 64) != 0 || (d.k_addr % 64) != 0 || (d.v_addr % 64) != 0 ||
+        (d.g_addr % 64) != 0 || (d.o_addr % 64) != 0 || (d.head_stride % 64) != 0 ||
+        (d.token_stride % 64) != 0)
+      return MEL_ERR_BAD_ALIGN;
+    if (!slot_committed[d.slot]) return MEL_ERR_BAD_PROFILE;
+    return MEL_ERR_OK;
+  endfunction
+
+  bit sq_halt_ref[MEL_NUM_SQ];
+
+  function automatic void reference(int s);
+    sub_t u;
+    int   c;
+    u = subs[s];
+    u.may_abort = 0;
+    if (u.is_cmd) begin
+      c = int'(u.cmd.ctx);
+      u.exp_code = MEL_ERR_OK;
+      if (!(u.cmd.op inside {MEL_CMD_RESET, MEL_CMD_DELETE, MEL_CMD_SUSPEND, MEL_CMD_RESUME,
+                             MEL_CMD_INVALIDATE})) begin
+        u.exp_code = MEL_ERR_BAD_CMD;
+      end else if (u.cmd.op == MEL_CMD_INVALIDATE) begin
+        u.exp_code = MEL_ERR_OK;
+      end else begin
+        if (u.cmd.op inside {MEL_CMD_RESET, MEL_CMD_DELETE}) begin
+          for (int k = 0; k < s; k++) begin
+            if (!subs[k].is_cmd && int'(subs[k].desc.ctx) == c &&
+                subs[k].exp_code == MEL_ERR_OK) begin
+              subs[k].may_abort = 1;
+            end
+          end
+        end
+        unique case (u.cmd.op)
+          MEL_CMD_RESUME, MEL_CMD_SUSPEND: begin
+            if (ref_ctx[c].state == MEL_CTX_INVALID) u.exp_code = MEL_ERR_CTX_INVALID;
+            else ref_ctx[c].state = u.cmd.op == MEL_CMD_RESUME ? MEL_CTX_ACTIVE : MEL_CTX_SUSPENDED;
+            if (u.cmd.op == MEL_CMD_RESUME && u.exp_code == MEL_ERR_OK) ref_ctx[c].fault_code = 0;
+          end
+          MEL_CMD_DELETE: ref_ctx[c].state = MEL_CTX_INVALID;
+          default: begin
+            if (u.cmd.new_areas) begin
+              ref_ctx[c].area_a = u.cmd.area_a;
+              ref_ctx[c].area_b = u.cmd.area_b;
+            end
+            ref_ctx[c].select = 0;
+            ref_ctx[c].fresh = '1;
+            ref_ctx[c].state = MEL_CTX_ACTIVE;
+            ref_ctx[c].head_count = u.cmd.head_count;
+            ref_ctx[c].dim128 = u.cmd.dim128;
+            ref_ctx[c].fault_code = 0;
+            ref_ctx[c].host_tag = 0;
+            ref_ctx[c].commit_count = 0;
+            ref_unknown[c] = 0;
+          end
+        endcase
+      end
+      subs[s] = u;
+      return;
+    end
+    if (u.desc_err) begin
+      u.exp_code = MEL_ERR_DESC_READ;
+      sq_halt_ref[u.sq] = 1;
+      subs[s] = u;
+      return;
+    end
+    if (sq_halt_ref[u.sq]) begin
+      u.exp_code = MEL_ERR_SQ_HALTED;
+      subs[s] = u;
+      return;
+    end
+    u.exp_code = desc_check(u.desc);
+    u.dim128   = slot_dim128[u.desc.slot];
+    if (u.exp_code == MEL_ERR_OK) begin
+      c = int'(u.desc.ctx);
+      u.start = ref_ctx[c];
+      if (ref_ctx[c].state == MEL_CTX_INVALID) u.exp_code = MEL_ERR_CTX_INVALID;
+      else if (ref_ctx[c].state == MEL_CTX_SUSPENDED) u.exp_code = MEL_ERR_CTX_SUSPENDED;
+      else if (ref_ctx[c].state == MEL_CTX_FAULTED) u.exp_code = MEL_ERR_CTX_FAULTED;
+      else if (int'(u.desc.head0) + int'(u.desc.head_count) > int'(ref_ctx[c].head_count))
+        u.exp_code = MEL_ERR_HEAD_RANGE;
+      else if (u.dim128 != ref_ctx[c].dim128) u.exp_code = MEL_ERR_DIM_MISMATCH;
+      if (u.exp_code == MEL_ERR_OK) begin
+        if (u.fill_err_head >= 0 || u.wr_err) begin
+          u.exp_code = u.fill_err_head >= 0 ? MEL_ERR_STATE_READ : MEL_ERR_STATE_WRITE;
+          ref_ctx[c].state = MEL_CTX_FAULTED;
+          ref_ctx[c].fault_code = u.exp_code;
+        end else begin
+          for (int h = 0; h < int'(u.desc.head_count); h++) begin
+            ref_ctx[c].select[int'(u.desc.head0)+h] = ~ref_ctx[c].select[int'(u.desc.head0)+h];
+            ref_ctx[c].fresh[int'(u.desc.head0)+h]  = 1'b0;
+          end
+          ref_ctx[c].host_tag = u.desc.host_tag;
+          ref_ctx[c].commit_count = ref_ctx[c].commit_count + 1;
+        end
+      end
+    end
+    subs[s] = u;
+  endfunction
+
+  // submission builders
+  function automatic int add_job(int sq, int ctx, int slot, int head0, int heads, int tokens);
+    sub_t u;
+    u = '{default: 0, exp_code: MEL_ERR_OK};
+    u.is_cmd = 0;
+    u.sq = sq;
+    u.cq = sq;
+    u.sq_index = num_subs;
+    u.fill_err_head = -1;
+    u.desc = '0;
+    u.desc.ctx = 16'(ctx);
+    u.desc.slot = 3'(slot);
+    u.desc.head0 = 5'(head0);
+    u.desc.head_count = 6'(heads);
+    u.desc.tokens = 13'(tokens);
+    u.desc.host_tag = 32'h1000 + 32'(num_subs);
+    u.desc.q_addr = 64'h1_0000_0000 + 64'(num_subs) * 64'h10_0000;
+    u.desc.k_addr = 64'h2_0000_0000 + 64'(num_subs) * 64'h10_0000;
+    u.desc.v_addr = 64'h3_0000_0000 + 64'(num_subs) * 64'h10_0000;
+    u.desc.g_addr = 64'h4_0000_0000 + 64'(num_subs) * 64'h10_0000;
+    u.desc.o_addr = 64'h5_0000_0000 + 64'(num_subs) * 64'h10_0000;
+    u.desc.head_stride = 32'h4000;
+    u.desc.token_stride = 32'h40 * 32'(heads);
+    subs[num_subs] = u;
+    num_subs++;
+    return num_subs - 1;
+  endfunction
+
+  function automatic int add_cmd(mel_cmd_op_e op, int ctx, int cq);
+    sub_t u;
+    u = '{default: 0, exp_code: MEL_ERR_OK};
+    u.is_cmd = 1;
+    u.cq = cq;
+    u.fill_err_head = -1;
+    u.cmd = '0;
+    u.cmd.op = op;
+    u.cmd.ctx = 16'(ctx);
+    u.cmd.cq = 2'(cq);
+    u.cmd.tag = 32'h9000 + 32'(num_subs);
+    u.cmd.head_count = 6'd32;
+    u.cmd.dim128 = 1'b1;
+    subs[num_subs] = u;
+    num_subs++;
+    return num_subs - 1;
+  endfunction
+
+  // timed events of the behavioural neighbours
+  typedef struct {
+    longint unsigned due;
+    int kind;
+    int a;
+    int b;
+    int c;
+  } event_t;
+
+  localparam int EvDescBeat = 0;
+  localparam int EvDescDone = 1;
+  localparam int EvFillDone = 2;
+  localparam int EvLookupRsp = 3;
+  localparam int EvCtxuRsp = 4;
+  localparam int EvRecDone = 5;
+  localparam int EvSbufDone = 6;
+  localparam int EvNormSpillDone = 7;
+  localparam int EvWriteB = 8;
+
+  event_t events[$];
+  event_t posted[$];
+  event_t pass_q[$];
+  event_t norm_q[$];
+
+  function automatic void post(int kind, int delay, int a, int b, int c);
+    event_t e;
+    e.due = cycle + longint'(delay);
+    e.kind = kind;
+    e.a = a;
+    e.b = b;
+    e.c = c;
+    posted.push_back(e);
+  endfunction
+
+  // page and head-task model
+  bit page_used[16];
+  int page_sub[16];
+  int page_head[16];
+  bit page_task[16];
+  bit page_clear[16];
+  bit page_dim[16];
+  int page_tokens[16];
+  int page_passes[16];
+  int page_fill_req[16];
+  int page_fill_done[16];
+  int page_done_passes[16];
+  int page_done_norm[16];
+  bit page_sdone[16];
+  bit page_ndone[16];
+  bit page_aborted[16];
+  bit page_spilled[16];
+  int page_token_busy[16];
+  longint unsigned page_last_start[16];
+  int job_writes[32];
+  longint unsigned array_free_at = 0;
+  longint unsigned array_busy = 0;
+
+  // knobs
+  int rate_ready = 100;
+  int fill_lat = 40;
+  int spill_lat = 30;
+  int rec_lat = 10;
+
+  function automatic bit chance(int pct);
+    return ($urandom % 100) < pct;
+  endfunction
+
+  function automatic int lat(int base);
+    return base + int'($urandom % (base / 2 + 1));
+  endfunction
+
+  task automatic fail(string msg);
+    errors++;
+    $display("TEST FAILED: %s", msg);
+    $error("%0d: %s", cycle, msg);
+  endtask
+
+  function automatic int head_of_addr(int s, logic [63:0] addr, logic [63:0] offset,
+                                      logic [63:0] shift);
+    mel_ctx_fields_t f;
+    f = subs[s].start;
+    for (int i = 0; i < int'(subs[s].desc.head_count); i++) begin
+      int h;
+      logic [63:0] area;
+      h = int'(subs[s].desc.head0) + i;
+      area = f.select[h] ? f.area_b : f.area_a;
+      if (addr == area + offset + 64'(h) * shift) return h;
+    end
+    return -1;
+  endfunction
+
+  function automatic mel_alloc_t make_alloc(int s);
+    mel_alloc_t a;
+    a = '0;
+    a.is_cmd = subs[s].is_cmd;
+    a.sq = 2'(subs[s].sq);
+    a.sq_index = MEL_RING_W'(subs[s].sq_index);
+    a.cq = 2'(subs[s].cq);
+    a.cmd = subs[s].cmd;
+    return a;
+  endfunction
+
+  function automatic int ctx_of(int s);
+    return subs[s].is_cmd ? int'(subs[s].cmd.ctx) : int'(subs[s].desc.ctx);
+  endfunction
+
+  function automatic bit updates_ctx(int s);
+    if (subs[s].is_cmd) return subs[s].exp_code == MEL_ERR_OK && !subs[s].cmd.all;
+    return subs[s].exp_code inside {MEL_ERR_OK, MEL_ERR_STATE_READ, MEL_ERR_STATE_WRITE};
+  endfunction
+
+  // entries that leave the context unchanged, or may be aborted, carry no order to check
+  function automatic bit older_same_ctx_retired(int s);
+    for (int k = 0; k < s; k++) begin
+      if (sub_alloc[k] && updates_ctx(
+              k
+          ) && !subs[k].may_abort && ctx_of(
+              k
+          ) == ctx_of(
+              s
+          ) && !sub_retired[k] && !sub_recorded[k])
+        return 0;
+    end
+    return 1;
+  endfunction
+
+  bit trace = 0;
+
+  always @(posedge clk) begin
+    if (trace && rst_n) begin
+      $display(
+          "%0d entry0 %s page0 %s alloc %b/%b lookup %b/%b ctxu %b rec %b fill %b/%b task %b/%b pass %b spill %b",
+          cycle, dut.u_jobs.state_q[0].name(), dut.u_pages.state_q[0].name(), alloc_valid,
+          alloc_ready, ctx_lookup_valid, ctx_lookup_ready, ctxu_valid, rec_valid, fill_req_valid,
+          fill_req_ready, task_valid, task_ready, pass_start, spill_valid);
+    end
+  end
+
+  // the neighbours, sampled at the clock edge
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > watchdog) begin
+      $display("TEST FAILED: watchdog at cycle %0d", cycle);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_valid <= 1'b0;
+      rd_beat_valid <= 1'b0;
+      rd_done_valid <= 1'b0;
+      ctx_lookup_rsp_valid <= 1'b0;
+      ctxu_rsp_valid <= 1'b0;
+      rec_done_valid <= 1'b0;
+      pass_done_valid <= 1'b0;
+      norm_done_valid <= 1'b0;
+      sbuf_spill_done_valid <= 1'b0;
+      norm_spill_done_valid <= 1'b0;
+    end else begin
+      step();
+    end
+  end
+
+  task automatic step();
+    int beat_sent;
+    int done_sent;
+    int lrsp_sent;
+    int ursp_sent;
+    int rdone_sent;
+    int sdone_sent;
+    int ndone_sent;
+    event_t keep[$];
+
+    // allocation by the ring model
+    alloc_valid <= 1'b0;
+    if (alloc_valid && alloc_ready) begin
+      int s;
+      s = next_alloc - 1;
+      sub_alloc[s] = 1;
+      sub_entry[s] = int'(alloc_idx);
+      entry_sub[alloc_idx] = s;
+      if (!job_clear_valid || job_clear_job != alloc_idx) fail("job_clear missing at allocation");
+      job_failed[alloc_idx] <= 1'b0;
+      job_writes[alloc_idx] = 0;
+      if (!subs[s].is_cmd) begin
+        post(EvDescBeat, lat(8), int'(alloc_idx), s, 0);
+      end
+    end else if (alloc_valid) begin
+      alloc_valid <= 1'b1;
+    end
+    if (!alloc_valid || !alloc_ready) begin
+      if (!alloc_valid && next_alloc < num_subs && chance(60)) begin
+        alloc <= make_alloc(next_alloc);
+        alloc_valid <= 1'b1;
+        next_alloc++;
+      end
+    end
+
+    // admission order, seen at the lookup and the profile acquire
+    if (prof_acq_valid) begin
+      buf_count[prof_acq.buf_idx]++;
+    end
+    if (prof_rel_valid) begin
+      if (buf_count[prof_rel_buf] == 0)
+        fail($sformatf("release of buffer %0d never acquired", prof_rel_buf));
+      else buf_count[prof_rel_buf]--;
+    end
+    if (ctx_lookup_valid && ctx_lookup_ready) begin
+      int s;
+      int cs;
+      s = entry_sub[ctx_lookup.job];
+      if (s <= last_admitted) fail("lookup out of allocation order");
+      for (int k = last_admitted + 1; k < s; k++) begin
+        sub_admitted[k] = 1;
+      end
+      last_admitted = s;
+      sub_admitted[s] = 1;
+      cs = int'(ctx_lookup.ctx) % MEL_CACHE_ENTRIES;
+      cslot_ctx[cs] = int'(ctx_lookup.ctx);
+      cslot_pins[cs]++;
+      post(EvLookupRsp, lat(6), int'(ctx_lookup.job), cs, 0);
+    end
+    ctx_lookup_ready <= chance(rate_ready);
+    if (ctx_unpin_valid) begin
+      if (cslot_pins[ctx_unpin_cslot] == 0) fail("unpin of an unpinned context");
+      else cslot_pins[ctx_unpin_cslot]--;
+    end
+
+    // context updates
+    if (ctxu_valid && ctxu_ready) begin
+      int s;
+      int c;
+      s = entry_sub[ctxu.job];
+      c = cslot_ctx[ctxu.cslot];
+      if (!older_same_ctx_retired(s))
+        fail($sformatf("update of submission %0d before an older one retired", s));
+      unique case (ctxu.op)
+        MEL_CTXU_COMMIT:
+        if (c >= 0) begin
+          logic [31:0] mask;
+          mask = 0;
+          for (int h = 0; h < int'(subs[s].desc.head_count); h++)
+          mask[int'(subs[s].desc.head0)+h] = 1;
+          if (ctxu.head_mask != mask) fail("commit head mask");
+          if (sub_spilled[s] != mask) fail("commit before every head spilled");
+          if (job_wr_busy[ctxu.job]) fail("commit with writes outstanding");
+          table_ctx[c].select = table_ctx[c].select ^ mask;
+          table_ctx[c].fresh = table_ctx[c].fresh & ~mask;
+          table_ctx[c].host_tag = ctxu.host_tag;
+          table_ctx[c].commit_count++;
+          sub_committed[s] = 1;
+        end
+        MEL_CTXU_FAULT:
+        if (c >= 0) begin
+          table_ctx[c].state = MEL_CTX_FAULTED;
+          table_ctx[c].fault_code = ctxu.fault_code;
+        end
+        MEL_CTXU_WRITE: if (c >= 0) table_ctx[c] = ctxu.fields;
+        default: ;
+      endcase
+      post(EvCtxuRsp, lat(8), int'(ctxu.job), 0, 0);
+    end
+    ctxu_ready <= chance(rate_ready);
+
+    // completion records
+    if (rec_valid && rec_ready) begin
+      int s;
+      s = entry_sub[rec.job];
+      if (s < 0 || sub_recorded[s]) fail($sformatf("record for entry %0d unexpected", rec.job));
+      else begin
+        sub_recorded[s] = 1;
+        sub_code[s] = rec.code;
+        if (!sub_retired[s]) sub_retired[s] = 1;
+        if (rec.code != subs[s].exp_code &&
+            !(subs[s].may_abort && rec.code == MEL_ERR_ABORTED)) begin
+          fail($sformatf(
+               "submission %0d code %s, expected %s", s, rec.code.name(), subs[s].exp_code.name()));
+        end
+        if (rec.code == MEL_ERR_ABORTED && sub_committed[s]) fail("aborted job committed");
+        if (rec.cq != 2'(subs[s].cq)) fail("record cq");
+        if (subs[s].is_cmd && rec.host_tag != subs[s].cmd.tag) fail("command record tag");
+        if (!subs[s].is_cmd && !subs[s].desc_err && rec.host_tag != subs[s].desc.host_tag)
+          fail("job record tag");
+        if (subs[s].is_cmd && subs[s].cmd.op == MEL_CMD_INVALIDATE && rec.kind != MEL_REC_FENCE)
+          fail("invalidate record kind");
+        post(EvRecDone, lat(rec_lat), int'(rec.job), 0, 0);
+      end
+    end
+    rec_ready <= chance(rate_ready);
+
+    // head tasks
+    if (page_setup_valid) begin
+      int p;
+      p = int'(page_setup.page);
+      if (page_used[p]) fail($sformatf("page %0d set up while in use", p));
+      if (page_rd_busy[p]) fail($sformatf("page %0d set up with reads outstanding", p));
+      page_used[p] = 1;
+      page_task[p] = 0;
+      page_sub[p] = -1;
+      page_clear[p] = page_setup.clear;
+      page_dim[p] = page_setup.dim128;
+      page_passes[p] = 0;
+      page_done_passes[p] = 0;
+      page_done_norm[p] = 0;
+      page_sdone[p] = 0;
+      page_ndone[p] = 0;
+      page_aborted[p] = 0;
+      page_spilled[p] = 0;
+      page_fill_req[p] = 0;
+      page_fill_done[p] = 0;
+      page_last_start[p] = 0;
+    end
+    if (task_valid && task_ready) begin
+      int p;
+      int s;
+      int h;
+      logic [63:0] off;
+      p   = int'(task_cmd.page);
+      s   = entry_sub[task_cmd.job];
+      h   = int'(task_cmd.head);
+      off = 64'(h - int'(subs[s].desc.head0)) * 64'(subs[s].desc.head_stride);
+      if (!page_used[p]) fail("task for a page never set up");
+      page_task[p] = 1;
+      page_sub[p] = s;
+      page_head[p] = h;
+      page_tokens[p] = int'(task_cmd.tokens);
+      page_token_busy[p] = int'($urandom % 6);
+      if (!sub_started[s]) begin
+        sub_started[s] = 1;
+        if (!older_same_ctx_retired(s))
+          fail($sformatf("submission %0d started before an older one of its context retired", s));
+      end
+      for (int q = 0; q < NumPages; q++) begin
+        if (q != p && page_used[q] && page_task[q] && page_sub[q] != s &&
+            subs[page_sub[q]].desc.ctx == subs[s].desc.ctx)
+          fail("two jobs of one context hold pages");
+      end
+      if (h < int'(subs[s].desc.head0) || h >= int'(subs[s].desc.head0 + subs[s].desc.head_count))
+        fail("task head out of range");
+      if (page_clear[p] != subs[s].start.fresh[h]) fail($sformatf("page clear for head %0d", h));
+      if (page_dim[p] != subs[s].dim128) fail("page dimension");
+      if (task_cmd.tokens != subs[s].desc.tokens) fail("task tokens");
+      if (task_cmd.q_addr != subs[s].desc.q_addr + off || task_cmd.k_addr != subs[s].desc.k_addr + off ||
+          task_cmd.v_addr != subs[s].desc.v_addr + off)
+        fail("task addresses");
+      if (slot_gating[subs[s].desc.slot] == MEL_GATE_SCALAR) begin
+        if (task_cmd.g_addr != subs[s].desc.g_addr +
+            64'(h - int'(subs[s].desc.head0)) * 64'(subs[s].desc.tokens) * 2)
+          fail("scalar gate address");
+      end else if (task_cmd.g_addr != subs[s].desc.g_addr + off) fail("gate address");
+      if (task_cmd.buf_idx != slot_buf(int'(subs[s].desc.slot))) fail("task profile buffer");
+      if (task_cmd.token_stride != subs[s].desc.token_stride) fail("task token stride");
+    end
+    task_ready <= chance(rate_ready);
+
+    for (int p = 0; p < 16; p++) begin
+      if (page_abort[p]) begin
+        if (!page_used[p] || !page_task[p]) fail("abort of a page without a task");
+        page_aborted[p] = 1;
+        page_token_busy[p] = int'($urandom % 3);
+      end
+    end
+
+    // fills
+    if (fill_req_valid && fill_req_ready) begin
+      int s;
+      int h;
+      int p;
+      s = entry_sub[fill_req.job];
+      p = int'(fill_req.dst_idx);
+      if (fill_req.dst == MEL_RD_STATE) begin
+        h = head_of_addr(s, fill_req.addr, 0, 64'h1_0000);
+        if (h < 0 || sub_fills_state[s][h]) fail($sformatf("state fill address %h", fill_req.addr));
+        else sub_fills_state[s][h] = 1;
+        if (fill_req.beats != (subs[s].dim128 ? 1024 : 256)) fail("state fill beats");
+      end else if (fill_req.dst == MEL_RD_ZNORM) begin
+        h = head_of_addr(s, fill_req.addr, MEL_NORM_OFFSET, 64'd512);
+        if (h < 0 || sub_fills_z[s][h]) fail($sformatf("z fill address %h", fill_req.addr));
+        else sub_fills_z[s][h] = 1;
+        if (fill_req.beats != (subs[s].dim128 ? 8 : 4)) fail("z fill beats");
+      end else begin
+        h = -1;
+        fail("fill destination");
+      end
+      if (!page_used[p]) fail("fill into a free page");
+      if (h >= 0 && subs[s].start.fresh[h]) fail("fill of a fresh head");
+      page_fill_req[p]++;
+      post(EvFillDone, lat(fill_lat), p, fill_req.dst == MEL_RD_STATE ? 0 : 1,
+           int'(fill_req.job) + ((h == subs[s].fill_err_head && fill_req.dst == MEL_RD_STATE) ? 64 : 0));
+    end
+    fill_req_ready <= chance(rate_ready);
+
+    // passes
+    if (pass_start) begin
+      int p;
+      int s;
+      int h;
+      logic [63:0] exp_out;
+      p = int'(pass.page);
+      s = page_sub[p];
+      if (!page_used[p] || !page_task[p] || page_aborted[p]) fail("pass on a page without a task");
+      else begin
+        h = page_head[p];
+        exp_out = subs[s].desc.o_addr +
+            64'(h - int'(subs[s].desc.head0)) * 64'(subs[s].desc.head_stride) +
+            64'(page_passes[p]) * 64'(subs[s].desc.token_stride);
+        if (pass.out_addr != exp_out)
+          fail($sformatf("pass out address %h, expected %h", pass.out_addr, exp_out));
+        if (pass.last != (page_passes[p] == page_tokens[p] - 1)) fail("pass last flag");
+        if (pass.job != 5'(sub_entry[s])) fail("pass job");
+        if (pass.dim128 != page_dim[p]) fail("pass dimension");
+        if (page_passes[p] >= page_tokens[p]) fail("pass beyond the token count");
+        if (!page_clear[p] && page_fill_done[p] < 2) fail("pass before the fill completed");
+        page_passes[p]++;
+        page_last_start[p] = cycle;
+        pass_q.push_back('{cycle + 64'(lat(8)), 0, p, 0, 0});
+        norm_q.push_back('{cycle + 64'(lat(20)), 0, p, 0, 0});
+        array_free_at = cycle + (page_dim[p] ? 64 : 16);
+        array_busy += page_dim[p] ? 64 : 16;
+      end
+    end
+    array_pass_ready <= cycle + 1 >= array_free_at && chance(95);
+    norm_pass_ready  <= chance(90);
+    for (int p = 0; p < 16; p++) begin
+      page_hold[p] <= page_last_start[p] != 0 && cycle + 1 < page_last_start[p] + ArrayHold;
+      opnd_ready[p] <= page_used[p] && page_task[p] && !page_aborted[p] &&
+          page_passes[p] < page_tokens[p] && chance(
+          80
+      );
+    end
+    pass_done_valid <= 1'b0;
+    if (pass_q.size() > 0 && pass_q[0].due <= cycle) begin
+      pass_done_valid <= 1'b1;
+      pass_done_page  <= 4'(pass_q[0].a);
+      page_done_passes[pass_q[0].a]++;
+      void'(pass_q.pop_front());
+    end
+    norm_done_valid <= 1'b0;
+    if (norm_q.size() > 0 && norm_q[0].due <= cycle) begin
+      int p;
+      p = norm_q[0].a;
+      norm_done_valid <= 1'b1;
+      norm_done_page  <= 4'(p);
+      page_done_norm[p]++;
+      job_writes[sub_entry[page_sub[p]]]++;
+      post(EvWriteB, lat(15), sub_entry[page_sub[p]], 0, 0);
+      void'(norm_q.pop_front());
+    end
+
+    // spill
+    if (spill_valid) begin
+      int p;
+      int s;
+      int h;
+      logic [63:0] area;
+      p = int'(spill.page);
+      s = page_sub[p];
+      h = page_head[p];
+      if (!page_used[p] || !page_task[p]) fail("spill of an idle page");
+      else begin
+        area = subs[s].start.select[h] ? subs[s].start.area_a : subs[s].start.area_b;
+        if (page_done_passes[p] != page_tokens[p] || page_done_norm[p] != page_tokens[p])
+          fail("spill before the last pass finished");
+        if (spill.state_addr != area + 64'(h) * 64'h1_0000) fail("spill state address");
+        if (spill.z_addr != area + MEL_NORM_OFFSET + 64'(h) * 512) fail("spill z address");
+        if (spill.job != 5'(sub_entry[s])) fail("spill job");
+        page_spilled[p] = 1;
+        post(EvSbufDone, lat(spill_lat), p, 0, 0);
+        post(EvNormSpillDone, lat(6), p, 0, 0);
+        job_writes[sub_entry[s]] += 2;
+      end
+    end
+    sbuf_spill_ready <= chance(85);
+    norm_spill_ready <= chance(90);
+
+    // timed responses, at most one per bus and cycle
+    beat_sent  = 0;
+    done_sent  = 0;
+    lrsp_sent  = 0;
+    ursp_sent  = 0;
+    rdone_sent = 0;
+    sdone_sent = 0;
+    ndone_sent = 0;
+    rd_beat_valid <= 1'b0;
+    rd_done_valid <= 1'b0;
+    ctx_lookup_rsp_valid <= 1'b0;
+    ctxu_rsp_valid <= 1'b0;
+    rec_done_valid <= 1'b0;
+    sbuf_spill_done_valid <= 1'b0;
+    norm_spill_done_valid <= 1'b0;
+    foreach (events[i]) begin
+      event_t e;
+      bit taken;
+      e = events[i];
+      taken = 0;
+      if (e.due <= cycle) begin
+        unique case (e.kind)
+          EvDescBeat:
+          if (!beat_sent) begin
+            mel_rd_beat_t b;
+            b = '0;
+            b.dst = MEL_RD_DESC;
+            b.dst_idx = 6'(e.a);
+            b.err = subs[e.b].desc_err;
+            b.data = subs[e.b].desc;
+            rd_beat <= b;
+            rd_beat_valid <= 1'b1;
+            beat_sent = 1;
+            taken = 1;
+            post(EvDescDone, 1 + int'($urandom % 3), e.a, e.b, 0);
+          end
+          EvDescDone, EvFillDone:
+          if (!done_sent) begin
+            mel_rd_done_t d;
+            d = '0;
+            if (e.kind == EvDescDone) begin
+              d.dst = MEL_RD_DESC;
+              d.dst_idx = 6'(e.a);
+              d.job = 5'(e.a);
+              d.err = subs[e.b].desc_err;
+              if (d.err) sq_halted[subs[e.b].sq] <= 1'b1;
+            end else begin
+              d.dst = e.b == 0 ? MEL_RD_STATE : MEL_RD_ZNORM;
+              d.dst_idx = 6'(e.a);
+              d.job = 5'(e.c % 64);
+              d.err = e.c >= 64;
+              page_fill_done[e.a]++;
+              if (d.err) job_failed[e.c%64] <= 1'b1;
+            end
+            rd_done <= d;
+            rd_done_valid <= 1'b1;
+            done_sent = 1;
+            taken = 1;
+          end
+          EvLookupRsp:
+          if (!lrsp_sent) begin
+            ctx_lookup_rsp.job   <= 5'(e.a);
+            ctx_lookup_rsp.cslot <= 6'(e.b);
+            ctx_lookup_rsp.err   <= 1'b0;
+            ctx_lookup_rsp_valid <= 1'b1;
+            lrsp_sent = 1;
+            taken = 1;
+          end
+          EvCtxuRsp:
+          if (!ursp_sent) begin
+            ctxu_rsp.job   <= 5'(e.a);
+            ctxu_rsp.err   <= 1'b0;
+            ctxu_rsp_valid <= 1'b1;
+            sub_retired[entry_sub[e.a]] = 1;
+            ursp_sent = 1;
+            taken = 1;
+          end
+          EvRecDone:
+          if (!rdone_sent) begin
+            rec_done.job <= 5'(e.a);
+            rec_done.cq <= 2'(subs[entry_sub[e.a]].cq);
+            rec_done.err <= 1'b0;
+            rec_done.dropped <= 1'b0;
+            rec_done_valid <= 1'b1;
+            sub_done[entry_sub[e.a]] = 1;
+            entry_sub[e.a] = -1;
+            rdone_sent = 1;
+            taken = 1;
+          end
+          EvSbufDone:
+          if (!sdone_sent) begin
+            sbuf_spill_done_valid <= 1'b1;
+            sbuf_spill_done_page  <= 4'(e.a);
+            page_sdone[e.a] = 1;
+            post(EvWriteB, lat(15), sub_entry[page_sub[e.a]], 0, 0);
+            sdone_sent = 1;
+            taken = 1;
+          end
+          EvNormSpillDone:
+          if (!ndone_sent) begin
+            norm_spill_done_valid <= 1'b1;
+            norm_spill_done_page  <= 4'(e.a);
+            page_ndone[e.a] = 1;
+            post(EvWriteB, lat(10), sub_entry[page_sub[e.a]], 0, 0);
+            ndone_sent = 1;
+            taken = 1;
+          end
+          EvWriteB: begin
+            if (job_writes[e.a] == 0) fail("write response with no write");
+            else job_writes[e.a]--;
+            if (entry_sub[e.a] >= 0 && subs[entry_sub[e.a]].wr_err) job_failed[e.a] <= 1'b1;
+            taken = 1;
+          end
+          default: taken = 1;
+        endcase
+      end
+      if (!taken) keep.push_back(e);
+    end
+    events = keep;
+    foreach (posted[i]) events.push_back(posted[i]);
+    posted.delete();
+
+    // spill writes count until both spill halves are done and their responses return
+    for (int j = 0; j < 32; j++) begin
+      job_wr_busy[j] <= job_writes[j] != 0;
+    end
+
+    // page release as seen from outside
+    for (int p = 0; p < 16; p++) begin
+      if (page_token_busy[p] > 0) page_token_busy[p]--;
+      page_rd_busy[p] <= page_token_busy[p] > 0 || page_fill_req[p] != page_fill_done[p];
+      if (page_used[p] && page_task[p]) begin
+        bit normal_end;
+        bit abort_end;
+        normal_end = page_spilled[p] && page_sdone[p] && page_ndone[p];
+        abort_end = page_aborted[p] && page_done_passes[p] == page_passes[p] &&
+            page_done_norm[p] == page_passes[p];
+        if ((normal_end || abort_end) && page_token_busy[p] == 0) begin
+          if (normal_end) sub_spilled[page_sub[p]][page_head[p]] = 1;
+          page_used[p] = 0;
+        end
+      end
+    end
+  endtask
+
+  // tests
+  function automatic void setup_contexts();
+    for (int c = 0; c < NumCtx; c++) begin
+      ref_ctx[c] = '0;
+      ref_ctx[c].area_a = 64'h10_0000_0000 + 64'(c) * 64'h100_0000;
+      ref_ctx[c].area_b = 64'h20_0000_0000 + 64'(c) * 64'h100_0000;
+      ref_ctx[c].select = $urandom;
+      ref_ctx[c].fresh = c >= 8 ? '0 : c % 3 == 0 ? '1 : $urandom;
+      ref_ctx[c].state = MEL_CTX_ACTIVE;
+      ref_ctx[c].head_count = 32;
+      ref_ctx[c].dim128 = c % 2 == 0;
+      table_ctx[c] = ref_ctx[c];
+      ref_unknown[c] = 0;
+    end
+    for (int s = 0; s < MEL_NUM_SLOTS; s++) begin
+      slot_committed[s] = s != 7;
+      slot_dim128[s] = s % 2 == 0;
+      slot_gating[s] = mel_gate_e'(s % 3);
+    end
+  endfunction
+
+  function automatic void build_test();
+    int s;
+    if (test_name == "decode") begin
+      void'(add_job(0, 0, 0, 0, 1, 1));
+    end else if (test_name == "prefill") begin
+      rate_ready = 95;
+      fill_lat   = 1200;
+      spill_lat  = 1100;
+      watchdog   = 2000000;
+      for (int c = 0; c < 8; c++) void'(add_job(c % 4, c * 2, 0, 0, 8, 64));
+    end else if (test_name == "multi") begin
+      rate_ready = 70;
+      for (int i = 0; i < 60; i++) begin
+        int c;
+        c = int'($urandom % 6);
+        void'(add_job(
+            int'($urandom % 4),
+            c,
+            (c % 2 == 0) ? 0 : 1,
+            int'($urandom % 4),
+            1 + int'($urandom % 4),
+            1 + int'($urandom % 5)
+        ));
+      end
+    end else if (test_name == "errors") begin
+      rate_ready = 80;
+      s = add_job(0, 0, 0, 0, 2, 3);
+      s = add_job(1, 2, 0, 0, 2, 3);
+      subs[s].desc.rsvd3 = 1;
+      s = add_job(1, 2, 0, 30, 4, 3);
+      s = add_job(2, 4, 0, 0, 2, 0);
+      s = add_job(2, 4, 0, 0, 2, 3);
+      subs[s].desc.q_addr[3] = 1'b1;
+      s = add_job(3, 6, 7, 0, 2, 3);
+      s = add_job(3, 6, 1, 0, 2, 3);
+      s = add_job(0, 8, 0, 0, 2, 3);
+      subs[s].fill_err_head = 1;
+      s = add_job(0, 8, 0, 0, 2, 3);
+      s = add_job(1, 10, 0, 0, 2, 2);
+      subs[s].wr_err = 1;
+      s = add_job(1, 10, 0, 0, 2, 2);
+      s = add_job(2, 12, 0, 0, 1, 1);
+      subs[s].desc_err = 1;
+      s = add_job(2, 12, 0, 0, 1, 1);
+      s = add_job(3, 5000, 0, 0, 1, 1);
+      s = add_job(3, 14, 0, 0, 1, 1);
+    end else if (test_name == "reset") begin
+      rate_ready = 70;
+      for (int i = 0; i < 40; i++) begin
+        int c;
+        c = int'($urandom % 6);
+        void'(add_job(
+            int'($urandom % 4),
+            c,
+            (c % 2 == 0) ? 0 : 1,
+            0,
+            1 + int'($urandom % 6),
+            1 + int'($urandom % 30)
+        ));
+      end
+    end else if (test_name == "cmds") begin
+      rate_ready = 80;
+      void'(add_job(0, 0, 0, 0, 4, 20));
+      void'(add_cmd(MEL_CMD_SUSPEND, 0, 1));
+      void'(add_job(0, 0, 0, 0, 2, 2));
+      void'(add_cmd(MEL_CMD_RESUME, 0, 1));
+      void'(add_job(0, 0, 0, 0, 2, 2));
+      void'(add_job(1, 2, 0, 0, 8, 200));
+      s = add_cmd(MEL_CMD_RESET, 2, 2);
+      subs[s].cmd.head_count = 16;
+      void'(add_job(1, 2, 0, 0, 2, 2));
+      void'(add_job(1, 2, 0, 8, 16, 2));
+      void'(add_job(2, 4, 0, 0, 4, 100));
+      void'(add_job(2, 4, 0, 0, 1, 1));
+      void'(add_cmd(MEL_CMD_DELETE, 4, 3));
+      void'(add_job(2, 4, 0, 0, 1, 1));
+      void'(add_cmd(MEL_CMD_INVALIDATE, 0, 0));
+      s = add_cmd(MEL_CMD_INVALIDATE, 0, 0);
+      subs[s].cmd.all = 1;
+      void'(add_cmd(MEL_CMD_MIGRATE, 6, 0));
+      void'(add_job(3, 6, 0, 0, 2, 2));
+    end else begin
+      $fatal(1, "unknown test %s", test_name);
+    end
+    // the reference runs over the submissions in order
+    for (int i = 0; i < num_subs; i++) begin
+      reference(i);
+    end
+  endfunction
+
+  initial begin
+    void'($value$plusargs("test=%s", test_name));
+    trace = $test$plusargs("trace");
+    ctrl = '0;
+    ctrl.enable = 1'b1;
+    fatal = 1'b0;
+    sq_halted = '0;
+    alloc = '0;
+    alloc_valid = 1'b0;
+    page_rd_busy = '0;
+    ctx_lookup_ready = 1'b0;
+    ctxu_ready = 1'b0;
+    fill_req_ready = 1'b0;
+    task_ready = 1'b0;
+    opnd_ready = '0;
+    array_pass_ready = 1'b0;
+    norm_pass_ready = 1'b0;
+    page_hold = '0;
+    sbuf_spill_ready = 1'b0;
+    norm_spill_ready = 1'b0;
+    job_wr_busy = '0;
+    job_failed = '0;
+    rec_ready = 1'b0;
+    rd_beat = '0;
+    rd_done = '0;
+    ctx_lookup_rsp = '0;
+    ctxu_rsp = '0;
+    rec_done = '0;
+    for (int i = 0; i < 32; i++) begin
+      entry_sub[i]  = -1;
+      job_writes[i] = 0;
+    end
+    for (int i = 0; i < MEL_CACHE_ENTRIES; i++) begin
+      cslot_ctx[i]  = -1;
+      cslot_pins[i] = 0;
+    end
+    for (int b = 0; b < MEL_NUM_BUFS; b++) buf_count[b] = 0;
+    for (int p = 0; p < 16; p++) begin
+      page_used[p] = 0;
+      page_token_busy[p] = 0;
+      page_last_start[p] = 0;
+    end
+    for (int i = 0; i < MaxSubs; i++) begin
+      sub_alloc[i] = 0;
+      sub_recorded[i] = 0;
+      sub_done[i] = 0;
+      sub_retired[i] = 0;
+      sub_committed[i] = 0;
+      sub_started[i] = 0;
+      sub_admitted[i] = 0;
+      sub_entry[i] = -1;
+      sub_fills_state[i] = 0;
+      sub_fills_z[i] = 0;
+      sub_spilled[i] = 0;
+    end
+    setup_contexts();
+    build_test();
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    if (test_name == "reset") begin
+      repeat (2500) @(posedge clk);
+      rst_n <= 1'b0;
+      @(posedge clk);
+      reset_models();
+      repeat (3) @(posedge clk);
+      for (int c = 0; c < NumCtx; c++) ref_ctx[c] = table_ctx[c];
+      first_sub = num_subs;
+      for (int i = 0; i < 12; i++) begin
+        int c;
+        c = int'($urandom % 6);
+        void'(add_job(
+            int'($urandom % 4),
+            c,
+            (c % 2 == 0) ? 0 : 1,
+            0,
+            1 + int'($urandom % 6),
+            1 + int'($urandom % 8)
+        ));
+      end
+      for (int i = first_sub; i < num_subs; i++) reference(i);
+      rst_n <= 1'b1;
+      @(negedge clk);
+      alloc = make_alloc(first_sub);
+      alloc_valid = 1'b1;
+      next_alloc = first_sub + 1;
+      @(posedge clk);
+      @(negedge clk);
+      if (!sub_alloc[first_sub]) fail("no allocation in the first cycle after reset");
+    end
+    while (!allDone()) @(posedge clk);
+    repeat (20) @(posedge clk);
+    finish_checks();
+  end
+
+  int first_sub = 0;
+
+  // every neighbour is reset with the scheduler, so pending responses vanish
+  function automatic void reset_models();
+    events.delete();
+    posted.delete();
+    pass_q.delete();
+    norm_q.delete();
+    for (int i = 0; i < num_subs; i++) begin
+      sub_done[i] = 1;
+      sub_recorded[i] = 1;
+      sub_retired[i] = 1;
+    end
+    next_alloc = num_subs;
+    last_admitted = num_subs - 1;
+    for (int i = 0; i < 32; i++) begin
+      entry_sub[i]  = -1;
+      job_writes[i] = 0;
+    end
+    for (int i = 0; i < MEL_CACHE_ENTRIES; i++) begin
+      cslot_ctx[i]  = -1;
+      cslot_pins[i] = 0;
+    end
+    for (int b = 0; b < MEL_NUM_BUFS; b++) buf_count[b] = 0;
+    for (int p = 0; p < 16; p++) begin
+      page_used[p] = 0;
+      page_token_busy[p] = 0;
+      page_last_start[p] = 0;
+      page_fill_req[p] = 0;
+      page_fill_done[p] = 0;
+    end
+    for (int i = 0; i < 4; i++) sq_halt_ref[i] = 0;
+    sq_halted  <= '0;
+    job_failed <= '0;
+    array_free_at = 0;
+  endfunction
+
+  function automatic bit allDone();
+    for (int i = 0; i < num_subs; i++) if (!sub_done[i]) return 0;
+    return 1;
+  endfunction
+
+  task automatic finish_checks();
+    if (!idle) fail("not idle at the end");
+    for (int b = 0; b < MEL_NUM_BUFS; b++) begin
+      if (buf_count[b] != 0) fail($sformatf("buffer %0d holds %0d references", b, buf_count[b]));
+    end
+    for (int i = 0; i < MEL_CACHE_ENTRIES; i++) begin
+      if (cslot_pins[i] != 0) fail($sformatf("cache slot %0d still pinned", i));
+    end
+    for (int i = 0; i < num_subs; i++) begin
+      if (!sub_recorded[i]) fail($sformatf("submission %0d has no record", i));
+    end
+    for (int c = 0; c < NumCtx; c++) begin
+      if (!ref_unknown[c] && (table_ctx[c].select != ref_ctx[c].select ||
+                              table_ctx[c].state != ref_ctx[c].state ||
+                              table_ctx[c].commit_count != ref_ctx[c].commit_count)) begin
+        bit raced;
+        raced = 0;
+        for (int i = 0; i < num_subs; i++)
+        if (subs[i].may_abort && !subs[i].is_cmd && int'(subs[i].desc.ctx) == c) raced = 1;
+        if (!raced) fail($sformatf("context %0d differs from the reference", c));
+      end
+    end
+    begin
+      int aborted;
+      int committed;
+      int failed;
+      aborted = 0;
+      committed = 0;
+      failed = 0;
+      for (int i = 0; i < num_subs; i++) begin
+        if (sub_code[i] == MEL_ERR_ABORTED) aborted++;
+        if (sub_committed[i]) committed++;
+        if (sub_code[i] != MEL_ERR_OK && sub_code[i] != MEL_ERR_ABORTED) failed++;
+      end
+      $display("%s: %0d submissions, %0d committed, %0d aborted, %0d failed, %0d cycles",
+               test_name, num_subs, committed, aborted, failed, cycle);
+      $display("%s: array busy %0d of %0d cycles", test_name, array_busy, cycle);
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1, "failed");
+    end
+  endtask
+
+endmodule

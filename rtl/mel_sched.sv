@@ -1,0 +1,252 @@
+module mel_sched
+  import mel_pkg::*;
+#(
+    parameter mel_cfg_t CFG = MEL_CFG_DEFAULT,
+    parameter type alloc_t = mel_alloc_t,
+    parameter type rd_req_t = mel_rd_req_t,
+    parameter type rd_beat_t = mel_rd_beat_t,
+    parameter type rd_done_t = mel_rd_done_t,
+    parameter type lookup_t = mel_ctx_lookup_t,
+    parameter type lookup_rsp_t = mel_ctx_lookup_rsp_t,
+    parameter type ctxu_t = mel_ctxu_t,
+    parameter type ctxu_rsp_t = mel_ctxu_rsp_t,
+    parameter type acq_t = mel_prof_acq_t,
+    parameter type task_t = mel_task_t,
+    parameter type pass_t = mel_pass_t,
+    parameter type spill_t = mel_spill_t,
+    parameter type page_setup_t = mel_page_setup_t,
+    parameter type rec_req_t = mel_rec_req_t,
+    parameter type rec_done_t = mel_rec_done_t,
+    parameter type job_err_t = mel_job_err_t
+) (
+    input  logic                               clk,
+    input  logic                               rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */  // only quiesce stops new head tasks here
+    input  mel_ctrl_t                          ctrl,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                               fatal,
+    output logic                               idle,
+    // job-table allocation, from mel_csr
+    output logic                               alloc_ready,
+    output logic             [  MEL_JOB_W-1:0] alloc_idx,
+    input  logic                               alloc_valid,
+    input  alloc_t                             alloc,
+    input  logic             [ MEL_NUM_SQ-1:0] sq_halted,
+    // descriptors land from the read engine, read completions
+    input  logic                               rd_beat_valid,
+    input  rd_beat_t                           rd_beat,
+    input  logic                               rd_done_valid,
+    input  rd_done_t                           rd_done,
+    input  logic             [           15:0] page_rd_busy,
+    // profiles
+    output logic                               prof_acq_valid,
+    output logic             [ MEL_SLOT_W-1:0] prof_acq_slot,
+    input  acq_t                               prof_acq,
+    output logic                               prof_rel_valid,
+    output logic             [  MEL_BUF_W-1:0] prof_rel_buf,
+    /* verilator lint_off UNUSEDSIGNAL */  // parameters are taken at acquire time
+    input  mel_prof_params_t                   prof_params          [MEL_NUM_BUFS],
+    /* verilator lint_on UNUSEDSIGNAL */
+    // context cache
+    output logic                               ctx_lookup_valid,
+    input  logic                               ctx_lookup_ready,
+    output lookup_t                            ctx_lookup,
+    input  logic                               ctx_lookup_rsp_valid,
+    input  lookup_rsp_t                        ctx_lookup_rsp,
+    output logic             [MEL_CSLOT_W-1:0] ctx_read_cslot,
+    input  mel_ctx_fields_t                    ctx_read_fields,
+    input  logic                               ctx_read_valid,
+    output logic                               ctxu_valid,
+    input  logic                               ctxu_ready,
+    output ctxu_t                              ctxu,
+    input  logic                               ctxu_rsp_valid,
+    input  ctxu_rsp_t                          ctxu_rsp,
+    output logic                               ctx_unpin_valid,
+    output logic             [MEL_CSLOT_W-1:0] ctx_unpin_cslot,
+    // state and normalizer fills
+    output logic                               fill_req_valid,
+    input  logic                               fill_req_ready,
+    output rd_req_t                            fill_req,
+    // pages and head tasks
+    output logic                               page_setup_valid,
+    output page_setup_t                        page_setup,
+    output logic                               task_valid,
+    input  logic                               task_ready,
+    output task_t                              task_cmd,
+    output logic             [           15:0] page_abort,
+    input  logic             [           15:0] opnd_ready,
+    // passes, started only when every receiver is ready
+    input  logic                               array_pass_ready,
+    input  logic                               norm_pass_ready,
+    input  logic             [           15:0] page_hold,
+    output logic                               pass_start,
+    output pass_t                              pass,
+    input  logic                               pass_done_valid,
+    input  logic             [ MEL_PAGE_W-1:0] pass_done_page,
+    input  logic                               norm_done_valid,
+    input  logic             [ MEL_PAGE_W-1:0] norm_done_page,
+    // spill of state and normalizer
+    output logic                               spill_valid,
+    input  logic                               sbuf_spill_ready,
+    input  logic                               norm_spill_ready,
+    output spill_t                             spill,
+    input  logic                               sbuf_spill_done_valid,
+    input  logic             [ MEL_PAGE_W-1:0] sbuf_spill_done_page,
+    input  logic                               norm_spill_done_valid,
+    input  logic             [ MEL_PAGE_W-1:0] norm_spill_done_page,
+    // write tracking
+    input  logic             [           31:0] job_wr_busy,
+    output logic                               job_clear_valid,
+    output logic             [  MEL_JOB_W-1:0] job_clear_job,
+    // errors and completion records
+    output logic                               job_err_valid,
+    output job_err_t                           job_err,
+    input  logic             [           31:0] job_failed,
+    output logic                               rec_valid,
+    input  logic                               rec_ready,
+    output rec_req_t                           rec,
+    input  logic                               rec_done_valid,
+    input  rec_done_t                          rec_done
+);
+  logic                     disp_valid;
+  logic                     disp_ready;
+  task_t                    disp_task;
+  logic                     disp_dim128;
+  logic                     disp_clear;
+  logic  [  MEL_ADDR_W-1:0] disp_fill_area;
+  logic  [  MEL_ADDR_W-1:0] disp_spill_area;
+  logic  [  MEL_ADDR_W-1:0] disp_out_addr;
+  logic  [CFG.num_jobs-1:0] job_stop;
+  logic  [CFG.num_jobs-1:0] job_holds;
+  logic                     jobs_idle;
+  logic                     pages_idle;
+
+  assign idle = jobs_idle && pages_idle;
+
+  mel_sched_jobs #(
+      .CFG         (CFG),
+      .alloc_t     (alloc_t),
+      .rd_beat_t   (rd_beat_t),
+      .rd_done_t   (rd_done_t),
+      .lookup_t    (lookup_t),
+      .lookup_rsp_t(lookup_rsp_t),
+      .ctxu_t      (ctxu_t),
+      .ctxu_rsp_t  (ctxu_rsp_t),
+      .acq_t       (acq_t),
+      .task_t      (task_t),
+      .rec_req_t   (rec_req_t),
+      .rec_done_t  (rec_done_t),
+      .job_err_t   (job_err_t)
+  ) u_jobs (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .idle                (jobs_idle),
+      .alloc_ready         (alloc_ready),
+      .alloc_idx           (alloc_idx),
+      .alloc_valid         (alloc_valid),
+      .alloc               (alloc),
+      .sq_halted           (sq_halted),
+      .rd_beat_valid       (rd_beat_valid),
+      .rd_beat             (rd_beat),
+      .rd_done_valid       (rd_done_valid),
+      .rd_done             (rd_done),
+      .prof_acq_valid      (prof_acq_valid),
+      .prof_acq_slot       (prof_acq_slot),
+      .prof_acq            (prof_acq),
+      .prof_rel_valid      (prof_rel_valid),
+      .prof_rel_buf        (prof_rel_buf),
+      .ctx_lookup_valid    (ctx_lookup_valid),
+      .ctx_lookup_ready    (ctx_lookup_ready),
+      .ctx_lookup          (ctx_lookup),
+      .ctx_lookup_rsp_valid(ctx_lookup_rsp_valid),
+      .ctx_lookup_rsp      (ctx_lookup_rsp),
+      .ctx_read_cslot      (ctx_read_cslot),
+      .ctx_read_fields     (ctx_read_fields),
+      .ctx_read_valid      (ctx_read_valid),
+      .ctxu_valid          (ctxu_valid),
+      .ctxu_ready          (ctxu_ready),
+      .ctxu                (ctxu),
+      .ctxu_rsp_valid      (ctxu_rsp_valid),
+      .ctxu_rsp            (ctxu_rsp),
+      .ctx_unpin_valid     (ctx_unpin_valid),
+      .ctx_unpin_cslot     (ctx_unpin_cslot),
+      .disp_valid          (disp_valid),
+      .disp_ready          (disp_ready),
+      .disp_task           (disp_task),
+      .disp_dim128         (disp_dim128),
+      .disp_clear          (disp_clear),
+      .disp_fill_area      (disp_fill_area),
+      .disp_spill_area     (disp_spill_area),
+      .disp_out_addr       (disp_out_addr),
+      .job_stop            (job_stop),
+      .job_holds           (job_holds),
+      .job_wr_busy         (job_wr_busy),
+      .job_clear_valid     (job_clear_valid),
+      .job_clear_job       (job_clear_job),
+      .job_err_valid       (job_err_valid),
+      .job_err             (job_err),
+      .job_failed          (job_failed),
+      .rec_valid           (rec_valid),
+      .rec_ready           (rec_ready),
+      .rec                 (rec),
+      .rec_done_valid      (rec_done_valid),
+      .rec_done            (rec_done)
+  );
+
+  mel_sched_pages #(
+      .CFG         (CFG),
+      .rd_req_t    (rd_req_t),
+      .rd_done_t   (rd_done_t),
+      .task_t      (task_t),
+      .pass_t      (pass_t),
+      .spill_t     (spill_t),
+      .page_setup_t(page_setup_t)
+  ) u_pages (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .fatal                (fatal),
+      .quiesce              (ctrl.quiesce),
+      .idle                 (pages_idle),
+      .disp_valid           (disp_valid),
+      .disp_ready           (disp_ready),
+      .disp_task            (disp_task),
+      .disp_dim128          (disp_dim128),
+      .disp_clear           (disp_clear),
+      .disp_fill_area       (disp_fill_area),
+      .disp_spill_area      (disp_spill_area),
+      .disp_out_addr        (disp_out_addr),
+      .job_stop             (job_stop),
+      .job_holds            (job_holds),
+      .fill_req_valid       (fill_req_valid),
+      .fill_req_ready       (fill_req_ready),
+      .fill_req             (fill_req),
+      .rd_done_valid        (rd_done_valid),
+      .rd_done              (rd_done),
+      .page_rd_busy         (page_rd_busy),
+      .page_setup_valid     (page_setup_valid),
+      .page_setup           (page_setup),
+      .task_valid           (task_valid),
+      .task_ready           (task_ready),
+      .task_cmd             (task_cmd),
+      .page_abort           (page_abort),
+      .opnd_ready           (opnd_ready),
+      .array_pass_ready     (array_pass_ready),
+      .norm_pass_ready      (norm_pass_ready),
+      .page_hold            (page_hold),
+      .pass_start           (pass_start),
+      .pass                 (pass),
+      .pass_done_valid      (pass_done_valid),
+      .pass_done_page       (pass_done_page),
+      .norm_done_valid      (norm_done_valid),
+      .norm_done_page       (norm_done_page),
+      .spill_valid          (spill_valid),
+      .sbuf_spill_ready     (sbuf_spill_ready),
+      .norm_spill_ready     (norm_spill_ready),
+      .spill                (spill),
+      .sbuf_spill_done_valid(sbuf_spill_done_valid),
+      .sbuf_spill_done_page (sbuf_spill_done_page),
+      .norm_spill_done_valid(norm_spill_done_valid),
+      .norm_spill_done_page (norm_spill_done_page)
+  );
+
+endmodule

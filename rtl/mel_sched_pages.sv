@@ -1,0 +1,523 @@
+module mel_sched_pages
+  import mel_pkg::*;
+#(
+    parameter mel_cfg_t CFG = MEL_CFG_DEFAULT,
+    parameter type rd_req_t = mel_rd_req_t,
+    parameter type rd_done_t = mel_rd_done_t,
+    parameter type task_t = mel_task_t,
+    parameter type pass_t = mel_pass_t,
+    parameter type spill_t = mel_spill_t,
+    parameter type page_setup_t = mel_page_setup_t
+) (
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           fatal,
+    input  logic                           quiesce,
+    output logic                           idle,
+    // head tasks from the job table
+    input  logic                           disp_valid,
+    output logic                           disp_ready,
+    input  task_t                          disp_task,
+    input  logic                           disp_dim128,
+    input  logic                           disp_clear,
+    input  logic        [  MEL_ADDR_W-1:0] disp_fill_area,
+    input  logic        [  MEL_ADDR_W-1:0] disp_spill_area,
+    input  logic        [  MEL_ADDR_W-1:0] disp_out_addr,
+    input  logic        [CFG.num_jobs-1:0] job_stop,
+    output logic        [CFG.num_jobs-1:0] job_holds,
+    // fills
+    output logic                           fill_req_valid,
+    input  logic                           fill_req_ready,
+    output rd_req_t                        fill_req,
+    input  logic                           rd_done_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // shared bus, only fill completions are counted here
+    input  rd_done_t                       rd_done,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic        [            15:0] page_rd_busy,
+    // page setup and head tasks
+    output logic                           page_setup_valid,
+    output page_setup_t                    page_setup,
+    output logic                           task_valid,
+    input  logic                           task_ready,
+    output task_t                          task_cmd,
+    output logic        [            15:0] page_abort,
+    input  logic        [            15:0] opnd_ready,
+    // passes
+    input  logic                           array_pass_ready,
+    input  logic                           norm_pass_ready,
+    input  logic        [            15:0] page_hold,
+    output logic                           pass_start,
+    output pass_t                          pass,
+    input  logic                           pass_done_valid,
+    input  logic        [  MEL_PAGE_W-1:0] pass_done_page,
+    input  logic                           norm_done_valid,
+    input  logic        [  MEL_PAGE_W-1:0] norm_done_page,
+    // spill
+    output logic                           spill_valid,
+    input  logic                           sbuf_spill_ready,
+    input  logic                           norm_spill_ready,
+    output spill_t                         spill,
+    input  logic                           sbuf_spill_done_valid,
+    input  logic        [  MEL_PAGE_W-1:0] sbuf_spill_done_page,
+    input  logic                           norm_spill_done_valid,
+    input  logic        [  MEL_PAGE_W-1:0] norm_spill_done_page
+);
+
+  localparam int unsigned NumPages = CFG.num_pages;
+  localparam int unsigned NumJobs = CFG.num_jobs;
+  localparam int unsigned CountW = 8;
+  localparam int unsigned SettleCycles = 2;
+  localparam int unsigned SlotW = NumPages > 1 ? $clog2(NumPages) : 1;
+  localparam int unsigned EntryW = NumJobs > 1 ? $clog2(NumJobs) : 1;
+
+  typedef logic [SlotW-1:0] page_idx_t;
+  typedef logic [EntryW-1:0] job_idx_t;
+  typedef logic [NumPages-1:0] page_vec_t;
+  typedef logic [CountW-1:0] count_t;
+
+  typedef enum logic [2:0] {
+    P_FREE,
+    P_LOAD,
+    P_RUN,
+    P_FINISH,
+    P_SPILL,
+    P_SPWAIT,
+    P_DRAIN,
+    P_ABORT
+  } page_state_e;
+
+  typedef struct packed {
+    page_idx_t             page;
+    logic                  dim128;
+    logic [MEL_JOB_W-1:0]  job;
+    logic [MEL_HEAD_W-1:0] head;
+    logic [MEL_ADDR_W-1:0] area;
+  } fill_entry_t;
+
+  page_state_e                  state_q     [NumPages];
+  logic        [ MEL_JOB_W-1:0] job_q       [NumPages];
+  logic        [MEL_HEAD_W-1:0] head_q      [NumPages];
+  logic                         dim128_q    [NumPages];
+  logic        [ MEL_TOK_W-1:0] tokens_q    [NumPages];
+  logic        [ MEL_TOK_W-1:0] issued_q    [NumPages];
+  logic        [ MEL_BUF_W-1:0] buf_q       [NumPages];
+  logic        [MEL_ADDR_W-1:0] out_addr_q  [NumPages];
+  logic        [          31:0] stride_q    [NumPages];
+  logic        [MEL_ADDR_W-1:0] spill_area_q[NumPages];
+  count_t                       arr_out_q   [NumPages];
+  count_t                       norm_out_q  [NumPages];
+  logic        [           1:0] fills_q     [NumPages];
+  logic                         need_fill_q [NumPages];
+  logic                         task_sent_q [NumPages];
+  logic                         sdone_q     [NumPages];
+  logic                         ndone_q     [NumPages];
+  logic                         abort_sent_q[NumPages];
+  logic        [           1:0] settle_q    [NumPages];
+
+  page_vec_t                    stop_vec;
+  page_vec_t                    free_vec;
+
+  always_comb begin
+    stop_vec  = '0;
+    free_vec  = '0;
+    job_holds = '0;
+    for (int p = 0; p < NumPages; p++) begin
+      stop_vec[p] = job_stop[job_idx_t'(job_q[p])];
+      free_vec[p] = state_q[p] == P_FREE;
+      if (state_q[p] != P_FREE) begin
+        job_holds[job_idx_t'(job_q[p])] = 1'b1;
+      end
+    end
+  end
+
+  assign idle = &free_vec;
+
+  // page grant
+  page_idx_t free_page;
+  logic      disp_fire;
+
+  always_comb begin
+    free_page = '0;
+    for (int p = NumPages - 1; p >= 0; p--) begin
+      if (free_vec[p]) begin
+        free_page = page_idx_t'(p);
+      end
+    end
+  end
+
+  logic fill_push_ready;
+  logic task_push_ready;
+
+  assign disp_ready = |free_vec && !fatal && !quiesce && fill_push_ready && task_push_ready;
+  assign disp_fire = disp_valid && disp_ready;
+
+  assign page_setup_valid = disp_fire;
+  assign page_setup.page = MEL_PAGE_W'(free_page);
+  assign page_setup.dim128 = disp_dim128;
+  assign page_setup.clear = disp_clear;
+
+  // fill requests, state first and then z
+  fill_entry_t fill_push;
+  fill_entry_t fill_head;
+  logic        fill_head_valid;
+  logic        fill_z_q;
+  logic        fill_fire;
+
+  assign fill_push.page   = free_page;
+  assign fill_push.dim128 = disp_dim128;
+  assign fill_push.job    = disp_task.job;
+  assign fill_push.head   = disp_task.head;
+  assign fill_push.area   = disp_fill_area;
+
+  mel_fifo #(
+      .T    (fill_entry_t),
+      .DEPTH(NumPages)
+  ) u_fill (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(disp_fire && !disp_clear),
+      .push_ready(fill_push_ready),
+      .push_data (fill_push),
+      .pop_valid (fill_head_valid),
+      .pop_ready (fill_fire && fill_z_q),
+      .pop_data  (fill_head),
+      /* verilator lint_off PINCONNECTEMPTY */  // occupancy is not needed
+      .count     ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign fill_req_valid = fill_head_valid;
+  assign fill_fire = fill_req_valid && fill_req_ready;
+
+  always_comb begin
+    fill_req.dst_idx = MEL_DSTIDX_W'(fill_head.page);
+    fill_req.dst_off = '0;
+    fill_req.job     = fill_head.job;
+    if (fill_z_q) begin
+      fill_req.addr  = fill_head.area + MEL_NORM_OFFSET + MEL_ADDR_W'({fill_head.head, 9'd0});
+      fill_req.beats = fill_head.dim128 ? MEL_BEATS_W'(8) : MEL_BEATS_W'(4);
+      fill_req.dst   = MEL_RD_ZNORM;
+    end else begin
+      fill_req.addr  = fill_head.area + MEL_ADDR_W'({fill_head.head, 16'd0});
+      fill_req.beats = fill_head.dim128 ? MEL_BEATS_W'(1024) : MEL_BEATS_W'(256);
+      fill_req.dst   = MEL_RD_STATE;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_z_q <= 1'b0;
+    end else if (fill_fire) begin
+      fill_z_q <= !fill_z_q;
+    end
+  end
+
+  // head tasks to the feature map
+  task_t task_push;
+
+  always_comb begin
+    task_push      = disp_task;
+    task_push.page = MEL_PAGE_W'(free_page);
+  end
+
+  mel_fifo #(
+      .T    (task_t),
+      .DEPTH(NumPages)
+  ) u_task (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(disp_fire),
+      .push_ready(task_push_ready),
+      .push_data (task_push),
+      .pop_valid (task_valid),
+      .pop_ready (task_ready),
+      .pop_data  (task_cmd),
+      /* verilator lint_off PINCONNECTEMPTY */  // occupancy is not needed
+      .count     ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // pass arbiter
+  page_vec_t pass_cand;
+  logic      pass_any;
+  page_idx_t pass_page;
+  page_idx_t pass_ptr_q;
+
+  always_comb begin
+    pass_cand = '0;
+    for (int p = 0; p < NumPages; p++) begin
+      pass_cand[p] = state_q[p] == P_RUN && !stop_vec[p] && opnd_ready[p] && !page_hold[p] &&
+          issued_q[p] != tokens_q[p];
+    end
+  end
+
+  mel_sched_rr #(
+      .N(NumPages),
+      .W(SlotW)
+  ) u_pass_rr (
+      .request(pass_cand),
+      .pointer(pass_ptr_q),
+      .any    (pass_any),
+      .grant  (pass_page)
+  );
+
+  assign pass_start    = pass_any && array_pass_ready && norm_pass_ready && !fatal;
+  assign pass.page     = MEL_PAGE_W'(pass_page);
+  assign pass.dim128   = dim128_q[pass_page];
+  assign pass.job      = job_q[pass_page];
+  assign pass.buf_idx  = buf_q[pass_page];
+  assign pass.out_addr = out_addr_q[pass_page];
+  assign pass.last     = issued_q[pass_page] + 1'b1 == tokens_q[pass_page];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_ptr_q <= '0;
+    end else if (pass_start) begin
+      pass_ptr_q <= pass_page + 1'b1;
+    end
+  end
+
+  // spill
+  page_vec_t spill_cand;
+  page_idx_t spill_page;
+
+  always_comb begin
+    spill_page = '0;
+    for (int p = NumPages - 1; p >= 0; p--) begin
+      spill_cand[p] = state_q[p] == P_SPILL && !stop_vec[p];
+      if (spill_cand[p]) begin
+        spill_page = page_idx_t'(p);
+      end
+    end
+  end
+
+  assign spill_valid = |spill_cand && sbuf_spill_ready && norm_spill_ready && !fatal;
+  assign spill.page = MEL_PAGE_W'(spill_page);
+  assign spill.dim128 = dim128_q[spill_page];
+  assign spill.job = job_q[spill_page];
+  assign spill.state_addr = spill_area_q[spill_page] + MEL_ADDR_W'({head_q[spill_page], 16'd0});
+  assign spill.z_addr = spill_area_q[spill_page] + MEL_NORM_OFFSET + MEL_ADDR_W'({head_q[spill_page], 9'd0});
+
+  // aborts reach the feature map once it holds the task
+  always_comb begin
+    page_abort = '0;
+    for (int p = 0; p < NumPages; p++) begin
+      page_abort[p] = state_q[p] == P_ABORT && task_sent_q[p] && !abort_sent_q[p];
+    end
+  end
+
+  // page state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NumPages; p++) begin
+        state_q[p]      <= P_FREE;
+        job_q[p]        <= '0;
+        issued_q[p]     <= '0;
+        tokens_q[p]     <= '0;
+        arr_out_q[p]    <= '0;
+        norm_out_q[p]   <= '0;
+        fills_q[p]      <= '0;
+        need_fill_q[p]  <= 1'b0;
+        task_sent_q[p]  <= 1'b0;
+        sdone_q[p]      <= 1'b0;
+        ndone_q[p]      <= 1'b0;
+        abort_sent_q[p] <= 1'b0;
+        settle_q[p]     <= '0;
+        out_addr_q[p]   <= '0;
+      end
+    end else begin
+      for (int p = 0; p < NumPages; p++) begin
+        logic started;
+        logic arr_done;
+        logic norm_done;
+        logic fill_done;
+        started = pass_start && pass_page == page_idx_t'(p);
+        arr_done = pass_done_valid && pass_done_page == MEL_PAGE_W'(p);
+        norm_done = norm_done_valid && norm_done_page == MEL_PAGE_W'(p);
+        fill_done = rd_done_valid && rd_done.dst inside {MEL_RD_STATE, MEL_RD_ZNORM} &&
+            rd_done.dst_idx == MEL_DSTIDX_W'(p);
+
+        if (started && !arr_done) begin
+          arr_out_q[p] <= arr_out_q[p] + 1'b1;
+        end else if (arr_done && !started) begin
+          arr_out_q[p] <= arr_out_q[p] - 1'b1;
+        end
+        if (started && !norm_done) begin
+          norm_out_q[p] <= norm_out_q[p] + 1'b1;
+        end else if (norm_done && !started) begin
+          norm_out_q[p] <= norm_out_q[p] - 1'b1;
+        end
+        if (started) begin
+          issued_q[p]   <= issued_q[p] + 1'b1;
+          out_addr_q[p] <= out_addr_q[p] + MEL_ADDR_W'(stride_q[p]);
+        end
+        if (fill_done) begin
+          fills_q[p] <= fills_q[p] + 1'b1;
+        end
+        if (task_valid && task_ready && task_cmd.page == MEL_PAGE_W'(p)) begin
+          task_sent_q[p] <= 1'b1;
+        end
+        if (sbuf_spill_done_valid && sbuf_spill_done_page == MEL_PAGE_W'(p)) begin
+          sdone_q[p] <= 1'b1;
+        end
+        if (norm_spill_done_valid && norm_spill_done_page == MEL_PAGE_W'(p)) begin
+          ndone_q[p] <= 1'b1;
+        end
+
+        unique case (state_q[p])
+          P_FREE: begin
+            if (disp_fire && free_page == page_idx_t'(p)) begin
+              state_q[p]      <= P_LOAD;
+              job_q[p]        <= disp_task.job;
+              tokens_q[p]     <= disp_task.tokens;
+              issued_q[p]     <= '0;
+              out_addr_q[p]   <= disp_out_addr;
+              fills_q[p]      <= '0;
+              need_fill_q[p]  <= !disp_clear;
+              task_sent_q[p]  <= 1'b0;
+              sdone_q[p]      <= 1'b0;
+              ndone_q[p]      <= 1'b0;
+              abort_sent_q[p] <= 1'b0;
+              settle_q[p]     <= '0;
+            end
+          end
+
+          P_LOAD: begin
+            if (stop_vec[p]) begin
+              state_q[p] <= P_ABORT;
+            end else if (!need_fill_q[p] || fills_q[p] == 2'd2) begin
+              state_q[p] <= P_RUN;
+            end
+          end
+
+          P_RUN: begin
+            if (stop_vec[p]) begin
+              state_q[p] <= P_ABORT;
+            end else if (issued_q[p] == tokens_q[p]) begin
+              state_q[p] <= P_FINISH;
+            end
+          end
+
+          P_FINISH: begin
+            if (stop_vec[p]) begin
+              state_q[p] <= P_ABORT;
+            end else if (arr_out_q[p] == '0 && norm_out_q[p] == '0) begin
+              state_q[p] <= P_SPILL;
+            end
+          end
+
+          P_SPILL: begin
+            if (stop_vec[p]) begin
+              state_q[p] <= P_ABORT;
+            end else if (spill_valid && spill_page == page_idx_t'(p)) begin
+              state_q[p] <= P_SPWAIT;
+            end
+          end
+
+          P_SPWAIT: begin
+            if (sdone_q[p] && ndone_q[p]) begin
+              state_q[p] <= P_DRAIN;
+            end
+          end
+
+          P_DRAIN: begin
+            if (!page_rd_busy[p]) begin
+              state_q[p] <= P_FREE;
+            end
+          end
+
+          // the read engine may show a just-accepted token read a cycle late,
+          // so the busy flag is trusted only a few cycles after the abort
+          P_ABORT: begin
+            if (page_abort[p]) begin
+              abort_sent_q[p] <= 1'b1;
+            end
+            if (abort_sent_q[p] && settle_q[p] != 2'(SettleCycles)) begin
+              settle_q[p] <= settle_q[p] + 1'b1;
+            end
+            if (abort_sent_q[p] && settle_q[p] == 2'(SettleCycles) &&
+                fills_q[p] == (need_fill_q[p] ? 2'd2 : 2'd0) && arr_out_q[p] == '0 &&
+                norm_out_q[p] == '0 && !page_rd_busy[p]) begin
+              state_q[p] <= P_FREE;
+            end
+          end
+
+          default: state_q[p] <= P_FREE;
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < NumPages; p++) begin
+      if (disp_fire && free_page == page_idx_t'(p)) begin
+        head_q[p]       <= disp_task.head;
+        dim128_q[p]     <= disp_dim128;
+        buf_q[p]        <= disp_task.buf_idx;
+        stride_q[p]     <= disp_task.token_stride;
+        spill_area_q[p] <= disp_spill_area;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */  // rst_n also gates the assertions, which is no logic
+
+  a_fill_held :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_req_valid && !fill_req_ready |=>
+                   fill_req_valid && $stable(
+      fill_req
+  ))
+  else $error("mel_sched: fill request dropped or changed while stalled");
+
+  a_task_held :
+  assert property (@(posedge clk) disable iff (!rst_n) task_valid && !task_ready |=>
+                   task_valid && $stable(
+      task_cmd
+  ))
+  else $error("mel_sched: task dropped or changed while stalled");
+
+  a_pass_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_start |->
+                   array_pass_ready && norm_pass_ready && !page_hold[pass.page] &&
+                   opnd_ready[pass.page])
+  else $error("mel_sched: pass started on page %0d while a receiver was not ready", pass.page);
+
+  a_spill_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) spill_valid |->
+                   sbuf_spill_ready && norm_spill_ready)
+  else $error("mel_sched: spill while a receiver was not ready");
+
+  a_setup_free :
+  assert property (@(posedge clk) disable iff (!rst_n) page_setup_valid |->
+                   state_q[page_idx_t'(page_setup.page)] == P_FREE)
+  else $error("mel_sched: setup of page %0d in use", page_setup.page);
+
+  a_spill_page_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) spill_valid |->
+                   arr_out_q[page_idx_t'(spill.page)] == '0 && norm_out_q[page_idx_t'(spill.page)] == '0)
+  else $error("mel_sched: spill of page %0d with passes in flight", spill.page);
+
+  for (genvar p = 0; p < NumPages; p++) begin : g_page
+    a_pass_done_known :
+    assert property (@(posedge clk) disable iff (!rst_n) pass_done_valid &&
+                     pass_done_page == MEL_PAGE_W'(p) |-> arr_out_q[p] != '0)
+    else $error("mel_sched: pass done on page %0d with no pass in flight", p);
+
+    a_norm_done_known :
+    assert property (@(posedge clk) disable iff (!rst_n) norm_done_valid &&
+                     norm_done_page == MEL_PAGE_W'(p) |-> norm_out_q[p] != '0)
+    else $error("mel_sched: norm done on page %0d with no pass in flight", p);
+
+    a_free_quiet :
+    assert property (@(posedge clk) disable iff (!rst_n) state_q[p] != P_FREE ##1
+                     state_q[p] == P_FREE |-> $past(
+        !page_rd_busy[p]
+    ) && arr_out_q[p] == '0 && norm_out_q[p] == '0)
+    else $error("mel_sched: page %0d freed with work outstanding", p);
+  end
+
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
