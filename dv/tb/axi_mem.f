@@ -1,0 +1,2 @@
+dv/tb/mel_axi_mem.sv
+dv/tb/tb_axi_mem.sv

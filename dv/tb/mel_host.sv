@@ -1,0 +1,685 @@
+module mel_host;
+
+  /* verilator lint_off WIDTHEXPAND */  // testbench arithmetic mixes 32- and 64-bit counters
+  /* verilator lint_off WIDTHTRUNC */  // byte and field slices of 64-bit addresses are intended
+  /* verilator lint_off BLKSEQ */  // behavioural bookkeeping is blocking, outputs use nonblocking
+  /* verilator lint_off PROCASSINIT */  // testbench variables start from declared values
+  /* verilator lint_off UNUSEDSIGNAL */  // monitors take whole channels and use part of them
+  import mel_model_dpi::*;
+  import mel_tb_pkg::*;
+
+  // registers
+  localparam bit [15:0] RegId = 16'h000;
+  localparam bit [15:0] RegConfig = 16'h004;
+  localparam bit [15:0] RegCtrl = 16'h008;
+  localparam bit [15:0] RegCtxBaseLo = 16'h010;
+  localparam bit [15:0] RegCtxBaseHi = 16'h014;
+  localparam bit [15:0] RegSqBase = 16'h100;
+  localparam bit [15:0] RegCqBase = 16'h200;
+  localparam bit [15:0] RegCmd = 16'h300;
+  localparam bit [15:0] RegCmdPost = 16'h31C;
+  localparam bit [15:0] RegProfSlot = 16'h400;
+  localparam bit [15:0] RegProfParam0 = 16'h404;
+  localparam bit [15:0] RegProfEps = 16'h408;
+  localparam bit [15:0] RegProfTableIndex = 16'h40C;
+  localparam bit [15:0] RegProfTableData = 16'h410;
+  localparam bit [15:0] RegProfCommit = 16'h414;
+  localparam bit [15:0] RegProfStatus = 16'h440;
+  localparam bit [15:0] SqBaseLo = 16'h00;
+  localparam bit [15:0] SqBaseHi = 16'h04;
+  localparam bit [15:0] SqSize = 16'h08;
+  localparam bit [15:0] SqTail = 16'h0C;
+  localparam bit [15:0] SqWeight = 16'h14;
+  localparam bit [15:0] SqCtrl = 16'h18;
+  localparam bit [15:0] CqBaseLo = 16'h00;
+  localparam bit [15:0] CqBaseHi = 16'h04;
+  localparam bit [15:0] CqSize = 16'h08;
+  localparam bit [15:0] CqTail = 16'h0C;
+  localparam bit [15:0] CqHead = 16'h10;
+  localparam bit [15:0] CqIrqCount = 16'h14;
+  localparam bit [15:0] CqIrqTimer = 16'h18;
+
+  // codes and layouts
+  localparam int unsigned NumRings = 4;
+  localparam int unsigned NumSlots = 8;
+  localparam longint unsigned HeadBytes = 65536;
+  localparam longint unsigned NormOffset = 32 * 65536;
+  localparam longint unsigned AreaBytes = NormOffset + 32 * 512;
+  localparam bit [7:0] CodeDescRead = 8'h10;
+  localparam bit [7:0] CodeAborted = 8'h18;
+  localparam bit [7:0] CodeSqHalted = 8'h19;
+  localparam bit [31:0] RecordPositionMask = ~32'h0FFF_0E00;
+  localparam bit [3:0] CmdReset = 4'd1;
+  localparam bit [3:0] CmdDelete = 4'd2;
+  localparam bit [3:0] CmdInvalidate = 4'd6;
+
+  // tensor value ranges, exponent of BF16 magnitudes
+  int unsigned value_exp_lo = 121;
+  int unsigned value_exp_hi = 127;
+  int unsigned decay_exp_lo = 117;
+  int unsigned decay_exp_hi = 122;
+
+  longint unsigned next_free = 64'h0000_0001_0000_0000;
+  longint unsigned table_base = 0;
+  int unsigned num_ctx = 0;
+
+  longint unsigned sq_base[NumRings];
+  longint unsigned cq_base[NumRings];
+  int unsigned ring_log2[NumRings];
+  int unsigned sq_count[NumRings];
+  int unsigned cq_count[NumRings];
+  bit ring_on[NumRings];
+  bit [31:0] sq_weight[NumRings];
+
+  ctx_t contexts[int];
+  profile_t latest_profile[NumSlots];
+  bit slot_used[NumSlots];
+  int unsigned prof_version[NumSlots];
+  int unsigned prof_current[NumSlots];
+  int unsigned prof_pending[NumSlots];
+  int unsigned prof_superseded[NumSlots];
+
+  job_t outstanding[int unsigned];
+  int unsigned ctx_jobs[int][$];
+  int unsigned next_tag = 1;
+  int unsigned completion_order[$];
+
+  bit polling = 1'b0;
+  bit poll_stop = 1'b0;
+  int unsigned records_seen = 0;
+  int unsigned jobs_checked = 0;
+  int unsigned jobs_failed = 0;
+  int unsigned jobs_aborted = 0;
+  int unsigned mismatches = 0;
+  longint unsigned words_compared = 0;
+  int unsigned errors = 0;
+  int unsigned mismatch_print_limit = 200;
+  longint unsigned cycle = 0;
+
+  always @(posedge tb_top.clk) cycle++;
+
+  function automatic void fail(input string what);
+    errors++;
+    $error("host: %s", what);
+  endfunction
+
+  function automatic void mismatch(input string what, input longint unsigned addr,
+                                   input bit [31:0] expected, input bit [31:0] seen);
+    mismatches++;
+    if (mismatches <= mismatch_print_limit)
+      $display("MISMATCH %s at %h: expected %h seen %h", what, addr, expected, seen);
+    else if (mismatches == mismatch_print_limit + 1)
+      $display("MISMATCH further mismatches are counted, not printed");
+  endfunction
+
+  function automatic longint unsigned alloc(input longint unsigned bytes,
+                                            input longint unsigned align);
+    longint unsigned base = (next_free + align - 1) / align * align;
+    next_free = base + bytes;
+    return base;
+  endfunction
+
+  // memory written by the host goes to the memory model and to the shadow alike
+  function automatic void put32(input longint unsigned addr, input bit [31:0] data);
+    tb_top.mem.write32(addr, data);
+    mel_model_mem_write32(addr, data);
+  endfunction
+
+  function automatic void put_line(input longint unsigned addr, input bit [511:0] data);
+    tb_top.mem.write_line(addr, data);
+    for (int i = 0; i < 16; i++) mel_model_mem_write32(addr + i * 4, data[32*i+:32]);
+  endfunction
+
+  function automatic bit [15:0] random_bf16(input int unsigned exp_lo, input int unsigned exp_hi,
+                                            input bit negative_only);
+    bit sign = negative_only ? 1'b1 : 1'($urandom_range(1));
+    bit [7:0] exponent = 8'($urandom_range(exp_hi, exp_lo));
+    return {sign, exponent, 7'($urandom_range(127))};
+  endfunction
+
+  function automatic bit [31:0] random_fp32(input int unsigned exp_lo, input int unsigned exp_hi);
+    return {1'($urandom_range(1)), 8'($urandom_range(exp_hi, exp_lo)), 23'($urandom())};
+  endfunction
+
+  // compare device memory with the shadow over a range of whole words
+  function automatic void compare(input string what, input longint unsigned addr,
+                                  input longint unsigned bytes);
+    for (longint unsigned line = addr / 64; line * 64 < addr + bytes; line++) begin
+      bit [511:0] seen = tb_top.mem.read_line(line * 64);
+      for (int w = 0; w < 16; w++) begin
+        longint unsigned word_addr = line * 64 + w * 4;
+        if (word_addr >= addr && word_addr < addr + bytes) begin
+          bit [31:0] expected = mel_model_mem_read32(word_addr);
+          words_compared++;
+          if (seen[32*w+:32] != expected) mismatch(what, word_addr, expected, seen[32*w+:32]);
+        end
+      end
+    end
+  endfunction
+
+  // registers
+  bit verbose = 1'b0;
+  initial verbose = $test$plusargs("verbose");
+
+  task automatic reg_write(input bit [15:0] addr, input bit [31:0] data);
+    tb_top.axil.write32(addr, data);
+    if (verbose) $display("%0d host: write %h <= %h", cycle, addr, data);
+  endtask
+
+  task automatic reg_read(input bit [15:0] addr, output bit [31:0] data);
+    logic [31:0] value;
+    tb_top.axil.read32(addr, value);
+    data = value;
+    if (verbose && addr[15:8] != 8'h02) $display("%0d host: read %h => %h", cycle, addr, data);
+  endtask
+
+  task automatic init(input int unsigned contexts_used = 256);
+    bit [31:0] value;
+    reg_read(RegId, value);
+    if (value != 32'h4D45_4C31) fail($sformatf("ID reads %h", value));
+    reg_read(RegConfig, value);
+    num_ctx = value[15:0] == 0 ? 65536 : value[15:0];
+    if (table_base == 0) table_base = alloc(64 * longint'(num_ctx), 4096);
+    reg_write(RegCtxBaseLo, table_base[31:0]);
+    reg_write(RegCtxBaseHi, table_base[63:32]);
+    mel_model_set_ctx_table_base(table_base);
+    tb_top.mon.set_table(table_base, num_ctx);
+    for (int slot = 0; slot < NumSlots; slot++) begin
+      reg_read(RegProfStatus + 16'(4 * slot), value);
+      if (value[16:0] != 0)
+        fail($sformatf("PROF_STATUS of slot %0d reads %h after reset", slot, value));
+    end
+    reg_write(RegCtrl, 32'h1);
+  endtask
+
+  task automatic ring_setup(input int n, input int unsigned log2_size,
+                            input bit [7:0] weight = 8'd1);
+    bit [15:0] sq = RegSqBase + 16'(32 * n);
+    bit [15:0] cq = RegCqBase + 16'(32 * n);
+    if (!ring_on[n] || ring_log2[n] != log2_size) begin
+      sq_base[n] = alloc(64 << log2_size, 4096);
+      cq_base[n] = alloc(16 << log2_size, 4096);
+    end
+    ring_log2[n] = log2_size;
+    sq_count[n]  = 0;
+    cq_count[n]  = 0;
+    sq_weight[n] = {24'd0, weight};
+    tb_top.mem.fill(cq_base[n], 16 << log2_size, 8'h00);
+    reg_write(sq + SqBaseLo, sq_base[n][31:0]);
+    reg_write(sq + SqBaseHi, sq_base[n][63:32]);
+    reg_write(sq + SqSize, log2_size);
+    reg_write(sq + SqWeight, sq_weight[n]);
+    reg_write(cq + CqBaseLo, cq_base[n][31:0]);
+    reg_write(cq + CqBaseHi, cq_base[n][63:32]);
+    reg_write(cq + CqSize, log2_size);
+    reg_write(cq + CqIrqCount, 1);
+    reg_write(cq + CqIrqTimer, 32'h8000_0000);
+    reg_write(sq + SqCtrl, 1);
+    tb_top.mon.set_sq(n, sq_base[n], 1 << log2_size);
+    tb_top.mon.set_cq(n, cq_base[n], 1 << log2_size);
+    ring_on[n] = 1'b1;
+  endtask
+
+  // context entry written straight to memory, allowed while the context is not cached
+  task automatic ctx_create(input int ctx, input int heads, input bit dim128, input int ring,
+                            input bit [31:0] fresh = '1);
+    ctx_t entry;
+    int unsigned dim = dim128 ? 128 : 64;
+    bit [511:0] line = '0;
+    entry.heads = heads;
+    entry.dim128 = dim128;
+    entry.ring = ring;
+    entry.area_a = alloc(AreaBytes, 4096);
+    entry.area_b = alloc(AreaBytes, 4096);
+    contexts[ctx] = entry;
+    line[63:0] = entry.area_a;
+    line[127:64] = entry.area_b;
+    line[159:128] = '0;
+    line[191:160] = fresh;
+    line[193:192] = 2'd1;
+    line[205:200] = 6'(heads);
+    line[208] = dim128;
+    put_line(table_base + 64 * ctx, line);
+    for (int h = 0; h < heads; h++) begin
+      if (fresh[h]) continue;
+      for (longint unsigned offset = 0; offset < dim * dim * 4; offset += 64) begin
+        bit [511:0] state;
+        for (int w = 0; w < 16; w++) state[32*w+:32] = random_fp32(118, 126);
+        put_line(entry.area_a + h * HeadBytes + offset, state);
+      end
+      for (longint unsigned offset = 0; offset < dim * 4; offset += 64) begin
+        bit [511:0] norm;
+        for (int w = 0; w < 16; w++)
+        norm[32*w+:32] = {1'b0, 8'($urandom_range(126, 120)), 23'($urandom())};
+        put_line(entry.area_a + NormOffset + h * 512 + offset, norm);
+      end
+    end
+  endtask
+
+  // profiles
+  function automatic bit [31:0] param0(input bit dim128, input int fmap, input int gating,
+                                       input bit normalize, input bit round_tz = 1'b0);
+    return {24'd0, round_tz, normalize, 2'(gating), 2'(fmap), 1'b0, dim128};
+  endfunction
+
+  task automatic refresh_profile(input int slot);
+    bit [31:0] status;
+    reg_read(RegProfStatus + 16'(4 * slot), status);
+    if (status[15:0] > prof_current[slot]) prof_current[slot] = status[15:0];
+    if (status[15:0] > prof_version[slot])
+      fail(
+          $sformatf(
+          "slot %0d reports version %0d, only %0d committed", slot, status[15:0], prof_version[slot]
+          ));
+  endtask
+
+  // a commit that supersedes a pending one takes over its version number
+  task automatic profile_commit(input int slot, input bit [31:0] param0_value,
+                                input bit [31:0] eps);
+    profile_t profile;
+    bit [31:0] status;
+    int unsigned version;
+    profile.param0 = param0_value;
+    profile.eps = eps;
+    for (int i = 0; i < TableWords; i++)
+      profile.table_words[i] = (i % 3 == 0) ? random_fp32(120, 126) : random_fp32(115, 123);
+    reg_write(RegProfSlot, slot);
+    reg_write(RegProfParam0, param0_value);
+    reg_write(RegProfEps, eps);
+    if (param0_value[3:2] == 2'd3) begin
+      reg_write(RegProfTableIndex, 0);
+      for (int i = 0; i < TableWords; i++) reg_write(RegProfTableData, profile.table_words[i]);
+    end
+    reg_write(RegProfCommit, slot);
+    reg_read(RegProfStatus + 16'(4 * slot), status);
+    if (status[23:20] != prof_superseded[slot] && prof_pending[slot] != 0) begin
+      version = prof_pending[slot];
+      prof_superseded[slot] = status[23:20];
+    end else begin
+      version = prof_version[slot] + 1;
+      prof_version[slot] = version;
+    end
+    prof_pending[slot] = status[16] ? version : 0;
+    if (status[15:0] > version || status[15:0] < prof_current[slot])
+      fail($sformatf(
+           "slot %0d reports version %0d after commit of version %0d", slot, status[15:0], version
+           ));
+    if (status[15:0] > prof_current[slot]) prof_current[slot] = status[15:0];
+    mel_model_profile_set(slot, version, profile.param0, profile.eps);
+    for (int i = 0; i < TableWords; i++)
+      mel_model_profile_set_table(slot, version, i, profile.table_words[i]);
+    latest_profile[slot] = profile;
+    slot_used[slot] = 1'b1;
+  endtask
+
+  // tensors of one job, each head's rows after the previous head's
+  function automatic void fill_tensor(
+      input longint unsigned base, input int heads, input int tokens, input int unsigned row_bytes,
+      input int unsigned exp_lo, input int unsigned exp_hi, input bit negative_only);
+    for (longint unsigned offset = 0; offset < heads * tokens * row_bytes; offset += 64) begin
+      bit [511:0] line;
+      for (int e = 0; e < 32; e++) line[16*e+:16] = random_bf16(exp_lo, exp_hi, negative_only);
+      put_line(base + offset, line);
+    end
+  endfunction
+
+  function automatic job_t make_job(input int ctx, input int slot, input int h0, input int heads,
+                                    input int tokens);
+    job_t job;
+    int unsigned dim = contexts[ctx].dim128 ? 128 : 64;
+    int unsigned row = 2 * dim;
+    longint unsigned tensor_bytes = longint'(heads) * tokens * row;
+    longint unsigned q = alloc(tensor_bytes, 4096);
+    longint unsigned k = alloc(tensor_bytes, 4096);
+    longint unsigned v = alloc(tensor_bytes, 4096);
+    longint unsigned g = alloc(tensor_bytes, 4096);
+    longint unsigned o = alloc(tensor_bytes, 4096);
+    fill_tensor(q, heads, tokens, row, value_exp_lo, value_exp_hi, 1'b0);
+    fill_tensor(k, heads, tokens, row, value_exp_lo, value_exp_hi, 1'b0);
+    fill_tensor(v, heads, tokens, row, value_exp_lo, value_exp_hi, 1'b0);
+    fill_tensor(g, heads, tokens, row, decay_exp_lo, decay_exp_hi, 1'b1);
+    job.is_cmd = 1'b0;
+    foreach (job.words[i]) job.words[i] = 0;
+    job.words[0] = {13'd0, 3'(slot), 16'(ctx)};
+    job.words[1] = {3'd0, 13'(tokens), 2'd0, 6'(heads), 3'd0, 5'(h0)};
+    job.words[2] = 0;
+    job.words[4] = q[31:0];
+    job.words[5] = q[63:32];
+    job.words[6] = k[31:0];
+    job.words[7] = k[63:32];
+    job.words[8] = v[31:0];
+    job.words[9] = v[63:32];
+    job.words[10] = g[31:0];
+    job.words[11] = g[63:32];
+    job.words[12] = o[31:0];
+    job.words[13] = o[63:32];
+    job.words[14] = tokens * row;
+    job.words[15] = row;
+    job.ctx = ctx;
+    job.slot = slot;
+    job.may_abort = 1'b0;
+    return job;
+  endfunction
+
+  function automatic longint unsigned job_addr(input job_t job, input int word);
+    return {job.words[word+1], job.words[word]};
+  endfunction
+
+  // submission
+  task automatic wait_ring_room(input int ring);
+    int unsigned in_ring;
+    do begin
+      in_ring = 0;
+      foreach (outstanding[tag])
+      if (!outstanding[tag].is_cmd && outstanding[tag].ring == ring) in_ring++;
+      if (in_ring + 1 >= (1 << ring_log2[ring])) @(posedge tb_top.clk);
+    end while (in_ring + 1 >= (1 << ring_log2[ring]));
+  endtask
+
+  task automatic queue_job(inout job_t job, input int ring);
+    int unsigned size = 1 << ring_log2[ring];
+    wait_ring_room(ring);
+    job.tag = next_tag++;
+    job.words[2] = job.tag;
+    job.ring = ring;
+    job.index = sq_count[ring] % size;
+    job.version_lo = prof_current[job.slot];
+    job.submitted = cycle;
+    for (int i = 0; i < 16; i++)
+      tb_top.mem.write32(sq_base[ring] + 64 * job.index + 4 * i, job.words[i]);
+    sq_count[ring]++;
+    outstanding[job.tag] = job;
+    ctx_jobs[job.ctx].push_back(job.tag);
+  endtask
+
+  task automatic doorbell(input int ring);
+    reg_write(RegSqBase + 16'(32 * ring) + SqTail, sq_count[ring] % (1 << ring_log2[ring]));
+  endtask
+
+  task automatic submit(inout job_t job, input int ring);
+    queue_job(job, ring);
+    doorbell(ring);
+  endtask
+
+  task automatic post_cmd(input bit [3:0] op, input int ctx, input int cq,
+                          input bit [5:0] heads = 0, input bit dim128 = 0, input bit new_areas = 0,
+                          input bit all = 0);
+    job_t job;
+    logic [1:0] resp;
+    job.is_cmd = 1'b1;
+    foreach (job.words[i]) job.words[i] = 0;
+    job.tag = next_tag++;
+    job.ctx = ctx;
+    job.ring = cq;
+    job.slot = 0;
+    job.may_abort = 1'b0;
+    job.submitted = cycle;
+    job.words[0] = ctx;
+    if (contexts.exists(ctx)) begin
+      job.words[1] = contexts[ctx].area_a[31:0];
+      job.words[2] = contexts[ctx].area_a[63:32];
+      job.words[3] = contexts[ctx].area_b[31:0];
+      job.words[4] = contexts[ctx].area_b[63:32];
+    end
+    job.words[5] = {22'd0, new_areas, dim128, 2'd0, heads};
+    job.words[6] = job.tag;
+    job.words[7] = {23'd0, all, 2'd0, 2'(cq), op};
+    if (op == CmdReset || op == CmdDelete)
+      foreach (outstanding[tag]) if (outstanding[tag].ctx == ctx) outstanding[tag].may_abort = 1'b1;
+    for (int i = 0; i < 7; i++) reg_write(RegCmd + 16'(4 * i), job.words[i]);
+    outstanding[job.tag] = job;
+    do begin
+      tb_top.axil.write32_resp(RegCmdPost, job.words[7], resp);
+      if (resp == 2'b10) repeat (20) @(posedge tb_top.clk);
+      else if (resp != 2'b00) fail($sformatf("CMD_POST answered %0d", resp));
+    end while (resp == 2'b10);
+  endtask
+
+  // scoreboard
+  function automatic void compare_heads(input job_t job, input bit outputs);
+    longint unsigned entry = table_base + 64 * job.ctx;
+    longint unsigned area_a = {mel_model_mem_read32(entry + 4), mel_model_mem_read32(entry)};
+    longint unsigned area_b = {mel_model_mem_read32(entry + 12), mel_model_mem_read32(entry + 8)};
+    bit [31:0] select = mel_model_mem_read32(entry + 16);
+    bit dim128 = mel_model_mem_read32(entry + 24) >> 16;
+    int unsigned dim = dim128 ? 128 : 64;
+    int h0 = job.words[1][4:0];
+    int heads = job.words[1][13:8];
+    int tokens = job.words[1][28:16];
+    string tag = $sformatf("job %0d ctx %0d", job.tag, job.ctx);
+    compare({tag, " table entry"}, entry, 64);
+    for (int h = h0; h < h0 + heads && h < 32; h++) begin
+      longint unsigned area = select[h] ? area_b : area_a;
+      compare($sformatf("%s head %0d state", tag, h), area + h * HeadBytes, dim * dim * 4);
+      compare($sformatf("%s head %0d z", tag, h), area + NormOffset + h * 512, dim * 4);
+      if (outputs)
+        for (int t = 0; t < tokens; t++)
+        compare($sformatf("%s head %0d token %0d output", tag, h, t), job_addr(job, 12
+                ) + (h - h0) * job.words[14] + t * job.words[15], 2 * dim);
+    end
+  endfunction
+
+  function automatic void check_record(input job_t job, input bit [31:0] record[4]);
+    int unsigned expected[4];
+    int unsigned desc[16];
+    int unsigned cmd[8];
+    bit [7:0] code = record[1][7:0];
+    int unsigned version = record[3][15:0];
+    int status;
+    jobs_checked++;
+    if (code != 0) jobs_failed++;
+    if (job.is_cmd) begin
+      for (int i = 0; i < 8; i++) cmd[i] = job.words[i];
+      status = mel_model_run_cmd(cmd, expected);
+    end else begin
+      if (code == CodeAborted || code == CodeSqHalted || code == CodeDescRead) begin
+        if (code == CodeAborted) jobs_aborted++;
+        if (code == CodeAborted && !job.may_abort)
+          fail($sformatf("job %0d ABORTED with no reset or delete of ctx %0d", job.tag, job.ctx));
+        else if (code != CodeAborted)
+          fail($sformatf("job %0d completed with code %h", job.tag, code));
+        return;
+      end
+      if (version != 0 && (version < job.version_lo || version > prof_version[job.slot]))
+        fail($sformatf(
+             "job %0d ran on slot %0d version %0d, host allows %0d to %0d",
+             job.tag,
+             job.slot,
+             version,
+             job.version_lo,
+             prof_version[job.slot]
+             ));
+      for (int i = 0; i < 16; i++) desc[i] = job.words[i];
+      status = mel_model_run_job(desc, int'(version), expected);
+    end
+    for (int i = 0; i < 4; i++) begin
+      bit [31:0] mask = (i == 1) ? RecordPositionMask : '1;
+      if ((record[i] & mask) != (expected[i] & mask))
+        mismatch($sformatf("%s %0d record word %0d", job.is_cmd ? "cmd" : "job", job.tag, i),
+                 cq_base[job.ring], expected[i], record[i]);
+    end
+    if (!job.is_cmd) compare_heads(job, status == 0);
+    else if (!(job.words[7][3:0] == CmdInvalidate && job.words[7][8]))
+      compare($sformatf("cmd %0d table entry", job.tag), table_base + 64 * job.ctx, 64);
+  endfunction
+
+  // records between the host's head and the ring's tail
+  function automatic void take_record(input int ring, input bit [31:0] record[4]);
+    int unsigned size = 1 << ring_log2[ring];
+    bit phase = ((cq_count[ring] / size) % 2) == 0;
+    bit [1:0] kind = record[1][13:12];
+    int unsigned tag = record[0];
+    int sq = record[1][11:10];
+    int unsigned sq_index = record[1][27:16];
+    job_t job;
+    records_seen++;
+    if (record[1][9] != phase)
+      fail($sformatf(
+           "ring %0d record %0d has phase %0d, a stale slot", ring, cq_count[ring], record[1][9]));
+    if (kind == 0 && record[1][7:0] == CodeDescRead) begin
+      bit found = 1'b0;
+      foreach (outstanding[t])
+      if (!found && !outstanding[t].is_cmd && outstanding[t].ring == sq &&
+            outstanding[t].index == sq_index) begin
+        tag   = t;
+        found = 1'b1;
+      end
+    end
+    if (!outstanding.exists(tag)) begin
+      fail($sformatf(
+           "ring %0d record %0d for tag %0d matches no outstanding job: %h %h %h %h",
+           ring,
+           cq_count[ring],
+           tag,
+           record[0],
+           record[1],
+           record[2],
+           record[3]
+           ));
+      return;
+    end
+    job = outstanding[tag];
+    outstanding.delete(tag);
+    completion_order.push_back(tag);
+    if (job.is_cmd != (kind != 0)) fail($sformatf("tag %0d record kind %0d", tag, kind));
+    if (job.ring != ring)
+      fail($sformatf("tag %0d record in ring %0d, expected %0d", tag, ring, job.ring));
+    if (!job.is_cmd) begin
+      if (sq != job.ring || sq_index != job.index)
+        fail($sformatf(
+             "tag %0d record names ring %0d index %0d, submitted at %0d index %0d",
+             tag,
+             sq,
+             sq_index,
+             job.ring,
+             job.index
+             ));
+      if (!tb_top.mon.claim_descriptor(job.ring, job.index))
+        fail($sformatf(
+             "tag %0d record without a descriptor fetch of ring %0d index %0d",
+             tag,
+             job.ring,
+             job.index
+             ));
+      if (ctx_jobs[job.ctx].size() == 0 || ctx_jobs[job.ctx][0] != tag)
+        fail($sformatf(
+             "ctx %0d completed tag %0d ahead of tag %0d",
+             job.ctx,
+             tag,
+             ctx_jobs[job.ctx].size() ? ctx_jobs[job.ctx][0] : 0
+             ));
+      for (int i = 0; i < ctx_jobs[job.ctx].size(); i++)
+      if (ctx_jobs[job.ctx][i] == tag) begin
+        ctx_jobs[job.ctx].delete(i);
+        break;
+      end
+    end else if (sq != 0 || sq_index != 0)
+      fail($sformatf("command tag %0d record names ring %0d index %0d", tag, sq, sq_index));
+    check_record(job, record);
+  endfunction
+
+  task automatic poll_once();
+    bit [31:0] tail;
+    bit [31:0] record[4];
+    for (int n = 0; n < NumRings; n++) begin
+      int unsigned size;
+      if (!ring_on[n]) continue;
+      size = 1 << ring_log2[n];
+      reg_read(RegCqBase + 16'(32 * n) + CqTail, tail);
+      if (tail[11:0] == cq_count[n] % size) continue;
+      while (cq_count[n] % size != tail[11:0]) begin
+        longint unsigned slot = cq_base[n] + 16 * (cq_count[n] % size);
+        for (int i = 0; i < 4; i++) record[i] = tb_top.mem.read32(slot + 4 * i);
+        take_record(n, record);
+        cq_count[n]++;
+      end
+      reg_write(RegCqBase + 16'(32 * n) + CqHead, cq_count[n] % size);
+    end
+  endtask
+
+  task automatic start_polling();
+    poll_stop = 1'b0;
+    polling   = 1'b1;
+    fork
+      begin
+        while (!poll_stop) begin
+          poll_once();
+          repeat (4) @(posedge tb_top.clk);
+        end
+        polling = 1'b0;
+      end
+    join_none
+  endtask
+
+  task automatic stop_polling();
+    poll_stop = 1'b1;
+    while (polling) @(posedge tb_top.clk);
+  endtask
+
+  task automatic wait_done(input longint unsigned limit = 10_000_000);
+    longint unsigned start = cycle;
+    while (outstanding.size() != 0 && cycle - start < limit) @(posedge tb_top.clk);
+    if (outstanding.size() != 0) begin
+      foreach (outstanding[tag])
+      fail($sformatf(
+           "tag %0d (%s ctx %0d ring %0d index %0d) never completed",
+           tag,
+           outstanding[tag].is_cmd ? "command" : "job",
+           outstanding[tag].ctx,
+           outstanding[tag].ring,
+           outstanding[tag].index
+           ));
+    end
+  endtask
+
+  // a joint reset loses what was in flight, so the host settles each context by
+  // its committed host tag and resubmits the jobs after it
+  task automatic recover(output job_t resubmit[$]);
+    int unsigned committed[int];
+    foreach (ctx_jobs[ctx]) begin
+      longint unsigned entry = table_base + 64 * ctx;
+      committed[ctx] = tb_top.mem.read32(entry + 28);
+    end
+    foreach (ctx_jobs[ctx]) begin
+      bit passed = committed[ctx] == 0 || !outstanding.exists(committed[ctx]);
+      for (int i = 0; i < ctx_jobs[ctx].size(); i++) begin
+        job_t job = outstanding[ctx_jobs[ctx][i]];
+        if (!passed) begin
+          int unsigned desc[16];
+          int unsigned expected[4];
+          for (int w = 0; w < 16; w++) desc[w] = job.words[w];
+          void'(mel_model_run_job(desc, int'(job.version_lo), expected));
+          compare_heads(job, 1'b1);
+          jobs_checked++;
+          if (job.tag == committed[ctx]) passed = 1'b1;
+        end else resubmit.push_back(job);
+      end
+    end
+    outstanding.delete();
+    ctx_jobs.delete();
+  endtask
+
+  // closing checks shared by every test
+  task automatic finish(input string name);
+    int unsigned unclaimed = tb_top.mon.unclaimed_descriptors();
+    if (unclaimed != 0) fail($sformatf("%0d fetched descriptors have no record", unclaimed));
+    if (outstanding.size() != 0) fail($sformatf("%0d jobs without a record", outstanding.size()));
+    if (jobs_checked == 0) fail("no job was checked");
+    $display("%s: %0d records, %0d checked, %0d failed, %0d aborted, %0d words compared", name,
+             records_seen, jobs_checked, jobs_failed, jobs_aborted, words_compared);
+    $display("%s: %0d table-entry writes checked for their selected areas", name,
+             tb_top.mon.table_checks);
+    $display("%s: read busy %0d, write busy %0d of %0d cycles", name, tb_top.mem.r_busy_cycles,
+             tb_top.mem.w_busy_cycles, tb_top.mem.stat_cycles);
+    if (errors == 0 && mismatches == 0 && tb_top.mon.violations == 0 &&
+        tb_top.mem.protocol_errors == 0 && tb_top.axil.errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1, "%s: %0d errors, %0d mismatches, %0d monitor violations, %0d protocol errors",
+             name, errors, mismatches, tb_top.mon.violations, tb_top.mem.protocol_errors);
+    end
+  endtask
+
+endmodule

@@ -1,0 +1,2 @@
+-f rtl/mel.f
+-f dv/tb/tb_sources.f

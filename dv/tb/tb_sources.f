@@ -1,0 +1,8 @@
+dv/tb/mel_model_dpi.sv
+dv/tb/mel_tb_pkg.sv
+dv/tb/mel_axi_mem.sv
+dv/tb/mel_axi_mon.sv
+dv/tb/mel_axil_drv.sv
+dv/tb/mel_host.sv
+dv/tb/mel_tests.sv
+dv/tb/tb_top.sv
