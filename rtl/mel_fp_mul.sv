@@ -114,14 +114,17 @@ module mel_fp_mul (
   end
 
 `ifndef SYNTHESIS
+  // the stages hold arbitrary values until the first operands have passed through
   a_no_subnormal_output :
-  assert property (@(posedge clk) !$isunknown(y) |-> (y[30:23] != 8'd0) || (y[22:0] == 23'd0))
+  assert property (@(posedge clk) 1'b1 |-> ##(mel_pkg::MEL_FP_MUL_LAT) ($isunknown(
+      y
+  ) || (y[30:23] != 8'd0) || (y[22:0] == 23'd0)))
   else $error("mel_fp_mul: subnormal result %08h", y);
 
   a_canonical_nan :
-  assert property (@(posedge clk) !$isunknown(
+  assert property (@(posedge clk) 1'b1 |-> ##(mel_pkg::MEL_FP_MUL_LAT) ($isunknown(
       y
-  ) && (y[30:23] == 8'hFF) && (y[22:0] != 23'd0) |-> y == 32'h7FC0_0000)
+  ) || (y[30:23] != 8'hFF) || (y[22:0] == 23'd0) || (y == 32'h7FC0_0000)))
   else $error("mel_fp_mul: non-canonical nan %08h", y);
 `endif
 
