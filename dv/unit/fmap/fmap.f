@@ -1,0 +1,13 @@
+rtl/mel_pkg.sv
+rtl/mel_tables_pkg.sv
+rtl/mel_fp_lzc.sv
+rtl/mel_fp_pack.sv
+rtl/mel_fp_mul.sv
+rtl/mel_fp_add.sv
+rtl/mel_fp_fma.sv
+rtl/mel_ram_1r1w.sv
+rtl/mel_fmap_lane.sv
+rtl/mel_fmap_fetch.sv
+rtl/mel_fmap.sv
+dv/tb/mel_model_dpi.sv
+dv/unit/fmap/tb_fmap.sv

@@ -1,0 +1,12 @@
+rtl/mel_pkg.sv
+rtl/mel_tables_pkg.sv
+rtl/mel_fp_lzc.sv
+rtl/mel_fp_pack.sv
+rtl/mel_fp_mul.sv
+rtl/mel_fp_add.sv
+rtl/mel_fp_fma.sv
+rtl/mel_fifo.sv
+rtl/mel_norm_recip.sv
+rtl/mel_norm.sv
+dv/tb/mel_model_dpi.sv
+dv/unit/norm/tb_norm.sv

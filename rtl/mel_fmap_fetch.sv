@@ -1,0 +1,279 @@
+module mel_fmap_fetch
+  import mel_pkg::*;
+#(
+    parameter int unsigned NumPages = 8,
+    parameter type task_t = mel_task_t,
+    parameter type rd_req_t = mel_rd_req_t,
+    parameter type rd_done_t = mel_rd_done_t,
+    localparam int unsigned PageW = $clog2(NumPages),
+    localparam int unsigned CountW = MEL_TOK_W + 1
+) (
+    input  logic                     clk,
+    input  logic                     rst_n,
+    // page state owned by mel_fmap
+    input  logic                     task_fire,
+    input  logic      [   PageW-1:0] task_page,
+    input  logic      [NumPages-1:0] active,
+    input  logic      [NumPages-1:0] abort,
+    input  task_t                    task_info    [NumPages],
+    input  logic      [NumPages-1:0] page_dim128,
+    input  mel_gate_e                page_gating  [NumPages],
+    input  logic      [  CountW-1:0] tok_done     [NumPages],
+    // token-input reads
+    output logic                     rd_req_valid,
+    input  logic                     rd_req_ready,
+    output rd_req_t                  rd_req,
+    input  logic                     rd_done_valid,
+    input  rd_done_t                 rd_done,
+    // issue progress
+    output logic      [  CountW-1:0] tok_issue    [NumPages],
+    output logic      [         7:0] g_issue      [NumPages],
+    output logic                     g_claim_valid,
+    output logic      [   PageW-1:0] g_claim_page,
+    output logic      [         1:0] g_claim_entry,
+    output logic      [NumPages-1:0] busy
+);
+
+  localparam int unsigned GRing = 4;
+
+  typedef logic [PageW-1:0] page_t;
+  typedef logic [CountW-1:0] count_t;
+
+  typedef enum logic [1:0] {
+    REGION_Q = 2'd0,
+    REGION_K = 2'd1,
+    REGION_V = 2'd2,
+    REGION_G = 2'd3
+  } region_e;
+
+  /* verilator lint_off UNUSEDSIGNAL */  // done fields other than the destination belong to mel_err
+  rd_done_t done_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign done_unused = rd_done;
+
+  function automatic logic [7:0] g_beat_of(input logic [4:0] g_half_offset, input count_t token);
+    return 8'((count_t'(g_half_offset) + token) >> 5);
+  endfunction
+
+  // per-page fetch geometry
+  logic [NumPages-1:0] contiguous;
+  logic [4:0] slot_count[NumPages];
+  count_t slot_mask[NumPages];
+  logic [MEL_ADDR_W-1:0] token_offset[NumPages];
+  logic [5:0] outstanding[NumPages];
+
+  for (genvar p = 0; p < NumPages; p++) begin : g_geometry
+    assign slot_count[p] = page_dim128[p] ? 5'd8 : 5'd16;
+    assign slot_mask[p]  = page_dim128[p] ? count_t'(7) : count_t'(15);
+    assign contiguous[p] = (task_info[p].token_stride == (page_dim128[p] ? 32'd256 : 32'd128));
+  end
+
+  // request choice
+  logic group_valid;
+  page_t group_page;
+  logic [1:0] group_region;
+  logic group_vector_g;
+  logic [4:0] group_tokens;
+  logic [4:0] group_slot;
+  logic [MEL_ADDR_W-1:0] group_offset;
+  logic [NumPages-1:0] want_tokens;
+  logic [NumPages-1:0] want_g;
+  logic [4:0] take_tokens[NumPages];
+  logic [PageW-1:0] issue_rr;
+  logic pick_valid;
+  page_t pick_page;
+  logic pick_g;
+  logic req_load;
+  logic req_fire;
+  logic pick_fire;
+
+  for (genvar p = 0; p < NumPages; p++) begin : g_want
+    count_t in_buffer;
+    count_t remaining;
+    count_t free_slots;
+    count_t to_wrap;
+    count_t group_max;
+    count_t take;
+    count_t need;
+
+    assign in_buffer = tok_issue[p] - tok_done[p];
+    assign remaining = count_t'(task_info[p].tokens) - tok_issue[p];
+    assign free_slots = count_t'(slot_count[p]) - in_buffer;
+    assign to_wrap = count_t'(slot_count[p]) - (tok_issue[p] & slot_mask[p]);
+    assign group_max = contiguous[p] ? count_t'(slot_count[p][4:1]) : count_t'(1);
+
+    always_comb begin
+      need = group_max;
+      if (to_wrap < need) need = to_wrap;
+      if (remaining < need) need = remaining;
+      take = need;
+      if (free_slots < take) take = free_slots;
+    end
+
+    assign take_tokens[p] = 5'(take);
+    assign want_tokens[p] = active[p] && (remaining != '0) && (take == need) && !abort[p];
+    assign want_g[p] = active[p] && (page_gating[p] == MEL_GATE_SCALAR) && !abort[p] &&
+        (g_issue[p] <= g_beat_of(
+        task_info[p].g_addr[5:1], count_t'(task_info[p].tokens) - 1'b1
+    )) && (g_issue[p] < g_beat_of(
+        task_info[p].g_addr[5:1], tok_done[p]
+    ) + 8'(GRing));
+  end
+
+  always_comb begin
+    pick_valid = 1'b0;
+    pick_page = '0;
+    pick_g = 1'b0;
+    for (int step = NumPages; step >= 1; step--) begin
+      page_t candidate;
+      candidate = page_t'((int'(issue_rr) + step) % NumPages);
+      if (want_g[candidate] || want_tokens[candidate]) begin
+        pick_valid = 1'b1;
+        pick_page = candidate;
+        pick_g = want_g[candidate];
+      end
+    end
+  end
+
+  assign req_load  = !rd_req_valid || rd_req_ready;
+  assign req_fire  = rd_req_valid && rd_req_ready;
+  assign pick_fire = req_load && !group_valid && pick_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_req_valid <= 1'b0;
+      rd_req <= '0;
+      group_valid <= 1'b0;
+      group_page <= '0;
+      group_region <= '0;
+      group_vector_g <= 1'b0;
+      group_tokens <= '0;
+      group_slot <= '0;
+      group_offset <= '0;
+      issue_rr <= '0;
+    end else begin
+      if (req_fire) rd_req_valid <= 1'b0;
+      if (group_valid && abort[group_page]) begin
+        group_valid <= 1'b0;
+      end else if (req_load && group_valid) begin
+        rd_req_valid <= 1'b1;
+        rd_req.dst <= MEL_RD_TOKEN;
+        rd_req.dst_idx <= MEL_DSTIDX_W'(group_page);
+        rd_req.job <= task_info[group_page].job;
+        rd_req.beats <= MEL_BEATS_W'(group_tokens) << (page_dim128[group_page] ? 2 : 1);
+        rd_req.dst_off <= MEL_DSTOFF_W'({
+          group_region, 5'(group_slot << (page_dim128[group_page] ? 2 : 1))
+        });
+        case (group_region)
+          REGION_Q: rd_req.addr <= task_info[group_page].q_addr + group_offset;
+          REGION_K: rd_req.addr <= task_info[group_page].k_addr + group_offset;
+          REGION_V: rd_req.addr <= task_info[group_page].v_addr + group_offset;
+          default:  rd_req.addr <= task_info[group_page].g_addr + group_offset;
+        endcase
+        if (group_region == REGION_V && !group_vector_g || group_region == REGION_G) begin
+          group_valid <= 1'b0;
+        end
+        group_region <= group_region + 2'd1;
+      end else if (pick_fire) begin
+        issue_rr <= pick_page;
+        if (pick_g) begin
+          rd_req_valid <= 1'b1;
+          rd_req.dst <= MEL_RD_TOKEN;
+          rd_req.dst_idx <= MEL_DSTIDX_W'(pick_page);
+          rd_req.job <= task_info[pick_page].job;
+          rd_req.beats <= MEL_BEATS_W'(1);
+          rd_req.dst_off <= MEL_DSTOFF_W'({REGION_G, 3'd0, g_issue[pick_page][1:0]});
+          rd_req.addr <= {task_info[pick_page].g_addr[MEL_ADDR_W-1:6], 6'd0} +
+              MEL_ADDR_W'({g_issue[pick_page], 6'd0});
+        end else begin
+          group_valid <= 1'b1;
+          group_page <= pick_page;
+          group_region <= REGION_Q;
+          group_vector_g <= (page_gating[pick_page] == MEL_GATE_VECTOR);
+          group_tokens <= take_tokens[pick_page];
+          group_slot <= 5'(tok_issue[pick_page] & slot_mask[pick_page]);
+          group_offset <= token_offset[pick_page];
+        end
+      end
+    end
+  end
+
+
+  assign g_claim_valid = pick_fire && pick_g;
+  assign g_claim_page  = pick_page;
+  assign g_claim_entry = g_issue[pick_page][1:0];
+
+  // issue counters
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NumPages; p++) begin
+        tok_issue[p] <= '0;
+        token_offset[p] <= '0;
+        g_issue[p] <= '0;
+        outstanding[p] <= '0;
+      end
+    end else begin
+      for (int p = 0; p < NumPages; p++) begin
+        outstanding[p] <= outstanding[p] +
+            6'(req_fire && page_t'(rd_req.dst_idx) == page_t'(p)) -
+            6'(rd_done_valid && rd_done.dst == MEL_RD_TOKEN && page_t'(rd_done.dst_idx) == page_t'(p));
+        if (pick_fire && pick_page == page_t'(p)) begin
+          if (pick_g) begin
+            g_issue[p] <= g_issue[p] + 8'd1;
+          end else begin
+            tok_issue[p] <= tok_issue[p] + count_t'(take_tokens[p]);
+            token_offset[p] <= token_offset[p] + (contiguous[p] ?
+                (MEL_ADDR_W'(take_tokens[p]) << (page_dim128[p] ? 8 : 7)) :
+                MEL_ADDR_W'(task_info[p].token_stride));
+          end
+        end
+        if (task_fire && task_page == page_t'(p)) begin
+          tok_issue[p] <= '0;
+          token_offset[p] <= '0;
+          g_issue[p] <= '0;
+        end
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NumPages; p++) begin : g_busy
+    assign busy[p] = (outstanding[p] != '0) || (group_valid && group_page == page_t'(p)) ||
+        (rd_req_valid && page_t'(rd_req.dst_idx) == page_t'(p));
+  end
+
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */  // rst_n also gates the assertions, which is no logic
+  a_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rd_req_valid && !rd_req_ready |=> rd_req_valid && $stable(
+      rd_req
+  ))
+  else $error("mel_fmap_fetch: token request dropped or changed before it was taken");
+
+  a_req_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rd_req_valid |-> rd_req.beats != '0 && 32'(rd_req.dst_off[4:0]) +
+                   32'(rd_req.beats) <= 32)
+  else $error("mel_fmap_fetch: token request overruns its region");
+
+  a_task_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) task_fire |-> !busy[task_page])
+  else $error("mel_fmap_fetch: task start on page %0d with reads in flight", task_page);
+
+  for (genvar p = 0; p < NumPages; p++) begin : g_page_checks
+    a_outstanding :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     rd_done_valid && rd_done.dst == MEL_RD_TOKEN &&
+                     page_t'(rd_done.dst_idx) == page_t'(p) |-> outstanding[p] != '0)
+    else $error("mel_fmap_fetch: token done on page %0d with nothing outstanding", p);
+
+    a_in_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     tok_done[p] <= tok_issue[p] &&
+                     tok_issue[p] - tok_done[p] <= count_t'(slot_count[p]))
+    else $error("mel_fmap_fetch: page %0d issue counter behind the buffer", p);
+  end
+`endif
+
+endmodule

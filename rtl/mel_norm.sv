@@ -1,0 +1,772 @@
+module mel_norm
+  import mel_pkg::*;
+#(
+    parameter mel_cfg_t CFG = MEL_CFG_DEFAULT,
+    parameter type page_setup_t = mel_page_setup_t,
+    parameter type pass_t = mel_pass_t,
+    parameter type opnd_t = mel_opnd_t,
+    parameter type readout_t = mel_readout_t,
+    parameter type rd_beat_t = mel_rd_beat_t,
+    parameter type spill_t = mel_spill_t,
+    parameter type wr_req_t = mel_wr_req_t,
+    parameter type wr_data_t = mel_wr_data_t
+) (
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              page_setup_valid,
+    input  page_setup_t                       page_setup,
+    input  logic                              rd_beat_valid,
+    input  rd_beat_t                          rd_beat,
+    input  mel_prof_params_t                  prof_params     [MEL_NUM_BUFS],
+    // passes
+    output logic                              pass_ready,
+    input  logic                              pass_start,
+    input  pass_t                             pass,
+    input  logic                              opnd_valid,
+    input  opnd_t                             opnd,
+    input  logic                              readout_valid,
+    input  readout_t                          readout,
+    output logic                              norm_done_valid,
+    output logic             [MEL_PAGE_W-1:0] norm_done_page,
+    output logic                              nonfinite_valid,
+    output logic             [ MEL_JOB_W-1:0] nonfinite_job,
+    // output rows toward the write engine
+    output logic                              out_req_valid,
+    input  logic                              out_req_ready,
+    output wr_req_t                           out_req,
+    output logic                              out_data_valid,
+    input  logic                              out_data_ready,
+    output wr_data_t                          out_data,
+    // normalizer spill
+    input  logic                              spill_valid,
+    output logic                              spill_ready,
+    input  spill_t                            spill,
+    output logic                              zs_req_valid,
+    input  logic                              zs_req_ready,
+    output wr_req_t                           zs_req,
+    output logic                              zs_data_valid,
+    input  logic                              zs_data_ready,
+    output wr_data_t                          zs_data,
+    output logic                              spill_done_valid,
+    output logic             [MEL_PAGE_W-1:0] spill_done_page
+);
+
+  localparam int unsigned NumPages = CFG.num_pages;
+  localparam int unsigned PageW = $clog2(NumPages);
+  localparam int unsigned Lanes = MEL_TILE;
+  localparam int unsigned PassSlots = 8;
+  localparam int unsigned PassW = $clog2(PassSlots);
+  localparam int unsigned ReadoutDepth = 32;
+  localparam int unsigned ReadoutCreditW = $clog2(ReadoutDepth + 1);
+  localparam int unsigned DataDepth = 4;
+  localparam int unsigned ReqDepth = 4;
+  localparam int unsigned TreeLat = 4 * MEL_FP_ADD_LAT;
+  localparam int unsigned DenLat = MEL_FP_FMA_LAT + MEL_FP_MUL_LAT + TreeLat;
+  localparam int unsigned RecipLat = 1 + 4 * MEL_FP_FMA_LAT;
+
+  typedef logic [PageW-1:0] page_t;
+  typedef logic [PassW:0] pass_ptr_t;
+
+  typedef struct packed {
+    page_t                 page;
+    logic                  dim128;
+    logic [MEL_JOB_W-1:0]  job;
+    logic [MEL_ADDR_W-1:0] out_addr;
+    fp32_t                 eps;
+    logic                  round_tz;
+    logic                  norm_en;
+  } pass_entry_t;
+
+  typedef struct packed {
+    logic             valid;
+    logic             first;
+    logic             last;
+    logic [PassW-1:0] slot;
+    page_t            page;
+    logic [2:0]       row;
+  } den_ctrl_t;
+
+  typedef struct packed {
+    wr_data_t beat;
+    logic     last;
+  } out_beat_t;
+
+  function automatic logic fp_less(input fp32_t a, input fp32_t b);
+    logic a_zero;
+    logic b_zero;
+    a_zero = (a[30:0] == 31'd0);
+    b_zero = (b[30:0] == 31'd0);
+    if (a_zero && b_zero) return 1'b0;
+    if (a[31] != b[31]) return a[31];
+    if (a[31]) return a[30:0] > b[30:0];
+    return a[30:0] < b[30:0];
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the low half of the rounded pattern is dropped by design
+  function automatic bf16_t narrow(input fp32_t f, input logic round_tz);
+    logic [31:0] rounded;
+    if ((f[30:23] == 8'hFF) && (f[22:0] != 23'd0)) return 16'h7FC0;
+    if (round_tz) return f[31:16];
+    rounded = f + 32'h0000_7FFF + 32'(f[16]);
+    return rounded[31:16];
+  endfunction
+
+  function automatic logic nonfinite(input fp32_t f);
+    return f[30:23] == 8'hFF;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  /* verilator lint_off UNUSEDSIGNAL */  // fields that other units use, and queue levels kept for the assertions
+  page_setup_t setup_unused;
+  rd_beat_t beat_unused;
+  pass_t pass_unused;
+  opnd_t opnd_unused;
+  spill_t spill_unused;
+  mel_prof_params_t params_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign setup_unused = page_setup;
+  assign beat_unused  = rd_beat;
+  assign pass_unused  = pass;
+  assign opnd_unused  = opnd;
+  assign spill_unused = spill;
+
+  // pass table
+  pass_entry_t passes[PassSlots];
+  fp32_t recip_of[PassSlots];
+  logic [PassSlots-1:0] recip_ready;
+  pass_ptr_t start_ptr;
+  pass_ptr_t stream_ptr;
+  pass_ptr_t zdone_ptr;
+  pass_ptr_t out_ptr;
+  pass_ptr_t req_ptr;
+  pass_ptr_t data_ptr;
+  pass_ptr_t done_ptr;
+  logic [ReadoutCreditW-1:0] readout_credit;
+  logic readout_pop;
+  mel_prof_params_t start_params;
+  logic [PassW-1:0] start_slot;
+  logic [PassW-1:0] stream_slot;
+  logic [PassW-1:0] out_slot;
+  logic [PassW-1:0] done_slot;
+
+  assign start_params = prof_params[pass.buf_idx];
+  assign params_unused = start_params;
+  assign start_slot = start_ptr[PassW-1:0];
+  assign stream_slot = stream_ptr[PassW-1:0];
+  assign out_slot = out_ptr[PassW-1:0];
+  assign done_slot = done_ptr[PassW-1:0];
+  assign pass_ready = (start_ptr - done_ptr) < pass_ptr_t'(PassSlots) &&
+      readout_credit >= ReadoutCreditW'(8);
+
+  always_ff @(posedge clk) begin
+    if (pass_start) begin
+      passes[start_slot].page <= page_t'(pass.page);
+      passes[start_slot].dim128 <= pass.dim128;
+      passes[start_slot].job <= pass.job;
+      passes[start_slot].out_addr <= pass.out_addr;
+      passes[start_slot].eps <= start_params.eps;
+      passes[start_slot].round_tz <= start_params.round_tz;
+      passes[start_slot].norm_en <= start_params.norm_en;
+    end
+  end
+
+  // z store
+  mel_vec16_t z_store[NumPages][8];
+  logic z_wb_valid;
+  page_t z_wb_page;
+  logic [2:0] z_wb_row;
+  mel_vec16_t z_wb_data;
+  page_t setup_page;
+  page_t fill_page;
+  logic fill_take;
+
+  assign setup_page = page_t'(page_setup.page);
+  assign fill_page  = page_t'(rd_beat.dst_idx);
+  assign fill_take  = rd_beat_valid && (rd_beat.dst == MEL_RD_ZNORM);
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < NumPages; p++) begin
+      for (int row = 0; row < 8; row++) begin
+        if (page_setup_valid && page_setup.clear && setup_page == page_t'(p)) begin
+          z_store[p][row] <= '0;
+        end
+        if (fill_take && fill_page == page_t'(p) && rd_beat.dst_off[2:0] == 3'(row)) begin
+          z_store[p][row] <= rd_beat.data;
+        end
+        if (z_wb_valid && z_wb_page == page_t'(p) && z_wb_row == 3'(row)) begin
+          z_store[p][row] <= z_wb_data;
+        end
+      end
+    end
+  end
+
+  // z update on the first column tile of each row
+  logic zin_valid;
+  den_ctrl_t zin_ctrl;
+  mel_vec16_t zin_k;
+  mel_vec16_t zin_a;
+  mel_vec16_t zin_q;
+  mel_vec16_t z_old;
+  logic stream_last_row;
+
+  assign stream_last_row = opnd.row_tile == (passes[stream_slot].dim128 ? 3'd7 : 3'd3);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      zin_valid <= 1'b0;
+      zin_ctrl  <= '0;
+    end else begin
+      zin_valid <= opnd_valid && (opnd.col_tile == '0);
+      zin_ctrl.valid <= opnd_valid && (opnd.col_tile == '0);
+      zin_ctrl.first <= (opnd.row_tile == '0);
+      zin_ctrl.last <= stream_last_row;
+      zin_ctrl.slot <= stream_slot;
+      zin_ctrl.page <= page_t'(opnd.page);
+      zin_ctrl.row <= opnd.row_tile;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    zin_k <= opnd.k;
+    zin_a <= opnd.a;
+    zin_q <= opnd.q;
+  end
+
+  assign z_old = z_store[zin_ctrl.page][zin_ctrl.row];
+
+  mel_vec16_t z_new;
+  mel_vec16_t q_line[MEL_FP_FMA_LAT];
+  mel_vec16_t u;
+  den_ctrl_t zctrl_line[MEL_FP_FMA_LAT];
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_zlane
+    mel_fp_fma u_z (
+        .clk(clk),
+        .a  (zin_a[lane]),
+        .b  (z_old[lane]),
+        .c  (zin_k[lane]),
+        .y  (z_new[lane])
+    );
+
+    mel_fp_mul u_u (
+        .clk(clk),
+        .a  (q_line[MEL_FP_FMA_LAT-1][lane]),
+        .b  (z_new[lane]),
+        .y  (u[lane])
+    );
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stage = 0; stage < MEL_FP_FMA_LAT; stage++) zctrl_line[stage] <= '0;
+    end else begin
+      zctrl_line[0] <= zin_ctrl;
+      for (int stage = 1; stage < MEL_FP_FMA_LAT; stage++) zctrl_line[stage] <= zctrl_line[stage-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    q_line[0] <= zin_q;
+    for (int stage = 1; stage < MEL_FP_FMA_LAT; stage++) q_line[stage] <= q_line[stage-1];
+  end
+
+  assign z_wb_valid = zctrl_line[MEL_FP_FMA_LAT-1].valid;
+  assign z_wb_page  = zctrl_line[MEL_FP_FMA_LAT-1].page;
+  assign z_wb_row   = zctrl_line[MEL_FP_FMA_LAT-1].row;
+  assign z_wb_data  = z_new;
+
+  // denominator tree over the 16 rows
+  fp32_t tree[5][16];
+  den_ctrl_t den_line[DenLat];
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_leaf
+    assign tree[0][lane] = u[lane];
+  end
+
+  for (genvar level = 0; level < 4; level++) begin : g_level
+    for (genvar node = 0; node < (8 >> level); node++) begin : g_node
+      mel_fp_add u_add (
+          .clk(clk),
+          .a  (tree[level][2*node]),
+          .b  (tree[level][2*node+1]),
+          .y  (tree[level+1][node])
+      );
+    end
+    for (genvar node = (8 >> level); node < 16; node++) begin : g_unused
+      assign tree[level+1][node] = '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stage = 0; stage < DenLat; stage++) den_line[stage] <= '0;
+    end else begin
+      den_line[0] <= zin_ctrl;
+      for (int stage = 1; stage < DenLat; stage++) den_line[stage] <= den_line[stage-1];
+    end
+  end
+
+  // row-tile sum in order
+  /* verilator lint_off UNUSEDSIGNAL */  // page and row are not needed past the tree
+  den_ctrl_t group_ctrl;
+  /* verilator lint_on UNUSEDSIGNAL */
+  fp32_t group_sum;
+  fp32_t running;
+  fp32_t running_next;
+  logic [MEL_FP_ADD_LAT-1:0] acc_valid;
+  logic [MEL_FP_ADD_LAT-1:0] acc_last;
+  logic [PassW-1:0] acc_slot[MEL_FP_ADD_LAT];
+
+  assign group_ctrl = den_line[DenLat-1];
+  assign group_sum  = tree[4][0];
+
+  mel_fp_add u_accumulate (
+      .clk(clk),
+      .a  (running),
+      .b  (group_sum),
+      .y  (running_next)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_valid <= '0;
+      acc_last  <= '0;
+      for (int stage = 0; stage < MEL_FP_ADD_LAT; stage++) acc_slot[stage] <= '0;
+    end else begin
+      acc_valid <= {acc_valid[MEL_FP_ADD_LAT-2:0], group_ctrl.valid && !group_ctrl.first};
+      acc_last <= {acc_last[MEL_FP_ADD_LAT-2:0], group_ctrl.last};
+      acc_slot[0] <= group_ctrl.slot;
+      for (int stage = 1; stage < MEL_FP_ADD_LAT; stage++) acc_slot[stage] <= acc_slot[stage-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (group_ctrl.valid && group_ctrl.first) begin
+      running <= group_sum;
+    end else if (acc_valid[MEL_FP_ADD_LAT-1]) begin
+      running <= running_next;
+    end
+  end
+
+  // epsilon and the epsilon rule
+  logic sum_done;
+  logic [PassW-1:0] sum_slot;
+  fp32_t with_eps;
+  logic [MEL_FP_ADD_LAT-1:0] eps_valid;
+  logic [PassW-1:0] eps_slot[MEL_FP_ADD_LAT];
+  fp32_t eps_line[MEL_FP_ADD_LAT];
+  fp32_t denominator;
+  logic den_valid;
+  logic [PassW-1:0] den_slot;
+
+  assign sum_done = acc_valid[MEL_FP_ADD_LAT-1] && acc_last[MEL_FP_ADD_LAT-1];
+  assign sum_slot = acc_slot[MEL_FP_ADD_LAT-1];
+
+  mel_fp_add u_eps (
+      .clk(clk),
+      .a  (running_next),
+      .b  (passes[sum_slot].eps),
+      .y  (with_eps)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eps_valid <= '0;
+      for (int stage = 0; stage < MEL_FP_ADD_LAT; stage++) eps_slot[stage] <= '0;
+      den_valid <= 1'b0;
+      den_slot  <= '0;
+    end else begin
+      eps_valid   <= {eps_valid[MEL_FP_ADD_LAT-2:0], sum_done};
+      eps_slot[0] <= sum_slot;
+      for (int stage = 1; stage < MEL_FP_ADD_LAT; stage++) eps_slot[stage] <= eps_slot[stage-1];
+      den_valid <= eps_valid[MEL_FP_ADD_LAT-1];
+      den_slot  <= eps_slot[MEL_FP_ADD_LAT-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    eps_line[0] <= passes[sum_slot].eps;
+    for (int stage = 1; stage < MEL_FP_ADD_LAT; stage++) eps_line[stage] <= eps_line[stage-1];
+    if (!((with_eps[30:23] == 8'hFF) && (with_eps[22:0] != 23'd0)) && fp_less(
+            with_eps, eps_line[MEL_FP_ADD_LAT-1]
+        )) begin
+      denominator <= eps_line[MEL_FP_ADD_LAT-1];
+    end else begin
+      denominator <= with_eps;
+    end
+  end
+
+  // reciprocal
+  fp32_t recip;
+  logic [RecipLat-1:0] recip_valid;
+  logic [PassW-1:0] recip_slot[RecipLat];
+
+  mel_norm_recip u_recip (
+      .clk(clk),
+      .d  (denominator),
+      .r  (recip)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recip_valid <= '0;
+      for (int stage = 0; stage < RecipLat; stage++) recip_slot[stage] <= '0;
+    end else begin
+      recip_valid   <= {recip_valid[RecipLat-2:0], den_valid};
+      recip_slot[0] <= den_slot;
+      for (int stage = 1; stage < RecipLat; stage++) recip_slot[stage] <= recip_slot[stage-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (recip_valid[RecipLat-1]) recip_of[recip_slot[RecipLat-1]] <= recip;
+  end
+
+  // readout queue
+  logic readout_push_ready;
+  logic readout_head_valid;
+  readout_t readout_head;
+  logic [$clog2(ReadoutDepth+1)-1:0] readout_count;
+
+  mel_fifo #(
+      .T(readout_t),
+      .DEPTH(ReadoutDepth)
+  ) u_readout_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(readout_valid),
+      .push_ready(readout_push_ready),
+      .push_data(readout),
+      .pop_valid(readout_head_valid),
+      .pop_ready(readout_pop),
+      .pop_data(readout_head),
+      .count(readout_count)
+  );
+
+  // output scaling and rounding
+  logic req_push_ready;
+  logic data_push_ready;
+  logic [$clog2(DataDepth+1)-1:0] data_count;
+  logic [2:0] beats_promised;
+  logic [MEL_FP_MUL_LAT:0] scale_valid;
+  logic [MEL_FP_MUL_LAT:0] scale_odd;
+  logic [MEL_FP_MUL_LAT:0] scale_last;
+  logic [PassW-1:0] scale_slot[MEL_FP_MUL_LAT+1];
+  mel_vec16_t raw_line[MEL_FP_MUL_LAT];
+  mel_vec16_t scaled;
+  mel_vec16_t head_sum;
+
+  assign head_sum = readout_head.sum;
+  logic req_push;
+  wr_req_t req_entry;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the request fields are read here
+  pass_entry_t out_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign out_entry = passes[out_slot];
+  assign readout_pop = readout_head_valid && (out_ptr != zdone_ptr) && recip_ready[out_slot] &&
+      (readout_head.col_tile[0] ? (32'(data_count) + 32'(beats_promised) < DataDepth) :
+                                  (readout_head.col_tile != '0 || req_push_ready));
+  assign req_push = readout_pop && (readout_head.col_tile == '0);
+  assign req_entry = '{
+          addr: out_entry.out_addr,
+          beats: out_entry.dim128 ? MEL_BEATS_W'(4) : MEL_BEATS_W'(2),
+          job: out_entry.job,
+          cq: 2'd0
+      };
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_scale
+    mel_fp_mul u_scale (
+        .clk(clk),
+        .a  (head_sum[lane]),
+        .b  (recip_of[out_slot]),
+        .y  (scaled[lane])
+    );
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scale_valid <= '0;
+      scale_odd   <= '0;
+      scale_last  <= '0;
+      for (int stage = 0; stage <= MEL_FP_MUL_LAT; stage++) scale_slot[stage] <= '0;
+    end else begin
+      scale_valid <= {scale_valid[MEL_FP_MUL_LAT-1:0], readout_pop};
+      scale_odd <= {scale_odd[MEL_FP_MUL_LAT-1:0], readout_head.col_tile[0]};
+      scale_last <= {scale_last[MEL_FP_MUL_LAT-1:0], readout_head.last};
+      scale_slot[0] <= out_slot;
+      for (int stage = 1; stage <= MEL_FP_MUL_LAT; stage++)
+      scale_slot[stage] <= scale_slot[stage-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    raw_line[0] <= head_sum;
+    for (int stage = 1; stage < MEL_FP_MUL_LAT; stage++) raw_line[stage] <= raw_line[stage-1];
+  end
+
+  // narrow and pack
+  logic at_round_valid;
+  logic [PassW-1:0] at_round_slot;
+  mel_vec16_t result;
+  logic [255:0] half_beat;
+  logic [255:0] low_half;
+  logic result_nonfinite;
+  logic pass_nonfinite;
+  logic data_push;
+  out_beat_t data_entry;
+
+  assign at_round_valid = scale_valid[MEL_FP_MUL_LAT-1];
+  assign at_round_slot  = scale_slot[MEL_FP_MUL_LAT-1];
+
+  always_comb begin
+    result_nonfinite = 1'b0;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      result[lane] = passes[at_round_slot].norm_en ? scaled[lane] : raw_line[MEL_FP_MUL_LAT-1][lane];
+      half_beat[16*lane+:16] = narrow(result[lane], passes[at_round_slot].round_tz);
+      result_nonfinite = result_nonfinite || nonfinite(result[lane]);
+    end
+  end
+
+  assign data_push = at_round_valid && scale_odd[MEL_FP_MUL_LAT-1];
+  assign data_entry = '{
+          beat: '{data: {half_beat, low_half}, strb: '1},
+          last: scale_last[MEL_FP_MUL_LAT-1]
+      };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_nonfinite <= 1'b0;
+      nonfinite_valid <= 1'b0;
+      nonfinite_job <= '0;
+      low_half <= '0;
+    end else begin
+      nonfinite_valid <= 1'b0;
+      if (at_round_valid) begin
+        if (!scale_odd[MEL_FP_MUL_LAT-1]) low_half <= half_beat;
+        if (scale_last[MEL_FP_MUL_LAT-1]) begin
+          pass_nonfinite  <= 1'b0;
+          nonfinite_valid <= pass_nonfinite || result_nonfinite;
+          nonfinite_job   <= passes[at_round_slot].job;
+        end else begin
+          pass_nonfinite <= pass_nonfinite || result_nonfinite;
+        end
+      end
+    end
+  end
+
+  // write requests and beats
+  out_beat_t data_head;
+  logic [$clog2(ReqDepth+1)-1:0] req_count;
+
+  mel_fifo #(
+      .T(wr_req_t),
+      .DEPTH(ReqDepth)
+  ) u_req_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(req_push),
+      .push_ready(req_push_ready),
+      .push_data(req_entry),
+      .pop_valid(out_req_valid),
+      .pop_ready(out_req_ready),
+      .pop_data(out_req),
+      .count(req_count)
+  );
+
+  mel_fifo #(
+      .T(out_beat_t),
+      .DEPTH(DataDepth)
+  ) u_data_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(data_push),
+      .push_ready(data_push_ready),
+      .push_data(data_entry),
+      .pop_valid(out_data_valid),
+      .pop_ready(out_data_ready),
+      .pop_data(data_head),
+      .count(data_count)
+  );
+
+  assign out_data = data_head.beat;
+
+  // pass pointers and completion
+  logic done_fire;
+  logic promise;
+
+  assign promise = readout_pop && readout_head.col_tile[0];
+  assign done_fire = (done_ptr != req_ptr) && (done_ptr != data_ptr) && (done_ptr != zdone_ptr);
+  assign norm_done_valid = done_fire;
+  assign norm_done_page = MEL_PAGE_W'(passes[done_slot].page);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_ptr <= '0;
+      stream_ptr <= '0;
+      zdone_ptr <= '0;
+      out_ptr <= '0;
+      req_ptr <= '0;
+      data_ptr <= '0;
+      done_ptr <= '0;
+      recip_ready <= '0;
+      readout_credit <= ReadoutCreditW'(ReadoutDepth);
+      beats_promised <= '0;
+    end else begin
+      readout_credit <= readout_credit + ReadoutCreditW'(readout_pop) -
+          (pass_start ? (pass.dim128 ? ReadoutCreditW'(8) : ReadoutCreditW'(4)) : '0);
+      beats_promised <= beats_promised + 3'(promise) - 3'(data_push);
+      if (pass_start) begin
+        start_ptr <= start_ptr + 1'b1;
+        recip_ready[start_slot] <= 1'b0;
+      end
+      if (opnd_valid && opnd.last) stream_ptr <= stream_ptr + 1'b1;
+      if (z_wb_valid && zctrl_line[MEL_FP_FMA_LAT-1].last) zdone_ptr <= zdone_ptr + 1'b1;
+      if (recip_valid[RecipLat-1]) recip_ready[recip_slot[RecipLat-1]] <= 1'b1;
+      if (readout_pop && readout_head.last) out_ptr <= out_ptr + 1'b1;
+      if (out_req_valid && out_req_ready) req_ptr <= req_ptr + 1'b1;
+      if (out_data_valid && out_data_ready && data_head.last) data_ptr <= data_ptr + 1'b1;
+      if (done_fire) done_ptr <= done_ptr + 1'b1;
+    end
+  end
+
+  // z spill
+  logic spill_busy;
+  page_t spill_page;
+  logic [2:0] spill_beat;
+  logic [2:0] spill_last_beat;
+  logic spill_req_sent;
+  logic spill_data_sent;
+
+  assign spill_ready = !spill_busy;
+  assign zs_data_valid = spill_busy && !spill_data_sent;
+  assign zs_data = '{data: z_store[spill_page][spill_beat], strb: '1};
+  assign spill_done_page = MEL_PAGE_W'(spill_page);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spill_busy <= 1'b0;
+      spill_page <= '0;
+      spill_beat <= '0;
+      spill_last_beat <= '0;
+      spill_req_sent <= 1'b0;
+      spill_data_sent <= 1'b0;
+      zs_req_valid <= 1'b0;
+      zs_req <= '0;
+      spill_done_valid <= 1'b0;
+    end else begin
+      spill_done_valid <= 1'b0;
+      if (zs_req_valid && zs_req_ready) begin
+        zs_req_valid   <= 1'b0;
+        spill_req_sent <= 1'b1;
+      end
+      if (zs_data_valid && zs_data_ready) begin
+        spill_beat <= spill_beat + 3'd1;
+        if (spill_beat == spill_last_beat) spill_data_sent <= 1'b1;
+      end
+      if (spill_busy && spill_req_sent && spill_data_sent) begin
+        spill_busy <= 1'b0;
+        spill_done_valid <= 1'b1;
+      end
+      if (spill_valid && spill_ready) begin
+        spill_busy <= 1'b1;
+        spill_page <= page_t'(spill.page);
+        spill_beat <= '0;
+        spill_last_beat <= spill.dim128 ? 3'd7 : 3'd3;
+        spill_req_sent <= 1'b0;
+        spill_data_sent <= 1'b0;
+        zs_req_valid <= 1'b1;
+        zs_req <= '{
+            addr: spill.z_addr,
+            beats: spill.dim128 ? MEL_BEATS_W'(8) : MEL_BEATS_W'(4),
+            job: spill.job,
+            cq: 2'd0
+        };
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */  // rst_n also gates the assertions, which is no logic
+  a_readout_room :
+  assert property (@(posedge clk) disable iff (!rst_n) readout_valid |-> readout_push_ready)
+  else $error("mel_norm: readout queue overflow");
+
+  a_data_room :
+  assert property (@(posedge clk) disable iff (!rst_n) data_push |-> data_push_ready)
+  else $error("mel_norm: output beat queue overflow");
+
+  a_queue_levels :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   32'(readout_count) <= ReadoutDepth && 32'(req_count) <= ReqDepth)
+  else $error("mel_norm: queue level out of range");
+
+  a_start_room :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_start |-> pass_ready)
+  else $error("mel_norm: pass start while not ready");
+
+  a_readout_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   readout_pop |-> page_t'(readout_head.page) == out_entry.page &&
+                   readout_head.last == (readout_head.col_tile == (out_entry.dim128 ? 3'd7 : 3'd3)))
+  else $error("mel_norm: readout does not belong to the pass in order");
+
+  a_opnd_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   opnd_valid |-> stream_ptr != start_ptr &&
+                   page_t'(opnd.page) == passes[stream_slot].page)
+  else $error("mel_norm: operand beat without a started pass");
+
+  for (genvar stage = 0; stage < MEL_FP_FMA_LAT; stage++) begin : g_z_hazard
+    a_z_hazard :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     zin_valid && zctrl_line[stage].valid |->
+                     zctrl_line[stage].page != zin_ctrl.page || zctrl_line[stage].row != zin_ctrl.row)
+    else
+      $error(
+          "mel_norm: z read of page %0d row %0d while its update is in flight",
+          zin_ctrl.page,
+          zin_ctrl.row
+      );
+  end
+
+  a_fill_not_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fill_take |-> !(z_wb_valid && z_wb_page == fill_page))
+  else $error("mel_norm: z fill of page %0d during its update", fill_page);
+
+  a_out_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   out_req_valid && !out_req_ready |=> out_req_valid && $stable(
+      out_req
+  ))
+  else $error("mel_norm: output request changed before it was taken");
+
+  a_out_data_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   out_data_valid && !out_data_ready |=> out_data_valid && $stable(
+      out_data
+  ))
+  else $error("mel_norm: output beat changed before it was taken");
+
+  a_zs_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   zs_req_valid && !zs_req_ready |=> zs_req_valid && $stable(
+      zs_req
+  ))
+  else $error("mel_norm: z spill request changed before it was taken");
+
+  a_zs_data_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   zs_data_valid && !zs_data_ready |=> zs_data_valid && $stable(
+      zs_data
+  ))
+  else $error("mel_norm: z spill beat changed before it was taken");
+
+  a_spill_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n) spill_valid |-> spill_ready)
+  else $error("mel_norm: spill strobe while a spill is running");
+`endif
+
+endmodule
