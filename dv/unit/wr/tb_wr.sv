@@ -1,0 +1,648 @@
+module tb_wr;
+
+  import mel_pkg::*;
+
+  localparam int unsigned Clients = MEL_WR_CLIENTS;
+  localparam int unsigned Jobs = mel_pkg::MEL_CFG_DEFAULT.num_jobs;
+  localparam int unsigned StallLimit = 20000;
+  localparam int WritePipeline = 4;
+
+  typedef struct {
+    int serial;
+    int client;
+    logic [63:0] addr;
+    int beats;
+    int job;
+    int cq;
+    int accept_cycle;
+    int written;
+  } request_rec_t;
+
+  typedef struct {
+    logic [63:0] addr;
+    int len;
+    int beat;
+    int client;
+    int serial;
+    bit last;
+    int id;
+    int aw_cycle;
+    int ready_cycle;
+  } mem_burst_t;
+
+  typedef struct {
+    mel_wr_src_e src;
+    int job;
+    int cq;
+    bit last;
+    logic [1:0] resp;
+  } bevt_rec_t;
+
+  // test settings
+  string mode;
+  int unsigned seed;
+  int run_cycles;
+  bit inject_errors;
+  bit do_resets;
+  bit do_quiesce;
+  int aw_stall_pct;
+  int w_stall_pct;
+  int data_gap_pct;
+  int max_latency;
+  int client_rate_pct[Clients];
+
+  // clock, reset, watchdog
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  int cycle = 0;
+  int since_reset = 0;
+  int errors = 0;
+  int last_activity = 0;
+  bit generating = 1'b1;
+
+  always #5 clk = ~clk;
+
+  // dut
+  mel_ctrl_t ctrl;
+  logic fatal;
+  logic [Clients-1:0] req_valid;
+  logic [Clients-1:0] req_ready;
+  mel_wr_req_t req[Clients];
+  logic [Clients-1:0] data_valid;
+  logic [Clients-1:0] data_ready;
+  mel_wr_data_t data[Clients];
+  logic bevt_valid;
+  mel_wr_bevt_t bevt;
+  logic [31:0] job_busy;
+  logic job_clear_valid;
+  logic [MEL_JOB_W-1:0] job_clear_job;
+  logic idle;
+  logic progress;
+  logic aw_valid;
+  logic aw_ready;
+  mel_axi_a_t aw;
+  logic w_valid;
+  logic w_ready;
+  mel_axi_w_t w;
+  logic b_valid;
+  logic b_ready;
+  mel_axi_b_t b;
+
+  mel_wr dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ctrl           (ctrl),
+      .fatal          (fatal),
+      .req_valid      (req_valid),
+      .req_ready      (req_ready),
+      .req            (req),
+      .data_valid     (data_valid),
+      .data_ready     (data_ready),
+      .data           (data),
+      .bevt_valid     (bevt_valid),
+      .bevt           (bevt),
+      .job_busy       (job_busy),
+      .job_clear_valid(job_clear_valid),
+      .job_clear_job  (job_clear_job),
+      .idle           (idle),
+      .progress       (progress),
+      .aw_valid       (aw_valid),
+      .aw_ready       (aw_ready),
+      .aw             (aw),
+      .w_valid        (w_valid),
+      .w_ready        (w_ready),
+      .w              (w),
+      .b_valid        (b_valid),
+      .b_ready        (b_ready),
+      .b              (b)
+  );
+
+  // deterministic random source, the same in every simulator
+  logic [63:0] prng_state;
+
+  function automatic int unsigned rand_below(int unsigned limit);
+    prng_state ^= prng_state << 13;
+    prng_state ^= prng_state >> 7;
+    prng_state ^= prng_state << 17;
+    return (limit == 0) ? 0 : int'(prng_state[47:16] % limit);
+  endfunction
+
+  function automatic bit chance(int pct);
+    return rand_below(100) < pct;
+  endfunction
+
+  function automatic mel_beat_t beat_data(logic [63:0] addr);
+    mel_beat_t value;
+    for (int i = 0; i < 8; i++) begin
+      value[64*i+:64] = (addr + 64'(i)) * 64'hC2B2_AE3D_27D4_EB4F ^ 64'(i << 48);
+    end
+    return value;
+  endfunction
+
+  function automatic mel_strb_t beat_strb(int client, logic [63:0] addr);
+    if (client != MEL_WR_REC) return '1;
+    return mel_strb_t'(64'hFFFF) << (16 * int'(addr[9:8]));
+  endfunction
+
+  function automatic logic [1:0] burst_resp(logic [63:0] addr);
+    logic [63:0] hash;
+    if (!inject_errors) return MEL_RESP_OKAY;
+    hash = (addr >> 6) * 64'h2545_F491_4F6C_DD1D;
+    case (hash[63:56] % 8'd23)
+      8'd0: return MEL_RESP_SLVERR;
+      8'd1: return MEL_RESP_DECERR;
+      default: return MEL_RESP_OKAY;
+    endcase
+  endfunction
+
+  // bursts a request splits into, counted beat by beat
+  function automatic int burst_count(logic [63:0] addr, int beats);
+    int count;
+    count = 1;
+    for (int b = 1; b < beats; b++) begin
+      if (((addr >> 6) + 64'(b)) % 64 == 0) count++;
+    end
+    return count;
+  endfunction
+
+  // scoreboard
+  request_rec_t requests[int];
+  bit open_requests[int];
+  int aw_order[Clients][$];
+  logic [63:0] aw_next_addr[Clients];
+  int aw_left[Clients];
+  int next_serial = 0;
+  int job_model[Jobs];
+  int drive_serial[Clients];
+  logic [63:0] data_queue[Clients][$];
+  int owed_beats = 0;
+
+  // memory model
+  mem_burst_t w_expect[$];
+  mem_burst_t b_queue[16][$];
+  bevt_rec_t bevt_expect[$];
+  int b_id_driven;
+  bit b_fire_q = 1'b0;
+  bit kick = 1'b0;
+  bit kick_held = 1'b0;
+
+  // statistics
+  int stat_requests = 0;
+  int stat_bursts = 0;
+  int stat_beats = 0;
+  int stat_bad = 0;
+  int stat_resets = 0;
+  int stat_clears = 0;
+  int stat_window_cycles = 0;
+  int stat_window_gaps = 0;
+
+  function automatic void fail(string text);
+    errors++;
+    $error("cycle %0d: %s", cycle, text);
+  endfunction
+
+  function automatic void clear_model();
+    requests.delete();
+    open_requests.delete();
+    for (int c = 0; c < Clients; c++) begin
+      aw_order[c].delete();
+      aw_left[c] = 0;
+      data_queue[c].delete();
+    end
+    for (int j = 0; j < Jobs; j++) job_model[j] = 0;
+    for (int i = 0; i < 16; i++) b_queue[i].delete();
+    w_expect.delete();
+    bevt_expect.delete();
+    b_fire_q   = 1'b0;
+    owed_beats = 0;
+  endfunction
+
+  function automatic mel_wr_req_t make_request(int c, output int serial);
+    request_rec_t rec;
+    mel_wr_req_t made;
+    int beats;
+    int line;
+    case (c)
+      MEL_WR_SPILL:
+      beats = (mode == "throughput" || chance(50)) ? 256 * (1 + rand_below(4)) :
+          1 + rand_below(130);
+      MEL_WR_ZSPILL: beats = chance(50) ? 8 : 4;
+      MEL_WR_OUT: beats = chance(50) ? 4 : 2;
+      default: beats = 1;
+    endcase
+    line = chance(50) ? 64 - rand_below(8) - 1 : rand_below(64);
+    if (c == MEL_WR_SPILL && chance(50)) line = 0;
+    rec.serial = next_serial++;
+    rec.client = c;
+    rec.addr = (64'(c) << 40) | (64'(rand_below(1 << 20)) << 12) | (64'(line) << 6);
+    rec.beats = beats;
+    rec.job = rand_below(Jobs);
+    rec.cq = rand_below(4);
+    rec.accept_cycle = -1;
+    rec.written = 0;
+    requests[rec.serial] = rec;
+    made.addr = rec.addr;
+    made.beats = MEL_BEATS_W'(beats);
+    made.job = MEL_JOB_W'(rec.job);
+    made.cq = 2'(rec.cq);
+    for (int b = 0; b < beats; b++) data_queue[c].push_back(rec.addr + 64'(b) * 64);
+    serial = rec.serial;
+    return made;
+  endfunction
+
+  // outputs are taken before each rising edge, so the testbench never
+  // reads a value the design has just updated in the same time step.
+  logic [Clients-1:0] s_req_ready;
+  logic [Clients-1:0] s_data_ready;
+  logic s_aw_valid;
+  mel_axi_a_t s_aw;
+  logic s_w_valid;
+  mel_axi_w_t s_w;
+  logic s_b_ready;
+  logic s_bevt_valid;
+  mel_wr_bevt_t s_bevt;
+
+  always @(negedge clk) begin
+    s_req_ready = req_ready;
+    s_data_ready = data_ready;
+    s_aw_valid = aw_valid;
+    s_aw = aw;
+    s_w_valid = w_valid;
+    s_w = w;
+    s_b_ready = b_ready;
+    s_bevt_valid = bevt_valid;
+    s_bevt = bevt;
+  end
+
+  // settings and first reset
+  initial begin
+    if (!$value$plusargs("mode=%s", mode)) mode = "random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    prng_state = 64'h0FED_CBA9_8765_4321 ^ (64'(seed) * 64'h9E37_79B9_7F4A_7C15);
+    run_cycles = 40000;
+    inject_errors = 1'b1;
+    do_resets = 1'b1;
+    do_quiesce = 1'b1;
+    aw_stall_pct = 30;
+    w_stall_pct = 25;
+    data_gap_pct = 20;
+    max_latency = 80;
+    client_rate_pct = '{3, 5, 10, 5, 10};
+    if (mode == "throughput") begin
+      run_cycles = 12000;
+      inject_errors = 1'b0;
+      do_resets = 1'b0;
+      do_quiesce = 1'b0;
+      aw_stall_pct = 0;
+      w_stall_pct = 0;
+      data_gap_pct = 0;
+      max_latency = 20;
+      client_rate_pct = '{100, 100, 100, 30, 30};
+    end
+    ctrl = '0;
+    fatal = 1'b0;
+    job_clear_valid = 1'b0;
+    job_clear_job = '0;
+    clear_model();
+    #1 rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+  end
+
+  // clients: requests, data and job clears
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    since_reset <= rst_n ? since_reset + 1 : 0;
+    if (!rst_n) begin
+      data_valid <= '0;
+      job_clear_valid <= 1'b0;
+      if (!kick_held) req_valid <= '0;
+      // a request waits at the first cycle out of reset
+      if (kick && !kick_held) begin
+        int serial;
+        req[MEL_WR_REC] <= make_request(MEL_WR_REC, serial);
+        req_valid[MEL_WR_REC] <= 1'b1;
+        drive_serial[MEL_WR_REC] = serial;
+        kick = 1'b0;
+        kick_held = 1'b1;
+      end
+    end else begin
+      kick_held = 1'b0;
+      for (int c = 0; c < Clients; c++) begin
+        if (req_valid[c] && s_req_ready[c]) begin
+          request_rec_t rec;
+          if (ctrl.quiesce || fatal) fail($sformatf("client %0d accepted while stopped", c));
+          rec = requests[drive_serial[c]];
+          requests[drive_serial[c]].accept_cycle = cycle;
+          open_requests[drive_serial[c]] = 1'b1;
+          aw_order[c].push_back(rec.serial);
+          job_model[rec.job] += burst_count(rec.addr, rec.beats);
+          owed_beats += rec.beats;
+          req_valid[c] <= 1'b0;
+        end
+        if (!(req_valid[c] && !s_req_ready[c])) begin
+          if (generating && data_queue[c].size() < 2048 && chance(client_rate_pct[c])) begin
+            int serial;
+            req[c] <= make_request(c, serial);
+            req_valid[c] <= 1'b1;
+            drive_serial[c] = serial;
+          end else begin
+            req_valid[c] <= 1'b0;
+          end
+        end
+        if (data_valid[c] && s_data_ready[c]) begin
+          void'(data_queue[c].pop_front());
+        end
+        if (!(data_valid[c] && !s_data_ready[c])) begin
+          if (data_queue[c].size() != 0 && !chance(data_gap_pct)) begin
+            logic [63:0] addr;
+            addr = data_queue[c][0];
+            data[c].data  <= beat_data(addr);
+            data[c].strb  <= beat_strb(c, addr);
+            data_valid[c] <= 1'b1;
+          end else begin
+            data_valid[c] <= 1'b0;
+          end
+        end
+      end
+      job_clear_valid <= 1'b0;
+      if (chance(2)) begin
+        int job;
+        job = rand_below(Jobs);
+        if (job_model[job] == 0 && !(s_bevt_valid && int'(s_bevt.job) == job)) begin
+          bit driven;
+          driven = 1'b0;
+          for (int c = 0; c < Clients; c++) begin
+            if (req_valid[c] && requests[drive_serial[c]].job == job) driven = 1'b1;
+          end
+          if (!driven) begin
+            job_clear_valid <= 1'b1;
+            job_clear_job   <= MEL_JOB_W'(job);
+            stat_clears++;
+          end
+        end
+      end
+    end
+  end
+
+  // memory: address channel
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_ready <= 1'b0;
+    end else begin
+      if (s_aw_valid && aw_ready) begin
+        int c;
+        int len;
+        int to_boundary;
+        mem_burst_t burst;
+        c = int'(s_aw.addr[42:40]);
+        len = int'(s_aw.len) + 1;
+        to_boundary = 64 - int'(s_aw.addr[11:6]);
+        if (s_aw.addr[5:0] != 0) fail("aw unaligned");
+        if (len > to_boundary) fail($sformatf("aw %h len %0d crosses 4 KiB", s_aw.addr, len));
+        burst.addr = s_aw.addr;
+        burst.len = len;
+        burst.beat = 0;
+        burst.client = c;
+        burst.id = int'(s_aw.id);
+        burst.aw_cycle = cycle;
+        burst.serial = -1;
+        burst.last = 1'b0;
+        if (c >= Clients || aw_order[c].size() == 0) begin
+          fail($sformatf("aw %h matches no request", s_aw.addr));
+        end else begin
+          request_rec_t rec;
+          rec = requests[aw_order[c][0]];
+          if (aw_left[c] == 0) begin
+            aw_next_addr[c] = rec.addr;
+            aw_left[c] = rec.beats;
+          end
+          if (s_aw.addr != aw_next_addr[c])
+            fail($sformatf("aw %h, expected %h", s_aw.addr, aw_next_addr[c]));
+          if (len != ((aw_left[c] < to_boundary) ? aw_left[c] : to_boundary))
+            fail($sformatf("aw len %0d not the longest legal burst of %0d left", len, aw_left[c]));
+          if (c == MEL_WR_REC && int'(s_aw.id) != rec.cq)
+            fail($sformatf("record on id %0d, ring %0d", s_aw.id, rec.cq));
+          if (c != MEL_WR_REC && s_aw.id < 4) fail($sformatf("write on record id %0d", s_aw.id));
+          aw_next_addr[c] += 64'(len) << 6;
+          aw_left[c] -= len;
+          burst.serial = rec.serial;
+          burst.last   = aw_left[c] == 0;
+          if (aw_left[c] == 0) void'(aw_order[c].pop_front());
+        end
+        w_expect.push_back(burst);
+        stat_bursts++;
+      end
+      aw_ready <= !chance(aw_stall_pct);
+    end
+  end
+
+  // memory: write data in address order
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      w_ready <= 1'b0;
+    end else begin
+      if (s_w_valid && w_ready) begin
+        last_activity = cycle;
+        stat_beats++;
+        owed_beats--;
+        if (w_expect.size() == 0) begin
+          fail("w beat with no burst");
+        end else begin
+          logic [63:0] addr;
+          if (w_expect[0].aw_cycle >= cycle) fail("w beat not after its aw");
+          addr = w_expect[0].addr + 64'(w_expect[0].beat) * 64;
+          if (s_w.data !== beat_data(addr)) fail($sformatf("w data wrong for address %h", addr));
+          if (s_w.strb !== beat_strb(w_expect[0].client, addr))
+            fail($sformatf("w strobes wrong for address %h", addr));
+          if (s_w.last !== (w_expect[0].beat == w_expect[0].len - 1)) fail("wlast out of place");
+          if (w_expect[0].serial >= 0) begin
+            requests[w_expect[0].serial].written++;
+            if (requests[w_expect[0].serial].written == requests[w_expect[0].serial].beats)
+              open_requests.delete(w_expect[0].serial);
+          end
+          w_expect[0].beat++;
+          if (w_expect[0].beat == w_expect[0].len) begin
+            mem_burst_t done_burst;
+            done_burst = w_expect.pop_front();
+            done_burst.ready_cycle = cycle + 1 + rand_below(max_latency);
+            b_queue[done_burst.id].push_back(done_burst);
+          end
+        end
+      end
+      w_ready <= !chance(w_stall_pct);
+    end
+  end
+
+  // memory: responses, reordered across ids
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      b_valid <= 1'b0;
+      b_fire_q = 1'b0;
+    end else begin
+      bit fired;
+      fired = b_valid && s_b_ready;
+      if (s_b_ready !== 1'b1 && since_reset > 0) fail("b_ready low outside reset");
+      if (s_bevt_valid !== b_fire_q) fail("bevt not one cycle after b");
+      b_fire_q = fired;
+      if (fired) begin
+        mem_burst_t burst;
+        bevt_rec_t  expected;
+        last_activity = cycle;
+        burst = b_queue[b_id_driven].pop_front();
+        expected.src = mel_wr_src_e'(burst.client);
+        expected.job = (burst.serial >= 0) ? requests[burst.serial].job : -1;
+        expected.cq = (burst.serial >= 0) ? requests[burst.serial].cq : -1;
+        expected.last = burst.last;
+        expected.resp = burst_resp(burst.addr);
+        bevt_expect.push_back(expected);
+      end
+      if (!(b_valid && !s_b_ready)) begin
+        int ready_ids[$];
+        ready_ids.delete();
+        for (int i = 0; i < 16; i++) begin
+          if (b_queue[i].size() != 0 && b_queue[i][0].ready_cycle <= cycle) ready_ids.push_back(i);
+        end
+        if (ready_ids.size() != 0 && chance(70)) begin
+          int id;
+          id = ready_ids[rand_below(ready_ids.size())];
+          b_id_driven = id;
+          b_valid <= 1'b1;
+          b.id <= 4'(id);
+          b.resp <= burst_resp(b_queue[id][0].addr);
+        end else begin
+          b_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // response events and job tracking
+  always @(posedge clk) begin
+    if (rst_n && s_bevt_valid) begin
+      if (bevt_expect.size() == 0) begin
+        fail("bevt with no response");
+      end else begin
+        bevt_rec_t expected;
+        expected = bevt_expect.pop_front();
+        if (s_bevt.src !== expected.src || int'(s_bevt.job) != expected.job || int'(s_bevt.cq) != expected.cq
+            || s_bevt.last !== expected.last || s_bevt.resp !== expected.resp
+            || s_bevt.err !== expected.resp[1]) begin
+          fail($sformatf(
+               "bevt src %0d job %0d cq %0d last %b resp %0d, expected %0d %0d %0d %b %0d",
+               s_bevt.src,
+               s_bevt.job,
+               s_bevt.cq,
+               s_bevt.last,
+               s_bevt.resp,
+               expected.src,
+               expected.job,
+               expected.cq,
+               expected.last,
+               expected.resp
+               ));
+        end
+        if (expected.job >= 0) job_model[expected.job]--;
+        if (expected.last) stat_requests++;
+        if (expected.resp[1]) stat_bad++;
+      end
+    end
+  end
+
+  // job_busy, idle and progress, between edges
+  always @(negedge clk) begin
+    if (rst_n && since_reset > 1) begin
+      int open_bursts;
+      open_bursts = 0;
+      for (int j = 0; j < Jobs; j++) begin
+        open_bursts += job_model[j];
+        if (job_busy[j] !== (job_model[j] != 0))
+          fail($sformatf("job_busy[%0d] %b with %0d bursts open", j, job_busy[j], job_model[j]));
+      end
+      if (job_busy[31:Jobs] != '0) fail("job_busy past the build");
+      if (idle !== (open_bursts == 0))
+        fail($sformatf("idle %b with %0d bursts open", idle, open_bursts));
+      if (progress !== ((b_valid && b_ready) || (w_valid && w_ready)))
+        fail("progress is not a response or beat");
+    end
+    // the w channel stays busy while requests accepted a few cycles ago owe beats
+    if (rst_n && mode == "throughput" && cycle > 2000 && cycle <= run_cycles - 1000) begin
+      int owed_old;
+      owed_old = 0;
+      foreach (open_requests[serial]) begin
+        if (requests[serial].accept_cycle >= 0 && requests[serial].accept_cycle <= cycle - WritePipeline)
+          owed_old += requests[serial].beats - requests[serial].written;
+      end
+      stat_window_cycles++;
+      if (!w_valid && owed_old != 0) stat_window_gaps++;
+    end
+  end
+
+  // test sequence
+  initial begin
+    int reset_at;
+    int quiesce_at;
+    reset_at   = do_resets ? run_cycles / 3 + rand_below(run_cycles / 3) : -1;
+    quiesce_at = do_quiesce ? run_cycles / 5 : -1;
+    wait (rst_n);
+    while (cycle < run_cycles) begin
+      @(posedge clk);
+      if (cycle == quiesce_at || cycle == quiesce_at + 3 * run_cycles / 5) begin
+        if (cycle == quiesce_at) ctrl.quiesce <= 1'b1;
+        else fatal <= 1'b1;
+        repeat (300 + rand_below(300)) @(posedge clk);
+        ctrl.quiesce <= 1'b0;
+        fatal <= 1'b0;
+      end
+      if (cycle == reset_at) begin
+        rst_n <= 1'b0;
+        stat_resets++;
+        @(posedge clk);
+        clear_model();
+        repeat (1 + rand_below(3)) @(posedge clk);
+        clear_model();
+        kick = 1'b1;
+        @(posedge clk);
+        rst_n <= 1'b1;
+      end
+    end
+    generating = 1'b0;
+    while (w_expect.size() != 0 || bevt_expect.size() != 0 || req_valid != '0 || owed_beats != 0
+           || !idle) begin
+      @(posedge clk);
+      if (cycle - last_activity > StallLimit) begin
+        fail($sformatf("no progress with %0d beats owed", owed_beats));
+        break;
+      end
+    end
+    repeat (4) @(posedge clk);
+    for (int i = 0; i < 16; i++) if (b_queue[i].size() != 0) fail("responses never taken");
+    for (int j = 0; j < Jobs; j++) if (job_model[j] != 0) fail($sformatf("job %0d left open", j));
+    if (job_busy != '0) fail("job_busy after the drain");
+    if (!idle) fail("not idle after the drain");
+    if (mode == "throughput" && stat_window_gaps != 0)
+      fail($sformatf(
+           "w idle on %0d of %0d cycles with data owed", stat_window_gaps, stat_window_cycles));
+    if (stat_requests < 100) fail($sformatf("only %0d requests completed", stat_requests));
+    $display(
+        "wr %s seed %0d: %0d requests, %0d bursts, %0d beats, %0d bad, %0d clears, %0d resets, w gaps %0d/%0d",
+        mode, seed, stat_requests, stat_bursts, stat_beats, stat_bad, stat_clears, stat_resets,
+        stat_window_gaps, stat_window_cycles);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1, "tb_wr failed");
+    end
+  end
+
+  // cycle watchdog
+  always @(posedge clk) begin
+    if (cycle > run_cycles + 200000) begin
+      $display("TEST FAILED: watchdog at cycle %0d", cycle);
+      $fatal(1, "watchdog");
+    end
+  end
+
+endmodule

@@ -1,0 +1,4 @@
+rtl/mel_pkg.sv
+rtl/mel_fifo.sv
+rtl/mel_wr.sv
+dv/unit/wr/tb_wr.sv
