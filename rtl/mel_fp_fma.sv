@@ -255,15 +255,17 @@ module mel_fp_fma (
   end
 
 `ifndef SYNTHESIS
+  localparam int unsigned OutputLatency = mel_pkg::MEL_FP_FMA_LAT;
+
   // the stages hold arbitrary values until the first operands have passed through
   a_no_subnormal_output :
-  assert property (@(posedge clk) 1'b1 |-> ##(mel_pkg::MEL_FP_FMA_LAT) ($isunknown(
+  assert property (@(posedge clk) 1'b1 |-> ##(OutputLatency) ($isunknown(
       y
   ) || (y[30:23] != 8'd0) || (y[22:0] == 23'd0)))
   else $error("mel_fp_fma: subnormal result %08h", y);
 
   a_canonical_nan :
-  assert property (@(posedge clk) 1'b1 |-> ##(mel_pkg::MEL_FP_FMA_LAT) ($isunknown(
+  assert property (@(posedge clk) 1'b1 |-> ##(OutputLatency) ($isunknown(
       y
   ) || (y[30:23] != 8'hFF) || (y[22:0] == 23'd0) || (y == 32'h7FC0_0000)))
   else $error("mel_fp_fma: non-canonical nan %08h", y);
