@@ -1,0 +1,11 @@
+rtl/mel_pkg.sv
+rtl/mel_fp_lzc.sv
+rtl/mel_fp_pack.sv
+rtl/mel_fp_mul.sv
+rtl/mel_fp_add.sv
+rtl/mel_fp_fma.sv
+rtl/mel_array_cell.sv
+rtl/mel_array_tree.sv
+rtl/mel_array.sv
+dv/tb/mel_model_dpi.sv
+dv/unit/array/tb_array.sv
