@@ -1,0 +1,134 @@
+Melonite-SSM design notes
+=========================
+
+The engine is eleven units under ``mel_top`` on one clock and one
+synchronized reset. Every type that crosses a unit boundary is declared in
+``mel_pkg``, and every unit takes the build configuration ``mel_cfg_t CFG``
+and its request and response structs as type parameters. The units talk
+through valid and ready handshakes, except for a few strobes (pass start,
+completion events) that the receiver always takes. The read engine and the
+write engine drive broadcast buses (read beats, read completions, write
+responses) that every unit watches for its own destinations.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Unit
+     - Function
+   * - mel_csr
+     - AXI4-Lite registers, four submission and four completion rings,
+       weighted round-robin descriptor fetch, the command queue, completion
+       slots and tails, interrupt coalescing, profile staging, status and
+       performance counters
+   * - mel_prof
+     - eight profile slots of four buffers each, versions, reference counts,
+       pending and superseded commits, parameters by buffer index and the
+       quadratic table RAM
+   * - mel_ctx
+     - the 64-entry context cache with pins, fills, write-through of every
+       entry change, the hold of a write behind an outstanding read, the
+       per-context fault bits and the A/B commit
+   * - mel_sched
+     - the job table in allocation order, admission checks, profile
+       acquire, context pin, per-context order, head tasks over pages, page
+       states, the pass arbiter, spills, commits, aborts, commands and
+       retirement
+   * - mel_rd
+     - AXI read channels: four clients, bursts of up to 64 beats that never
+       cross 4 KiB, 32 outstanding bursts over IDs 4 to 15, routing of every
+       beat to its destination offset
+   * - mel_wr
+     - AXI write channels: five clients, AW ahead of W, no idle cycle
+       between bursts, one ID per completion ring, write responses counted
+       per job
+   * - mel_sbuf
+     - the resident pages, each 16 banks of a 64 by 512-bit RAM, with a
+       tile read and a tile write per cycle for the array, a fill port, a
+       spill port and page clear by a mask of written words
+   * - mel_fmap
+     - token-input prefetch into a raw buffer per page, BF16 widening, the
+       feature maps and the exponential in 16 lanes, and two operand slots
+       per page that stream into the array in tile order
+   * - mel_array
+     - 256 FP32 cells, the tile sequencer, the wavefront hold, the readout
+       trees and the row-tile sum
+   * - mel_norm
+     - the normalizer store per page, z update, denominator, reciprocal,
+       output scaling, BF16 rounding, output packing and the z spill
+   * - mel_err
+     - the first error of every job, completion record formatting and
+       writes, the record drop of a faulted ring, and the response watchdog
+
+Job flow
+--------
+
+mel_csr fetches a descriptor when the scheduler has a free job-table entry
+and the paired completion ring has an unclaimed slot. The descriptor read
+names the entry as its destination, so the descriptor lands directly in the
+job table. Entries are admitted in allocation order. Admission checks the
+fields, takes a profile reference in the same cycle as the current-buffer
+lookup, and pins the context in the cache, which fills the entry on a miss.
+
+An entry starts when every older entry of its context has retired, and only
+then reads the cached context fields. Each head of a started job is a head
+task on a free page. The task clears the page when the head is FRESH,
+otherwise it fills the page from the selected area (1,024 beats of state
+and 8 of ``z`` at d = 128). mel_fmap prefetches the head's token inputs and
+prepares the operands of the next token while the array runs the current
+one.
+
+The pass arbiter starts one pass (one token of one head) at a time. The
+array takes one tile per cycle, row tile outer and column tile inner, so a
+pass takes 64 cycles at d = 128 and 16 at d = 64, and passes of different
+pages and dimensions follow each other without a gap. mel_norm turns the
+pass's readout into an output row and writes it.
+
+After the head's last pass the page is spilled to the other area. The job
+commits when every head is spilled and every write of the job has
+returned: mel_ctx writes the table entry with the job's heads flipped and
+updates the cache on the OKAY response. mel_err then writes the completion
+record. The job-table entry, the profile reference and the pin are released
+when the record's write response returns.
+
+Array and wavefront
+-------------------
+
+Each cell computes ``kv = k_i * v_j``, ``s' = fma(a_i, s, kv)`` and
+``p = q_i * s'``. The state tile is read from mel_sbuf, updated and written
+back to the same word, and the read-to-write latency is below 16 cycles. A
+new pass of a page must not read a tile before the previous pass of the
+same page has written it back. The array raises ``page_hold`` for a page
+while that would happen, and the arbiter picks another page. At d = 64 the
+hold never binds because a pass is 16 cycles long.
+
+The readout of a column tile is a 16-input balanced tree of FP32 adds per
+column. The row-tile partials of a column tile arrive every d/16 cycles, so
+one accumulator per column lane suffices with a three-stage adder.
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Case
+     - Figure
+   * - Prefill, d = 128
+     - 64 cycles per pass, 32,768 per 512-token head. Fill and spill are
+       1,032 beats each per head, and the next head's fill overlaps the
+       current head's passes
+   * - Decode, d = 128
+     - 1,048 read and about 1,036 write beats per head against 64 array
+       cycles, so both data channels are the limit
+   * - d = 64
+     - 16 cycles per pass and 256 unpack and map operations, which 16 lanes
+       plus the separate v path finish in 12 cycles
+   * - Commit
+     - a role change within 32 cycles of the old buffer draining
+   * - Array latency
+     - FP32 multiply 3 stages, add 3, fused multiply-add 5
