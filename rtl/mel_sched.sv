@@ -120,6 +120,13 @@ module mel_sched
   logic  [CFG.num_jobs-1:0] job_holds;
   logic                     jobs_idle;
   logic                     pages_idle;
+  logic                     copy_valid;
+  logic                     copy_ready;
+  logic  [   MEL_JOB_W-1:0] copy_job;
+  logic  [  MEL_HEAD_W-1:0] copy_head;
+  logic                     copy_dim128;
+  logic  [  MEL_ADDR_W-1:0] copy_fill_area;
+  logic  [  MEL_ADDR_W-1:0] copy_spill_area;
 
   assign idle = jobs_idle && pages_idle;
 
@@ -180,6 +187,13 @@ module mel_sched
       .disp_out_addr       (disp_out_addr),
       .job_stop            (job_stop),
       .job_holds           (job_holds),
+      .copy_valid          (copy_valid),
+      .copy_ready          (copy_ready),
+      .copy_job            (copy_job),
+      .copy_head           (copy_head),
+      .copy_dim128         (copy_dim128),
+      .copy_fill_area      (copy_fill_area),
+      .copy_spill_area     (copy_spill_area),
       .job_wr_busy         (job_wr_busy),
       .job_clear_valid     (job_clear_valid),
       .job_clear_job       (job_clear_job),
@@ -217,6 +231,13 @@ module mel_sched
       .disp_out_addr        (disp_out_addr),
       .job_stop             (job_stop),
       .job_holds            (job_holds),
+      .copy_valid           (copy_valid),
+      .copy_ready           (copy_ready),
+      .copy_job             (copy_job),
+      .copy_head            (copy_head),
+      .copy_dim128          (copy_dim128),
+      .copy_fill_area       (copy_fill_area),
+      .copy_spill_area      (copy_spill_area),
       .fill_req_valid       (fill_req_valid),
       .fill_req_ready       (fill_req_ready),
       .fill_req             (fill_req),

@@ -43,7 +43,7 @@ module mel_sched_admit
   function automatic mel_err_e check_cmd(input mel_cmd_t c);
     logic known;
     known = c.op inside {MEL_CMD_RESET, MEL_CMD_DELETE, MEL_CMD_SUSPEND, MEL_CMD_RESUME,
-                         MEL_CMD_INVALIDATE};
+                         MEL_CMD_MIGRATE, MEL_CMD_INVALIDATE};
     if (!known) begin
       return MEL_ERR_BAD_CMD;
     end else if (c.op == MEL_CMD_RESET &&

@@ -63,6 +63,14 @@ module mel_sched_jobs
     output logic            [  MEL_ADDR_W-1:0] disp_out_addr,
     output logic            [CFG.num_jobs-1:0] job_stop,
     input  logic            [CFG.num_jobs-1:0] job_holds,
+    // migration copies towards the page pool
+    output logic                               copy_valid,
+    input  logic                               copy_ready,
+    output logic            [   MEL_JOB_W-1:0] copy_job,
+    output logic            [  MEL_HEAD_W-1:0] copy_head,
+    output logic                               copy_dim128,
+    output logic            [  MEL_ADDR_W-1:0] copy_fill_area,
+    output logic            [  MEL_ADDR_W-1:0] copy_spill_area,
     // writes, errors and records
     input  logic            [            31:0] job_wr_busy,
     output logic                               job_clear_valid,
@@ -92,6 +100,7 @@ module mel_sched_jobs
     E_LOOKUP,
     E_ORDER,
     E_RUN,
+    E_COPY,
     E_DRAIN,
     E_UPDATE,
     E_UPWAIT,
@@ -374,6 +383,40 @@ module mel_sched_jobs
   assign disp_spill_area = disp_select ? disp_fields.area_a : disp_fields.area_b;
   assign disp_out_addr   = disp_desc.o_addr + disp_offset;
 
+  // migration copies
+  job_vec_t                 copy_waiting;
+  job_idx_t                 claim_job;
+  logic                     release_valid;
+  logic     [MEL_JOB_W-1:0] release_job;
+
+  always_comb begin
+    copy_waiting = '0;
+    for (int j = 0; j < NumJobs; j++) begin
+      copy_waiting[j] = state_q[j] == E_COPY;
+    end
+  end
+
+  mel_sched_copy #(
+      .CFG(CFG)
+  ) u_copy (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .waiting        (copy_waiting),
+      .job_stop       (job_stop),
+      .claim_job      (claim_job),
+      .claim_fields   (fields_q[claim_job]),
+      .claim_dest     (alloc_q[claim_job].cmd.area_a),
+      .release_valid  (release_valid),
+      .release_job    (release_job),
+      .copy_valid     (copy_valid),
+      .copy_ready     (copy_ready),
+      .copy_job       (copy_job),
+      .copy_head      (copy_head),
+      .copy_dim128    (copy_dim128),
+      .copy_fill_area (copy_fill_area),
+      .copy_spill_area(copy_spill_area)
+  );
+
   // failure and abort
   job_vec_t failed_vec;
 
@@ -382,7 +425,7 @@ module mel_sched_jobs
     job_stop   = '0;
     for (int j = 0; j < NumJobs; j++) begin
       failed_vec[j] = job_failed[j] || read_fail_q[j];
-      job_stop[j]   = state_q[j] == E_RUN && (abort_q[j] || failed_vec[j]);
+      job_stop[j]   = state_q[j] inside {E_RUN, E_COPY} && (abort_q[j] || failed_vec[j]);
     end
   end
 
@@ -427,6 +470,11 @@ module mel_sched_jobs
     update_next.fault_code = fail_code_q[update_idx];
     if (alloc_q[update_idx].is_cmd) begin
       update_next.host_tag = alloc_q[update_idx].cmd.tag;
+      if (alloc_q[update_idx].cmd.op == MEL_CMD_MIGRATE) begin
+        update_next.fields.area_a = alloc_q[update_idx].cmd.area_a;
+        update_next.fields.area_b = alloc_q[update_idx].cmd.area_b;
+        update_next.fields.select = '0;
+      end
     end else begin
       update_next.head_mask = head_mask(desc_q[update_idx]);
       update_next.host_tag  = desc_q[update_idx].host_tag;
@@ -683,6 +731,8 @@ module mel_sched_jobs
               code_q[j]   <= start_code;
               if (start_code != MEL_ERR_OK) begin
                 state_q[j] <= E_RECORD;
+              end else if (alloc_q[j].is_cmd && alloc_q[j].cmd.op == MEL_CMD_MIGRATE) begin
+                state_q[j] <= E_COPY;
               end else if (alloc_q[j].is_cmd) begin
                 state_q[j] <= E_UPDATE;
               end else begin
@@ -706,6 +756,13 @@ module mel_sched_jobs
             end
           end
 
+          // a migration drains like a job once its last copy has a page
+          E_COPY: begin
+            if (release_valid && release_job == MEL_JOB_W'(j)) begin
+              state_q[j] <= E_RUN;
+            end
+          end
+
           // job_failed can follow the last write response by a cycle, so it is
           // sampled only after the write count has been quiet for a while
           E_DRAIN: begin
@@ -717,7 +774,8 @@ module mel_sched_jobs
               code_q[j]  <= MEL_ERR_ABORTED;
               state_q[j] <= E_RECORD;
             end else begin
-              op_q[j]    <= failed_vec[j] ? MEL_CTXU_FAULT : MEL_CTXU_COMMIT;
+              op_q[j] <= failed_vec[j] ? MEL_CTXU_FAULT :
+                  alloc_q[j].is_cmd ? MEL_CTXU_WRITE : MEL_CTXU_COMMIT;
               state_q[j] <= E_UPDATE;
             end
           end
@@ -756,8 +814,8 @@ module mel_sched_jobs
           default: state_q[j] <= E_FREE;
         endcase
 
-        // aborts by RESET and DELETE of the same context
-        if (adm_fire && adm_aborts && key_valid_q[j] && key_q[j] == adm_ctx &&
+        // aborts by RESET and DELETE of the same context, which reach jobs only
+        if (adm_fire && adm_aborts && key_valid_q[j] && key_q[j] == adm_ctx && !alloc_q[j].is_cmd &&
             state_q[j] inside {E_LOOKUP, E_ORDER, E_RUN, E_DRAIN}) begin
           abort_q[j] <= 1'b1;
         end
@@ -849,7 +907,7 @@ module mel_sched_jobs
   for (genvar j = 0; j < NumJobs; j++) begin : g_entry
     a_holds_running :
     assert property (@(posedge clk) disable iff (!rst_n) job_holds[j] |->
-                     state_q[j] inside {E_RUN, E_DRAIN})
+                     state_q[j] inside {E_RUN, E_COPY, E_DRAIN})
     else $error("mel_sched: entry %0d holds pages outside run", j);
 
     a_run_in_order :

@@ -57,12 +57,14 @@ module mel_sched_start
           new_fields.head_count   = alloc.cmd.head_count;
           new_fields.dim128       = alloc.cmd.dim128;
           new_fields.fault_code   = '0;
-          new_fields.host_tag     = '0;
+          new_fields.host_tag     = alloc.cmd.tag;
           new_fields.commit_count = '0;
         end
+        // the new areas go in only after the copies, so the old ones are kept here
+        MEL_CMD_MIGRATE: ;
         default:         op = alloc.cmd.all ? MEL_CTXU_REFILL_ALL : MEL_CTXU_REFILL;
       endcase
-      if (alloc.cmd.op inside {MEL_CMD_RESUME, MEL_CMD_SUSPEND} &&
+      if (alloc.cmd.op inside {MEL_CMD_RESUME, MEL_CMD_SUSPEND, MEL_CMD_MIGRATE} &&
           fields.state == MEL_CTX_INVALID) begin
         code = MEL_ERR_CTX_INVALID;
       end

@@ -26,6 +26,7 @@ rtl/mel_ctx.sv
 rtl/mel_sched_rr.sv
 rtl/mel_sched_admit.sv
 rtl/mel_sched_start.sv
+rtl/mel_sched_copy.sv
 rtl/mel_sched_jobs.sv
 rtl/mel_sched_pages.sv
 rtl/mel_sched.sv

@@ -3,6 +3,7 @@ rtl/mel_fifo.sv
 rtl/mel_sched_rr.sv
 rtl/mel_sched_admit.sv
 rtl/mel_sched_start.sv
+rtl/mel_sched_copy.sv
 rtl/mel_sched_jobs.sv
 rtl/mel_sched_pages.sv
 rtl/mel_sched.sv

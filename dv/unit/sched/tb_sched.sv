@@ -185,10 +185,13 @@ module tb_sched;
     bit              may_abort;
     mel_ctx_fields_t start;
     bit              dim128;
+    logic [31:0]     copy_mask;
   } sub_t;
 
   sub_t subs[MaxSubs];
   int num_subs = 0;
+  int load_jobs = 0;
+  longint unsigned rec_cycle[MaxSubs];
 
   // runtime bookkeeping per submission
   bit sub_alloc[MaxSubs];
@@ -269,8 +272,11 @@ module tb_sched;
     if (u.is_cmd) begin
       c = int'(u.cmd.ctx);
       u.exp_code = MEL_ERR_OK;
+      u.start = ref_ctx[c];
+      u.dim128 = ref_ctx[c].dim128;
+      u.copy_mask = 0;
       if (!(u.cmd.op inside {MEL_CMD_RESET, MEL_CMD_DELETE, MEL_CMD_SUSPEND, MEL_CMD_RESUME,
-                             MEL_CMD_INVALIDATE})) begin
+                             MEL_CMD_MIGRATE, MEL_CMD_INVALIDATE})) begin
         u.exp_code = MEL_ERR_BAD_CMD;
       end else if (u.cmd.op == MEL_CMD_INVALIDATE) begin
         u.exp_code = MEL_ERR_OK;
@@ -290,6 +296,27 @@ module tb_sched;
             if (u.cmd.op == MEL_CMD_RESUME && u.exp_code == MEL_ERR_OK) ref_ctx[c].fault_code = 0;
           end
           MEL_CMD_DELETE: ref_ctx[c].state = MEL_CTX_INVALID;
+          MEL_CMD_MIGRATE: begin
+            for (int h = 0; h < int'(ref_ctx[c].head_count); h++) begin
+              u.copy_mask[h] = !ref_ctx[c].fresh[h];
+            end
+            if (ref_ctx[c].state == MEL_CTX_INVALID) begin
+              u.exp_code  = MEL_ERR_CTX_INVALID;
+              u.copy_mask = 0;
+            end else if (u.fill_err_head >= 0 && u.copy_mask[u.fill_err_head]) begin
+              u.exp_code = MEL_ERR_STATE_READ;
+            end else if (u.wr_err && u.copy_mask != 0) begin
+              u.exp_code = MEL_ERR_STATE_WRITE;
+            end
+            if (u.exp_code inside {MEL_ERR_STATE_READ, MEL_ERR_STATE_WRITE}) begin
+              ref_ctx[c].state = MEL_CTX_FAULTED;
+              ref_ctx[c].fault_code = u.exp_code;
+            end else if (u.exp_code == MEL_ERR_OK) begin
+              ref_ctx[c].area_a = u.cmd.area_a;
+              ref_ctx[c].area_b = u.cmd.area_b;
+              ref_ctx[c].select = 0;
+            end
+          end
           default: begin
             if (u.cmd.new_areas) begin
               ref_ctx[c].area_a = u.cmd.area_a;
@@ -301,7 +328,7 @@ module tb_sched;
             ref_ctx[c].head_count = u.cmd.head_count;
             ref_ctx[c].dim128 = u.cmd.dim128;
             ref_ctx[c].fault_code = 0;
-            ref_ctx[c].host_tag = 0;
+            ref_ctx[c].host_tag = u.cmd.tag;
             ref_ctx[c].commit_count = 0;
             ref_unknown[c] = 0;
           end
@@ -396,6 +423,14 @@ module tb_sched;
     return num_subs - 1;
   endfunction
 
+  function automatic int add_migrate(int ctx, int cq);
+    int s;
+    s = add_cmd(MEL_CMD_MIGRATE, ctx, cq);
+    subs[s].cmd.area_a = 64'h30_0000_0000 + 64'(s) * 64'h100_0000;
+    subs[s].cmd.area_b = 64'h40_0000_0000 + 64'(s) * 64'h100_0000;
+    return s;
+  endfunction
+
   // timed events of the behavioural neighbours
   typedef struct {
     longint unsigned due;
@@ -435,6 +470,8 @@ module tb_sched;
   int page_sub[16];
   int page_head[16];
   bit page_task[16];
+  bit page_copy[16];
+  bit page_fill_err[16];
   bit page_clear[16];
   bit page_dim[16];
   int page_tokens[16];
@@ -476,11 +513,15 @@ module tb_sched;
   function automatic int head_of_addr(int s, logic [63:0] addr, logic [63:0] offset,
                                       logic [63:0] shift);
     mel_ctx_fields_t f;
+    int first;
+    int count;
     f = subs[s].start;
-    for (int i = 0; i < int'(subs[s].desc.head_count); i++) begin
+    first = subs[s].is_cmd ? 0 : int'(subs[s].desc.head0);
+    count = subs[s].is_cmd ? int'(f.head_count) : int'(subs[s].desc.head_count);
+    for (int i = 0; i < count; i++) begin
       int h;
       logic [63:0] area;
-      h = int'(subs[s].desc.head0) + i;
+      h = first + i;
       area = f.select[h] ? f.area_b : f.area_a;
       if (addr == area + offset + 64'(h) * shift) return h;
     end
@@ -503,6 +544,8 @@ module tb_sched;
   endfunction
 
   function automatic bit updates_ctx(int s);
+    if (subs[s].is_cmd && subs[s].cmd.op == MEL_CMD_MIGRATE)
+      return subs[s].exp_code inside {MEL_ERR_OK, MEL_ERR_STATE_READ, MEL_ERR_STATE_WRITE};
     if (subs[s].is_cmd) return subs[s].exp_code == MEL_ERR_OK && !subs[s].cmd.all;
     return subs[s].exp_code inside {MEL_ERR_OK, MEL_ERR_STATE_READ, MEL_ERR_STATE_WRITE};
   endfunction
@@ -654,7 +697,36 @@ module tb_sched;
           table_ctx[c].state = MEL_CTX_FAULTED;
           table_ctx[c].fault_code = ctxu.fault_code;
         end
-        MEL_CTXU_WRITE: if (c >= 0) table_ctx[c] = ctxu.fields;
+        MEL_CTXU_WRITE:
+        if (c >= 0) begin
+          if (subs[s].is_cmd && subs[s].cmd.op == MEL_CMD_MIGRATE) begin
+            mel_ctx_fields_t want;
+            want = subs[s].start;
+            want.area_a = subs[s].cmd.area_a;
+            want.area_b = subs[s].cmd.area_b;
+            want.select = 0;
+            if (ctxu.fields != want) fail($sformatf("migration %0d writes other fields", s));
+            if (sub_spilled[s] != subs[s].copy_mask)
+              fail($sformatf(
+                   "migration %0d written with heads %h copied, expected %h",
+                   s,
+                   sub_spilled[s],
+                   subs[s].copy_mask
+                   ));
+            if (job_wr_busy[ctxu.job]) fail("migration written with copies outstanding");
+            if (subs[s].exp_code != MEL_ERR_OK) fail("migration written after a copy failed");
+          end
+          if (subs[s].is_cmd && subs[s].cmd.op == MEL_CMD_RESET &&
+              (ctxu.fields.host_tag != subs[s].cmd.tag || ctxu.fields.commit_count != 0 ||
+               ctxu.fields.fresh != '1 || ctxu.fields.select != 0))
+            fail($sformatf(
+                 "RESET %0d writes tag %h count %0d",
+                 s,
+                 ctxu.fields.host_tag,
+                 ctxu.fields.commit_count
+                 ));
+          table_ctx[c] = ctxu.fields;
+        end
         default: ;
       endcase
       post(EvCtxuRsp, lat(8), int'(ctxu.job), 0, 0);
@@ -669,6 +741,7 @@ module tb_sched;
       else begin
         sub_recorded[s] = 1;
         sub_code[s] = rec.code;
+        rec_cycle[s] = cycle;
         if (!sub_retired[s]) sub_retired[s] = 1;
         if (rec.code != subs[s].exp_code &&
             !(subs[s].may_abort && rec.code == MEL_ERR_ABORTED)) begin
@@ -695,6 +768,8 @@ module tb_sched;
       if (page_rd_busy[p]) fail($sformatf("page %0d set up with reads outstanding", p));
       page_used[p] = 1;
       page_task[p] = 0;
+      page_copy[p] = 0;
+      page_fill_err[p] = 0;
       page_sub[p] = -1;
       page_clear[p] = page_setup.clear;
       page_dim[p] = page_setup.dim128;
@@ -719,6 +794,8 @@ module tb_sched;
       h   = int'(task_cmd.head);
       off = 64'(h - int'(subs[s].desc.head0)) * 64'(subs[s].desc.head_stride);
       if (!page_used[p]) fail("task for a page never set up");
+      if (subs[s].is_cmd) fail("head task for a command");
+      if (page_copy[p]) fail("head task on a copy page");
       page_task[p] = 1;
       page_sub[p] = s;
       page_head[p] = h;
@@ -730,9 +807,12 @@ module tb_sched;
           fail($sformatf("submission %0d started before an older one of its context retired", s));
       end
       for (int q = 0; q < NumPages; q++) begin
-        if (q != p && page_used[q] && page_task[q] && page_sub[q] != s &&
-            subs[page_sub[q]].desc.ctx == subs[s].desc.ctx)
-          fail("two jobs of one context hold pages");
+        if (q != p && page_used[q] && (page_task[q] || page_copy[q]) && page_sub[q] != s && ctx_of(
+                page_sub[q]
+            ) == ctx_of(
+                s
+            ))
+          fail("two entries of one context hold pages");
       end
       if (h < int'(subs[s].desc.head0) || h >= int'(subs[s].desc.head0 + subs[s].desc.head_count))
         fail("task head out of range");
@@ -783,9 +863,27 @@ module tb_sched;
       end
       if (!page_used[p]) fail("fill into a free page");
       if (h >= 0 && subs[s].start.fresh[h]) fail("fill of a fresh head");
+      if (subs[s].is_cmd && fill_req.dst == MEL_RD_STATE) begin
+        if (subs[s].cmd.op != MEL_CMD_MIGRATE) fail("fill for a command other than a migration");
+        if (page_clear[p]) fail("copy page set up as cleared");
+        if (page_dim[p] != subs[s].start.dim128) fail("copy page dimension");
+        if (!older_same_ctx_retired(s))
+          fail($sformatf("migration %0d copies before an older entry of its context retired", s));
+        for (int q = 0; q < NumPages; q++) begin
+          if (q != p && page_used[q] && page_copy[q]) fail("two copy pages held at once");
+          if (q != p && page_used[q] && page_task[q] && ctx_of(page_sub[q]) == ctx_of(s))
+            fail("copy while a job of the context holds a page");
+        end
+        page_copy[p] = 1;
+        page_sub[p]  = s;
+        page_head[p] = h;
+      end else if (subs[s].is_cmd && !page_copy[p]) begin
+        fail("z fill for a command ahead of its state fill");
+      end
+      if (subs[s].is_cmd && page_copy[p] && page_head[p] != h) fail("copy fills of two heads");
       page_fill_req[p]++;
       post(EvFillDone, lat(fill_lat), p, fill_req.dst == MEL_RD_STATE ? 0 : 1,
-           int'(fill_req.job) + ((h == subs[s].fill_err_head && fill_req.dst == MEL_RD_STATE) ? 64 : 0));
+           int'(fill_req.job) + ((h >= 0 && h == subs[s].fill_err_head && fill_req.dst == MEL_RD_STATE) ? 64 : 0));
     end
     fill_req_ready <= chance(rate_ready);
 
@@ -855,7 +953,20 @@ module tb_sched;
       p = int'(spill.page);
       s = page_sub[p];
       h = page_head[p];
-      if (!page_used[p] || !page_task[p]) fail("spill of an idle page");
+      if (page_used[p] && page_copy[p]) begin
+        area = subs[s].cmd.area_a;
+        if (page_fill_done[p] != 2) fail("copy spilled before its fill completed");
+        if (page_fill_err[p]) fail("copy spilled after a read error");
+        if (spill.state_addr != area + 64'(h) * 64'h1_0000) fail("copy state address");
+        if (spill.z_addr != area + MEL_NORM_OFFSET + 64'(h) * 512) fail("copy z address");
+        if (spill.job != 5'(sub_entry[s])) fail("copy spill job");
+        if (spill.dim128 != subs[s].start.dim128) fail("copy spill dimension");
+        if (page_spilled[p]) fail("copy spilled twice");
+        page_spilled[p] = 1;
+        post(EvSbufDone, lat(spill_lat), p, 0, 0);
+        post(EvNormSpillDone, lat(6), p, 0, 0);
+        job_writes[sub_entry[s]] += 2;
+      end else if (!page_used[p] || !page_task[p]) fail("spill of an idle page");
       else begin
         area = subs[s].start.select[h] ? subs[s].start.area_a : subs[s].start.area_b;
         if (page_done_passes[p] != page_tokens[p] || page_done_norm[p] != page_tokens[p])
@@ -924,7 +1035,10 @@ module tb_sched;
               d.job = 5'(e.c % 64);
               d.err = e.c >= 64;
               page_fill_done[e.a]++;
-              if (d.err) job_failed[e.c%64] <= 1'b1;
+              if (d.err) begin
+                job_failed[e.c%64] <= 1'b1;
+                page_fill_err[e.a] = 1;
+              end
             end
             rd_done <= d;
             rd_done_valid <= 1'b1;
@@ -1003,7 +1117,13 @@ module tb_sched;
     for (int p = 0; p < 16; p++) begin
       if (page_token_busy[p] > 0) page_token_busy[p]--;
       page_rd_busy[p] <= page_token_busy[p] > 0 || page_fill_req[p] != page_fill_done[p];
-      if (page_used[p] && page_task[p]) begin
+      if (page_used[p] && page_copy[p]) begin
+        if (page_spilled[p] ? page_sdone[p] && page_ndone[p] :
+            page_fill_err[p] && page_fill_done[p] == 2) begin
+          if (page_spilled[p]) sub_spilled[page_sub[p]][page_head[p]] = 1;
+          page_used[p] = 0;
+        end
+      end else if (page_used[p] && page_task[p]) begin
         bit normal_end;
         bit abort_end;
         normal_end = page_spilled[p] && page_sdone[p] && page_ndone[p];
@@ -1038,8 +1158,18 @@ module tb_sched;
     end
   endfunction
 
+  function automatic void sync_table();
+    for (int c = 0; c < NumCtx; c++) table_ctx[c] = ref_ctx[c];
+  endfunction
+
   function automatic void build_test();
     int s;
+    bit job_since_reset[NumCtx];
+    bit moved_after_job[NumCtx];
+    for (int c = 0; c < NumCtx; c++) begin
+      job_since_reset[c] = 0;
+      moved_after_job[c] = 0;
+    end
     if (test_name == "decode") begin
       void'(add_job(0, 0, 0, 0, 1, 1));
     end else if (test_name == "prefill") begin
@@ -1119,6 +1249,105 @@ module tb_sched;
       subs[s].cmd.all = 1;
       void'(add_cmd(MEL_CMD_MIGRATE, 6, 0));
       void'(add_job(3, 6, 0, 0, 2, 2));
+    end else if (test_name == "migrate") begin
+      rate_ready = 80;
+      ref_ctx[8].fresh = 32'h0000_00f0;
+      ref_ctx[9].fresh = 32'haaaa_aaaa;
+      ref_ctx[15].head_count = 3;
+      sync_table();
+      // RESET and DELETE wait for a migration instead of aborting it, here while an
+      // INVALIDATE ahead of it holds it back
+      void'(add_cmd(MEL_CMD_INVALIDATE, 14, 3));
+      void'(add_migrate(14, 3));
+      s = add_cmd(MEL_CMD_RESET, 14, 3);
+      subs[s].cmd.head_count = 8;
+      subs[s].cmd.dim128 = 1'b0;
+      void'(add_job(1, 14, 1, 0, 8, 2));
+      // copies of d = 128 and d = 64 heads, then jobs that read the new areas
+      void'(add_job(0, 8, 0, 0, 4, 6));
+      void'(add_migrate(8, 1));
+      void'(add_job(0, 8, 0, 0, 4, 3));
+      void'(add_job(0, 8, 0, 28, 4, 2));
+      void'(add_migrate(9, 2));
+      void'(add_job(1, 9, 1, 2, 3, 4));
+      // every head fresh, so nothing to copy
+      void'(add_migrate(0, 0));
+      void'(add_job(2, 0, 0, 0, 2, 2));
+      // a deleted context, and a suspended one that may still move
+      void'(add_cmd(MEL_CMD_DELETE, 1, 3));
+      void'(add_migrate(1, 3));
+      void'(add_cmd(MEL_CMD_SUSPEND, 10, 0));
+      void'(add_migrate(10, 0));
+      void'(add_cmd(MEL_CMD_RESUME, 10, 0));
+      void'(add_job(3, 10, 0, 0, 2, 2));
+      // a read error, then a write error, each leaving the old areas
+      s = add_migrate(12, 1);
+      subs[s].fill_err_head = 5;
+      void'(add_job(3, 12, 0, 0, 1, 1));
+      void'(add_cmd(MEL_CMD_RESUME, 12, 1));
+      void'(add_job(3, 12, 0, 0, 1, 1));
+      s = add_migrate(13, 2);
+      subs[s].wr_err = 1;
+      void'(add_job(2, 13, 1, 0, 1, 1));
+      void'(add_migrate(15, 0));
+      void'(add_cmd(MEL_CMD_DELETE, 15, 0));
+      void'(add_migrate(15, 0));
+      s = add_cmd(MEL_CMD_RESET, 11, 1);
+      subs[s].cmd.new_areas = 1'b1;
+      subs[s].cmd.area_a = 64'h50_0000_0000;
+      subs[s].cmd.area_b = 64'h60_0000_0000;
+    end else if (test_name == "migrate_load") begin
+      rate_ready = 95;
+      fill_lat = 1200;
+      spill_lat = 1100;
+      watchdog = 2000000;
+      ref_ctx[9].head_count = 2;
+      ref_ctx[11].head_count = 2;
+      sync_table();
+      for (int c = 0; c < 8; c++) void'(add_job(c % 4, c * 2, 0, 0, 8, 64));
+      void'(add_migrate(9, 1));
+      void'(add_migrate(11, 3));
+      void'(add_job(1, 9, 1, 0, 2, 1));
+      void'(add_job(3, 11, 1, 0, 2, 1));
+      load_jobs = 8;
+    end else if (test_name == "migrate_mix") begin
+      rate_ready = 70;
+      for (int c = 8; c < 14; c++) begin
+        ref_ctx[c].fresh = $urandom & $urandom;
+        ref_ctx[c].head_count = 6'(4 + $urandom % 29);
+      end
+      sync_table();
+      for (int i = 0; i < 80; i++) begin
+        int c;
+        int pick;
+        c = 8 + int'($urandom % 6);
+        pick = int'($urandom % 100);
+        // a RESET may or may not abort older jobs, so a migration between them has no known start
+        if (pick >= 20 && pick < 23 && moved_after_job[c]) pick = 50;
+        if (pick < 15) begin
+          if (job_since_reset[c]) moved_after_job[c] = 1;
+          s = add_migrate(c, int'($urandom % 4));
+          if (chance(20)) subs[s].fill_err_head = int'($urandom % 32);
+          else if (chance(15)) subs[s].wr_err = 1;
+        end else if (pick < 20) begin
+          void'(add_cmd(MEL_CMD_RESUME, c, int'($urandom % 4)));
+        end else if (pick < 23) begin
+          job_since_reset[c] = 0;
+          s = add_cmd(MEL_CMD_RESET, c, int'($urandom % 4));
+          subs[s].cmd.head_count = 6'(1 + $urandom % 32);
+          subs[s].cmd.dim128 = c % 2 == 0;
+        end else begin
+          job_since_reset[c] = 1;
+          void'(add_job(
+              int'($urandom % 4),
+              c,
+              (c % 2 == 0) ? 0 : 1,
+              int'($urandom % 4),
+              1 + int'($urandom % 4),
+              1 + int'($urandom % 5)
+          ));
+        end
+      end
     end else begin
       $fatal(1, "unknown test %s", test_name);
     end
@@ -1275,10 +1504,30 @@ module tb_sched;
     for (int i = 0; i < num_subs; i++) begin
       if (!sub_recorded[i]) fail($sformatf("submission %0d has no record", i));
     end
+    // a copy waits for a bounded number of page grants, so under a page-bound load every
+    // migration finishes before the heads of the load's last round have all taken pages
+    if (load_jobs > 0) begin
+      longint unsigned load_end;
+      load_end = 0;
+      for (int i = 0; i < load_jobs; i++) if (rec_cycle[i] > load_end) load_end = rec_cycle[i];
+      for (int i = load_jobs; i < num_subs; i++) begin
+        if (subs[i].is_cmd && rec_cycle[i] > load_end * 3 / 4)
+          fail($sformatf(
+               "migration %0d took until cycle %0d of a load ending at %0d",
+               i,
+               rec_cycle[i],
+               load_end
+               ));
+      end
+    end
     for (int c = 0; c < NumCtx; c++) begin
       if (!ref_unknown[c] && (table_ctx[c].select != ref_ctx[c].select ||
                               table_ctx[c].state != ref_ctx[c].state ||
-                              table_ctx[c].commit_count != ref_ctx[c].commit_count)) begin
+                              table_ctx[c].commit_count != ref_ctx[c].commit_count ||
+                              table_ctx[c].area_a != ref_ctx[c].area_a ||
+                              table_ctx[c].area_b != ref_ctx[c].area_b ||
+                              table_ctx[c].fresh != ref_ctx[c].fresh ||
+                              table_ctx[c].host_tag != ref_ctx[c].host_tag)) begin
         bit raced;
         raced = 0;
         for (int i = 0; i < num_subs; i++)
