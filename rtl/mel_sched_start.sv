@@ -64,8 +64,15 @@ module mel_sched_start
         MEL_CMD_MIGRATE: ;
         default:         op = alloc.cmd.all ? MEL_CTXU_REFILL_ALL : MEL_CTXU_REFILL;
       endcase
+      // suspend needs an active context, resume a suspended or faulted one
       if (alloc.cmd.op inside {MEL_CMD_RESUME, MEL_CMD_SUSPEND, MEL_CMD_MIGRATE} &&
           fields.state == MEL_CTX_INVALID) begin
+        code = MEL_ERR_CTX_INVALID;
+      end else if (alloc.cmd.op == MEL_CMD_SUSPEND && fields.state == MEL_CTX_SUSPENDED) begin
+        code = MEL_ERR_CTX_SUSPENDED;
+      end else if (alloc.cmd.op == MEL_CMD_SUSPEND && fields.state == MEL_CTX_FAULTED) begin
+        code = MEL_ERR_CTX_FAULTED;
+      end else if (alloc.cmd.op == MEL_CMD_RESUME && fields.state == MEL_CTX_ACTIVE) begin
         code = MEL_ERR_CTX_INVALID;
       end
     end

@@ -290,10 +290,19 @@ module tb_sched;
           end
         end
         unique case (u.cmd.op)
-          MEL_CMD_RESUME, MEL_CMD_SUSPEND: begin
+          MEL_CMD_RESUME: begin
+            if (ref_ctx[c].state inside {MEL_CTX_INVALID, MEL_CTX_ACTIVE}) begin
+              u.exp_code = MEL_ERR_CTX_INVALID;
+            end else begin
+              ref_ctx[c].state = MEL_CTX_ACTIVE;
+              ref_ctx[c].fault_code = 0;
+            end
+          end
+          MEL_CMD_SUSPEND: begin
             if (ref_ctx[c].state == MEL_CTX_INVALID) u.exp_code = MEL_ERR_CTX_INVALID;
-            else ref_ctx[c].state = u.cmd.op == MEL_CMD_RESUME ? MEL_CTX_ACTIVE : MEL_CTX_SUSPENDED;
-            if (u.cmd.op == MEL_CMD_RESUME && u.exp_code == MEL_ERR_OK) ref_ctx[c].fault_code = 0;
+            else if (ref_ctx[c].state == MEL_CTX_SUSPENDED) u.exp_code = MEL_ERR_CTX_SUSPENDED;
+            else if (ref_ctx[c].state == MEL_CTX_FAULTED) u.exp_code = MEL_ERR_CTX_FAULTED;
+            else ref_ctx[c].state = MEL_CTX_SUSPENDED;
           end
           MEL_CMD_DELETE: ref_ctx[c].state = MEL_CTX_INVALID;
           MEL_CMD_MIGRATE: begin
