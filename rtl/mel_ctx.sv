@@ -106,6 +106,15 @@ module mel_ctx
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  function automatic mel_ctx_fields_t with_fault(input mel_ctx_fields_t fields, input logic fault);
+    mel_ctx_fields_t shown;
+    shown = fields;
+    if (fault) begin
+      shown.state = MEL_CTX_FAULTED;
+    end
+    return shown;
+  endfunction
+
   // lowest set bit at or above start, wrapping
   function automatic logic [MEL_CSLOT_W:0] pick_line(input line_vec_t candidates,
                                                      input cslot_t start);
@@ -161,6 +170,7 @@ module mel_ctx
   line_vec_t                       line_fill_req;
   line_vec_t                       line_refill;
   line_vec_t                       line_fence;
+  line_vec_t                       line_fault;
   cslot_t                          victim_ptr;
 
   // waiting lookups, one per job
@@ -172,6 +182,7 @@ module mel_ctx
 
   // table writes and update answers, one per job
   job_vec_t                        write_valid;
+  job_vec_t                        write_clears;
   cslot_t                          write_cslot    [   Jobs];
   mel_ctx_fields_t                 write_fields   [   Jobs];
   job_vec_t                        answer_pending;
@@ -272,7 +283,7 @@ module mel_ctx
   mel_ctx_fields_t ctxu_old_fields;
   mel_ctx_fields_t ctxu_new_fields;
 
-  assign ctxu_old_fields = line_fields[ctxu_line];
+  assign ctxu_old_fields = with_fault(line_fields[ctxu_line], line_fault[ctxu_line]);
 
   always_comb begin
     ctxu_new_fields = ctxu_old_fields;
@@ -453,7 +464,7 @@ module mel_ctx
     end
   end
 
-  assign read_fields = line_fields[read_cslot];
+  assign read_fields = with_fault(line_fields[read_cslot], line_fault[read_cslot]);
   assign read_valid  = (line_state[read_cslot] == LINE_VALID);
 
   // lookup answers
@@ -595,6 +606,7 @@ module mel_ctx
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_valid    <= '0;
+      write_clears   <= '0;
       answer_pending <= '0;
       answer_err     <= '0;
       answer_ptr     <= '0;
@@ -611,6 +623,8 @@ module mel_ctx
 
         if (write_push && (ctxu.job == index)) begin
           write_valid[job] <= 1'b1;
+          write_clears[job] <= (ctxu.op == MEL_CTXU_WRITE) &&
+              ((ctxu.fields.state == MEL_CTX_ACTIVE) || (ctxu.fields.state == MEL_CTX_INVALID));
           write_cslot[job] <= ctxu_line;
         end
         if (bevt_table && (bevt_job == index)) begin
@@ -647,6 +661,77 @@ module mel_ctx
   always_ff @(posedge clk) begin
     if (write_push) begin
       write_fields[job_index_t'(ctxu.job)] <= ctxu_new_fields;
+    end
+  end
+
+  // context fault bits
+  localparam int unsigned FaultSets = 3;
+
+  logic [FaultSets-1:0] fault_set_valid;
+  logic [MEL_CTX_W-1:0] fault_set_ctx[FaultSets];
+  logic fault_clear_valid;
+  logic fault_accept;
+  logic [MEL_CTX_W-1:0] fault_accept_ctx;
+  logic [MEL_CTX_W-1:0] fill_ctx;
+  logic fill_fault;
+  line_vec_t fault_accept_match;
+
+  assign fault_accept = ctxu_fire && (ctxu.op == MEL_CTXU_FAULT);
+  assign fault_accept_ctx = line_tag[ctxu_line];
+  assign fill_ctx = line_tag[done_line];
+
+  assign fault_set_valid[0] = done_line_valid && rd_done.err;
+  assign fault_set_ctx[0] = fill_ctx;
+  assign fault_set_valid[1] = fault_accept;
+  assign fault_set_ctx[1] = fault_accept_ctx;
+  assign fault_set_valid[2] = bevt_table && bevt.err;
+  assign fault_set_ctx[2] = line_tag[bevt_line];
+  assign fault_clear_valid = bevt_table && !bevt.err && write_clears[job_index_t'(bevt_job)];
+
+  mel_ctx_fault #(
+      .CFG(CFG),
+      .SetPorts(FaultSets)
+  ) u_fault (
+      .clk(clk),
+      .rst_n(rst_n),
+      .set_valid(fault_set_valid),
+      .set_ctx(fault_set_ctx),
+      .clear_valid(fault_clear_valid),
+      .clear_ctx(line_tag[bevt_line]),
+      .read_ctx(fill_ctx),
+      .read_fault(fill_fault)
+  );
+
+  // A FAULT update may come through a line lost to a failed refill while the context has since
+  // been cached again in another line, so every line of that context takes the bit.
+  always_comb begin
+    for (int line = 0; line < Entries; line++) begin
+      fault_accept_match[line] = fault_accept && (line_tag[line] == fault_accept_ctx);
+    end
+  end
+
+  // line copies, loaded when a fill lands
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_fault <= '0;
+    end else begin
+      for (int line = 0; line < Entries; line++) begin
+        automatic cslot_t index = cslot_t'(line);
+
+        if (done_line_valid && (done_line == index)) begin
+          line_fault[line] <= fill_fault;
+        end
+        if (bevt_table && (bevt_line == index)) begin
+          if (bevt.err) begin
+            line_fault[line] <= 1'b1;
+          end else if (fault_clear_valid) begin
+            line_fault[line] <= 1'b0;
+          end
+        end
+        if (fault_accept_match[line]) begin
+          line_fault[line] <= 1'b1;
+        end
+      end
     end
   end
 
@@ -789,6 +874,58 @@ module mel_ctx
   a_line_consistent :
   assert property (@(posedge clk) disable iff (!rst_n) !line_conflict)
   else $error("mel_ctx: line holds a write during a fill or a stale fill flag");
+
+  // fault bits
+  localparam int unsigned FaultIndexW = (CFG.num_ctx > 1) ? $clog2(CFG.num_ctx) : 1;
+
+  logic fault_copy_stale;
+
+  always_comb begin
+    fault_copy_stale = 1'b0;
+    for (int line = 0; line < Entries; line++) begin
+      if (line_state[line] == LINE_VALID && 32'(line_tag[line]) < CFG.num_ctx &&
+          line_fault[line] != u_fault.fault_bits[FaultIndexW'(line_tag[line])]) begin
+        fault_copy_stale = 1'b1;
+      end
+    end
+  end
+
+  a_fault_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) !fault_copy_stale)
+  else $error("mel_ctx: cached fault flag differs from the context fault bit");
+
+  a_fault_shown :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_valid && line_fault[read_cslot] |-> read_fields.state == MEL_CTX_FAULTED)
+  else $error("mel_ctx: faulted context %0d shown as not faulted", line_tag[read_cslot]);
+
+  // back-to-back lookups
+  logic last_alloc;
+  cslot_t last_alloc_line;
+  logic [MEL_CTX_W-1:0] last_alloc_ctx;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_alloc <= 1'b0;
+    end else begin
+      last_alloc <= lookup_fire && !hit_any;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    last_alloc_line <= victim_line;
+    last_alloc_ctx  <= lookup.ctx;
+  end
+
+  a_one_line_per_context :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_fire && last_alloc && lookup.ctx == last_alloc_ctx |-> hit_any && hit_line == last_alloc_line)
+  else $error("mel_ctx: context %0d given a second line", lookup.ctx);
+
+  a_victim_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_fire && !hit_any && last_alloc |-> victim_line != last_alloc_line)
+  else $error("mel_ctx: line %0d allocated twice", victim_line);
 
   a_answer_once :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,4 +1,5 @@
 rtl/mel_pkg.sv
 rtl/mel_fifo.sv
+rtl/mel_ctx_fault.sv
 rtl/mel_ctx.sv
 dv/unit/ctx/tb_ctx.sv

@@ -129,6 +129,7 @@ module tb_ctx;
   int ready_pct = 75;
   int rd_lat_max = 24;
   int wr_lat_max = 24;
+  int done_lat_max = 4;
   int rd_err_pct = 4;
   int wr_err_pct = 4;
   int lookup_pct = 40;
@@ -158,6 +159,10 @@ module tb_ctx;
   longint ctx_err_cycle[MaxCtx];
   longint ctx_dirty_cycle[MaxCtx];
   longint ctx_fence_cycle[MaxCtx];
+  bit fault_bit[MaxCtx];
+  int ctx_fills[MaxCtx];
+  int fault_set_now[$];
+  int fault_clear_now[$];
 
   int line_ctx[Lines];
   int line_pins[Lines];
@@ -189,6 +194,11 @@ module tb_ctx;
   mel_ctx_lookup_t lookup_q[$];
   mel_ctxu_t ctxu_q[$];
   int unpin_q[$];
+
+  // Pins parked on lines with no job behind them, which fill the cache beyond the job count.
+  // Their unpins go through unpin_q as -(line + 1).
+  int held_lines[$];
+  bit unpin_held;
 
   // counters
   int lookups_done = 0;
@@ -250,6 +260,16 @@ module tb_ctx;
     return fields;
   endfunction
 
+  // cached fields as the dut must show them
+  function automatic mel_ctx_fields_t shown(input int ctx);
+    mel_ctx_fields_t fields;
+    fields = view[ctx];
+    if (fault_bit[ctx]) begin
+      fields.state = MEL_CTX_FAULTED;
+    end
+    return fields;
+  endfunction
+
   function automatic int addr_ctx(input logic [63:0] addr);
     logic [63:0] offset;
     offset = addr - TableBase;
@@ -278,7 +298,11 @@ module tb_ctx;
       ctx_err_cycle[ctx] = -1;
       ctx_dirty_cycle[ctx] = -1;
       ctx_fence_cycle[ctx] = -1;
+      fault_bit[ctx] = 1'b0;
     end
+    fault_set_now.delete();
+    fault_clear_now.delete();
+    held_lines.delete();
     for (int line = 0; line < Lines; line++) begin
       line_ctx[line] = -1;
       line_pins[line] = 0;
@@ -405,11 +429,13 @@ module tb_ctx;
       ctxu = ctxu_q.pop_front();
     end
     unpin_valid = 1'b0;
+    unpin_held  = 1'b0;
     if (unpin_q.size() != 0) begin
       int job;
       job = unpin_q.pop_front();
       unpin_valid = 1'b1;
-      unpin_cslot = MEL_CSLOT_W'(job_line[job]);
+      unpin_held = job < 0;
+      unpin_cslot = MEL_CSLOT_W'((job < 0) ? -job - 1 : job_line[job]);
     end
 
     // check port, on some pinned job
@@ -507,6 +533,7 @@ module tb_ctx;
   // what the dut shows before this edge
   function automatic void check_outputs();
     int line;
+    mel_ctx_fields_t expected;
     line = int'(read_cslot);
     for (int job = 0; job < Jobs; job++) begin
       if ((job_state[job] == JOB_PINNED || job_state[job] == JOB_UPDATE) && job_line[job] == line &&
@@ -521,13 +548,14 @@ module tb_ctx;
           fail($sformatf("pinned line %0d (ctx %0d) not valid", line, job_ctx[job]));
         end else begin
           line_checks++;
-          if (read_fields !== view[job_ctx[job]]) begin
+          expected = shown(job_ctx[job]);
+          if (read_fields !== expected) begin
             fail($sformatf(
                  "line %0d ctx %0d: cached %p, expected %p",
                  line,
                  job_ctx[job],
                  read_fields,
-                 view[job_ctx[job]]
+                 expected
                  ));
           end
         end
@@ -600,7 +628,7 @@ module tb_ctx;
         if (!job_skip[job] && (ctx_writes[ctx] != 0 || line_reading[line])) begin
           fail($sformatf("update of ctx %0d taken with a transfer of it in flight", ctx));
         end
-        job_expect[job] = view[ctx];
+        job_expect[job] = shown(ctx);
         if (ctxu.op == MEL_CTXU_COMMIT) begin
           job_expect[job].select = view[ctx].select ^ ctxu.head_mask;
           job_expect[job].fresh = view[ctx].fresh & ~ctxu.head_mask;
@@ -609,6 +637,7 @@ module tb_ctx;
         end else if (ctxu.op == MEL_CTXU_FAULT) begin
           job_expect[job].state = MEL_CTX_FAULTED;
           job_expect[job].fault_code = ctxu.fault_code;
+          fault_set_now.push_back(ctx);
         end else begin
           job_expect[job] = ctxu.fields;
         end
@@ -716,6 +745,10 @@ module tb_ctx;
     if (ctx_writes[ctx] != 0) begin
       fail($sformatf("fill of ctx %0d while a write of it is outstanding", ctx));
     end
+    if (ctx_reads[ctx] != 0) begin
+      fail($sformatf("second fill of ctx %0d, which now has two lines", ctx));
+    end
+    ctx_fills[ctx]++;
     if (line_ctx[line] >= 0 && line_ctx[line] != ctx) begin
       evictions++;
       if (line_pins[line] != 0) begin
@@ -762,6 +795,7 @@ module tb_ctx;
     if (read.err) begin
       ctx_err_cycle[read.ctx] = cycle;
       line_lost[read.line] = 1'b1;
+      fault_set_now.push_back(read.ctx);
     end else begin
       view[read.ctx] = unpack(read.data);
       line_fill_cycle[read.line] = cycle;
@@ -812,9 +846,14 @@ module tb_ctx;
     if (write.err) begin
       view[write.ctx].state = MEL_CTX_FAULTED;
       view[write.ctx].fault_code = MEL_ERR_TABLE_WRITE;
+      fault_set_now.push_back(write.ctx);
     end else begin
       mem[write.ctx]  = write.data;
       view[write.ctx] = job_expect[write.job];
+      if (job_op[write.job] == MEL_CTXU_WRITE &&
+          job_expect[write.job].state inside {MEL_CTX_ACTIVE, MEL_CTX_INVALID}) begin
+        fault_clear_now.push_back(write.ctx);
+      end
     end
   endfunction
 
@@ -835,7 +874,9 @@ module tb_ctx;
     if (ctxu_fired) begin
       on_ctxu_fire();
     end
-    if (unpin_valid) begin
+    if (unpin_valid && unpin_held) begin
+      line_pins[int'(unpin_cslot)]--;
+    end else if (unpin_valid) begin
       int line;
       line = int'(unpin_cslot);
       for (int job = 0; job < Jobs; job++) begin
@@ -852,7 +893,7 @@ module tb_ctx;
     end
     if (beat_index >= 0) begin
       rd_pend[beat_index].beat_sent = 1'b1;
-      rd_pend[beat_index].due = cycle + $urandom_range(4, 1);
+      rd_pend[beat_index].due = cycle + $urandom_range(done_lat_max, 1);
     end
     if (done_index >= 0) begin
       on_rd_done(done_index);
@@ -866,6 +907,16 @@ module tb_ctx;
     if (bevt_index >= 0) begin
       on_bevt(bevt_index);
     end
+
+    // fault bits, where a set wins over a clear in the same cycle
+    foreach (fault_clear_now[index]) begin
+      fault_bit[fault_clear_now[index]] = 1'b0;
+    end
+    foreach (fault_set_now[index]) begin
+      fault_bit[fault_set_now[index]] = 1'b1;
+    end
+    fault_clear_now.delete();
+    fault_set_now.delete();
   endtask
 
   // one cycle of the environment, inputs change at the falling edge
@@ -889,6 +940,7 @@ module tb_ctx;
     ctxu = '0;
     unpin_valid = 1'b0;
     unpin_cslot = '0;
+    unpin_held = 1'b0;
     read_cslot = '0;
     rd_req_ready = 1'b0;
     rd_beat_valid = 1'b0;
@@ -1126,6 +1178,460 @@ module tb_ctx;
     unpin(7);
   endtask
 
+  // helpers for the fault and race cases
+  function automatic void set_entry(input int ctx, input mel_ctx_state_e state);
+    mel_ctx_fields_t fields;
+    fields = random_fields();
+    fields.state = state;
+    mem[ctx] = pack(fields);
+  endfunction
+
+  function automatic bit ctx_cached(input int ctx);
+    for (int line = 0; line < Lines; line++) begin
+      if (line_ctx[line] == ctx && !line_lost[line]) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic expect_state(input int job, input mel_ctx_state_e state, input string text);
+    check_job = job;
+    step();
+    if (!read_valid || read_fields.state != state) begin
+      fail($sformatf(
+           "%s: ctx %0d shows valid %0d state %s, expected %s",
+           text,
+           job_ctx[job],
+           read_valid,
+           read_fields.state.name(),
+           state.name()
+           ));
+    end
+    check_job = -1;
+  endtask
+
+  task automatic write_state(input int job, input mel_ctx_state_e state);
+    queue_update(job, MEL_CTXU_WRITE);
+    ctxu_q[ctxu_q.size()-1].fields.state = state;
+    wait_job(job, JOB_PINNED, 4000);
+  endtask
+
+  task automatic expect_update_err(input int job, input mel_ctxu_op_e op, input bit err,
+                                   input string text);
+    int errors_before;
+    errors_before = update_errs;
+    update(job, op);
+    if ((update_errs != errors_before) != err) begin
+      fail($sformatf(
+           "%s: update answered err %0d, expected %0d", text, update_errs != errors_before, err));
+    end
+  endtask
+
+  // push a context out of the cache with lookups of other contexts
+  int sweep_next = 0;
+
+  task automatic evict(input int ctx);
+    for (int attempt = 0; attempt < 4 && ctx_cached(ctx); attempt++) begin
+      for (int round = 0; round < 8; round++) begin
+        for (int job = 8; job < Jobs; job++) begin
+          queue_lookup(job, 128 + sweep_next);
+          sweep_next = (sweep_next + 1) % 128;
+        end
+        for (int job = 8; job < Jobs; job++) begin
+          wait_job(job, JOB_PINNED, 2000);
+          queue_unpin(job);
+        end
+        for (int job = 8; job < Jobs; job++) begin
+          wait_job(job, JOB_IDLE, 200);
+        end
+      end
+    end
+    if (ctx_cached(ctx)) begin
+      fail($sformatf("ctx %0d still cached after the sweep", ctx));
+    end
+  endtask
+
+  // Fault bit cases. Memory keeps ACTIVE wherever the fault write fails, so only the on-chip
+  // bit can report the context as FAULTED.
+  task automatic fault_cases();
+    int lookup_errors_before;
+    rd_err_pct = 0;
+    wr_err_pct = 0;
+
+    // failed FAULTED write, then eviction and INVALIDATE refill
+    set_entry(30, MEL_CTX_ACTIVE);
+    pin(0, 30);
+    expect_state(0, MEL_CTX_ACTIVE, "before the fault");
+    force_wr_err_ctx = 30;
+    expect_update_err(0, MEL_CTXU_FAULT, 1'b1, "failed fault write");
+    force_wr_err_ctx = -1;
+    expect_state(0, MEL_CTX_FAULTED, "failed fault write");
+    if (mem[30].state != MEL_CTX_ACTIVE) begin
+      fail("failed fault write changed the table");
+    end
+    unpin(0);
+    evict(30);
+    pin(0, 30);
+    expect_state(0, MEL_CTX_FAULTED, "refill after eviction");
+    expect_update_err(0, MEL_CTXU_REFILL, 1'b0, "invalidate");
+    expect_state(0, MEL_CTX_FAULTED, "invalidate refill");
+
+    // only RESET, DELETE and RESUME clear the bit
+    write_state(0, MEL_CTX_SUSPENDED);
+    expect_state(0, MEL_CTX_FAULTED, "suspend");
+    expect_update_err(0, MEL_CTXU_COMMIT, 1'b0, "commit on a faulted context");
+    expect_state(0, MEL_CTX_FAULTED, "commit on a faulted context");
+    if (mem[30].state != MEL_CTX_FAULTED) begin
+      fail("commit on a faulted context wrote a state other than FAULTED");
+    end
+    write_state(0, MEL_CTX_ACTIVE);
+    expect_state(0, MEL_CTX_ACTIVE, "resume");
+    unpin(0);
+    evict(30);
+    pin(0, 30);
+    expect_state(0, MEL_CTX_ACTIVE, "refill after resume");
+    unpin(0);
+
+    // failed command write
+    set_entry(31, MEL_CTX_ACTIVE);
+    pin(1, 31);
+    force_wr_err_ctx = 31;
+    write_state(1, MEL_CTX_ACTIVE);
+    force_wr_err_ctx = -1;
+    expect_state(1, MEL_CTX_FAULTED, "failed command write");
+    unpin(1);
+    evict(31);
+    pin(1, 31);
+    expect_state(1, MEL_CTX_FAULTED, "refill after a failed command write");
+    write_state(1, MEL_CTX_INVALID);
+    expect_state(1, MEL_CTX_INVALID, "delete");
+    unpin(1);
+
+    // fill error, then a later lookup refills from a table that says ACTIVE
+    set_entry(32, MEL_CTX_ACTIVE);
+    lookup_errors_before = lookup_errs;
+    force_rd_err_ctx = 32;
+    hold_rd_ctx = 32;
+    queue_lookup(0, 32);
+    queue_lookup(1, 32);
+    run(20);
+    hold_rd_ctx = -1;
+    wait_job(0, JOB_IDLE, 500);
+    wait_job(1, JOB_IDLE, 500);
+    force_rd_err_ctx = -1;
+    if (lookup_errs != lookup_errors_before + 2) begin
+      fail("fill error: lookups not answered err");
+    end
+    pin(2, 32);
+    expect_state(2, MEL_CTX_FAULTED, "refill after a fill error");
+    write_state(2, MEL_CTX_ACTIVE);
+    expect_state(2, MEL_CTX_ACTIVE, "reset after a fill error");
+    unpin(2);
+
+    // failed INVALIDATE refill
+    set_entry(33, MEL_CTX_ACTIVE);
+    pin(3, 33);
+    force_rd_err_ctx = 33;
+    expect_update_err(3, MEL_CTXU_REFILL, 1'b1, "failed invalidate");
+    force_rd_err_ctx = -1;
+    unpin(3);
+    pin(3, 33);
+    expect_state(3, MEL_CTX_FAULTED, "refill after a failed invalidate");
+    write_state(3, MEL_CTX_ACTIVE);
+    unpin(3);
+
+    // failed commit
+    set_entry(34, MEL_CTX_ACTIVE);
+    pin(4, 34);
+    force_wr_err_ctx = 34;
+    expect_update_err(4, MEL_CTXU_COMMIT, 1'b1, "failed commit");
+    force_wr_err_ctx = -1;
+    unpin(4);
+    evict(34);
+    pin(4, 34);
+    expect_state(4, MEL_CTX_FAULTED, "refill after a failed commit");
+    write_state(4, MEL_CTX_ACTIVE);
+    unpin(4);
+
+    // FAULT through a lost line while the context is cached again in another line
+    set_entry(35, MEL_CTX_ACTIVE);
+    pin(5, 35);
+    force_rd_err_ctx = 35;
+    expect_update_err(5, MEL_CTXU_REFILL, 1'b1, "lost line");
+    force_rd_err_ctx = -1;
+    pin(6, 35);
+    if (job_line[6] == job_line[5]) begin
+      fail("lost line reused while pinned");
+    end
+    write_state(6, MEL_CTX_ACTIVE);
+    expect_state(6, MEL_CTX_ACTIVE, "resume beside a lost line");
+    expect_update_err(5, MEL_CTXU_FAULT, 1'b1, "fault through a lost line");
+    expect_state(6, MEL_CTX_FAULTED, "fault through a lost line");
+    unpin(5);
+    unpin(6);
+
+    // bits do not survive reset
+    set_entry(36, MEL_CTX_ACTIVE);
+    pin(7, 36);
+    force_wr_err_ctx = 36;
+    expect_update_err(7, MEL_CTXU_FAULT, 1'b1, "fault before reset");
+    force_wr_err_ctx = -1;
+    expect_state(7, MEL_CTX_FAULTED, "fault before reset");
+    apply_reset(2);
+    pin(7, 36);
+    expect_state(7, MEL_CTX_ACTIVE, "after reset");
+    unpin(7);
+  endtask
+
+  // Lookup race cases. The counters record which cycle-level coincidences the stimulus reached.
+  int cov_same_b2b = 0;
+  int cov_two_b2b = 0;
+  int cov_update_same = 0;
+  int cov_fill_same = 0;
+  int cov_fill_prev = 0;
+  int cov_no_victim = 0;
+  bit prev_fire_miss = 1'b0;
+  int prev_ctx = -1;
+  bit prev_done = 1'b0;
+  int prev_done_line = -1;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (lookup_valid && prev_fire_miss && !dut.hit_any) begin
+        if (int'(lookup.ctx) == prev_ctx) begin
+          cov_same_b2b++;
+        end else begin
+          cov_two_b2b++;
+        end
+      end
+      if (lookup_valid && prev_fire_miss && dut.hit_any && int'(lookup.ctx) == prev_ctx) begin
+        cov_same_b2b++;
+      end
+      if (lookup_valid && dut.ctxu_fire && dut.line_tag[dut.ctxu_line] == lookup.ctx) begin
+        cov_update_same++;
+      end
+      if (lookup_valid && dut.hit_any && dut.done_line_valid && dut.done_line == dut.hit_line) begin
+        cov_fill_same++;
+      end
+      if (lookup_valid && dut.hit_any && prev_done && prev_done_line == int'(dut.hit_line)) begin
+        cov_fill_prev++;
+      end
+      if (lookup_valid && !dut.hit_any && !dut.victim_found) begin
+        cov_no_victim++;
+      end
+      prev_fire_miss = dut.lookup_fire && !dut.hit_any;
+      prev_ctx = int'(lookup.ctx);
+      prev_done = dut.done_line_valid;
+      prev_done_line = int'(dut.done_line);
+    end else begin
+      prev_fire_miss = 1'b0;
+      prev_done = 1'b0;
+    end
+  end
+
+  task automatic hold_pin(input int job, input int ctx);
+    pin(job, ctx);
+    held_lines.push_back(job_line[job]);
+    job_state[job] = JOB_IDLE;
+  endtask
+
+  task automatic release_held(input int count);
+    for (int index = 0; index < count && held_lines.size() != 0; index++) begin
+      unpin_q.push_back(-held_lines.pop_front() - 1);
+    end
+    while (unpin_q.size() != 0) begin
+      step();
+    end
+  endtask
+
+  task automatic check_shared(input int first, input int second, input int fills,
+                              input string text);
+    if (job_line[first] != job_line[second]) begin
+      fail($sformatf(
+           "%s: one context answered in lines %0d and %0d", text, job_line[first], job_line[second]
+           ));
+    end
+    if (ctx_fills[job_ctx[first]] != fills) begin
+      fail($sformatf(
+           "%s: %0d fills of ctx %0d, expected %0d",
+           text,
+           ctx_fills[job_ctx[first]],
+           job_ctx[first],
+           fills
+           ));
+    end
+  endtask
+
+  task automatic race_cases();
+    int fills;
+    int victim;
+    int free_lines;
+    int held;
+    rd_err_pct = 0;
+    wr_err_pct = 0;
+    ready_pct = 100;
+
+    // same context, back to back, both miss at the first look
+    fills = ctx_fills[40];
+    queue_lookup(0, 40);
+    queue_lookup(1, 40);
+    wait_job(0, JOB_PINNED, 500);
+    wait_job(1, JOB_PINNED, 500);
+    if (job_fire_cycle[1] != job_fire_cycle[0] + 1) begin
+      fail("same-context lookups were not taken in consecutive cycles");
+    end
+    check_shared(0, 1, fills + 1, "back-to-back lookups");
+    unpin(0);
+    unpin(1);
+
+    // every line but one pinned, and the only victim refilled by INVALIDATE as two lookups of
+    // other contexts arrive
+    for (int index = 0; index < Lines - 1; index++) begin
+      hold_pin(index % 8, 160 + index);
+    end
+    pin(3, 43);
+    victim = job_line[3];
+    unpin(3);
+    step();
+    free_lines = 0;
+    for (int line = 0; line < Lines; line++) begin
+      free_lines += (line_pins[line] == 0);
+    end
+    if (free_lines != 1 || $countones(dut.line_free | dut.line_evictable) != 1) begin
+      fail($sformatf(
+           "setup: %0d unpinned lines (dut %0d), expected 1",
+           free_lines,
+           $countones(
+               dut.line_free | dut.line_evictable
+           )
+           ));
+    end
+    hold_rd_ctx = 43;
+    job_state[3] = JOB_UPDATE;
+    job_op[3] = MEL_CTXU_REFILL;
+    begin
+      mel_ctxu_t request;
+      request = '0;
+      request.op = MEL_CTXU_REFILL;
+      request.cslot = MEL_CSLOT_W'(victim);
+      request.job = MEL_JOB_W'(3);
+      ctxu_q.push_back(request);
+    end
+    queue_lookup(0, 41);
+    queue_lookup(1, 42);
+    run(40);
+    if (job_state[0] != JOB_LOOKUP || job_state[1] != JOB_LOOKUP) begin
+      fail("a lookup took the line under INVALIDATE");
+    end
+    hold_rd_ctx = -1;
+    wait_job(3, JOB_PINNED, 500);
+    job_state[3] = JOB_IDLE;
+    wait_job(0, JOB_PINNED, 500);
+    if (job_line[0] != victim) begin
+      fail($sformatf("first lookup took line %0d, expected the victim %0d", job_line[0], victim));
+    end
+    run(30);
+    if (job_state[1] != JOB_LOOKUP) begin
+      fail("second lookup answered with no free line");
+    end
+    held = held_lines[0];
+    release_held(1);
+    wait_job(1, JOB_PINNED, 500);
+    if (job_line[1] != held || job_line[1] == job_line[0]) begin
+      fail($sformatf(
+           "second lookup took line %0d, expected the released line %0d", job_line[1], held));
+    end
+
+    // INVALIDATE of a pinned line as two lookups of its context arrive
+    fills = ctx_fills[41];
+    hold_rd_ctx = 41;
+    queue_update(0, MEL_CTXU_REFILL);
+    queue_lookup(4, 41);
+    queue_lookup(5, 41);
+    run(30);
+    hold_rd_ctx = -1;
+    wait_job(0, JOB_PINNED, 500);
+    wait_job(4, JOB_PINNED, 500);
+    wait_job(5, JOB_PINNED, 500);
+    check_shared(0, 4, fills + 1, "lookups behind INVALIDATE");
+    check_shared(0, 5, fills + 1, "lookups behind INVALIDATE");
+
+    // commit write outstanding as two lookups of its context arrive
+    hold_b_ctx = 41;
+    queue_update(0, MEL_CTXU_COMMIT);
+    queue_lookup(6, 41);
+    queue_lookup(7, 41);
+    wait_job(6, JOB_PINNED, 500);
+    wait_job(7, JOB_PINNED, 500);
+    hold_b_ctx = -1;
+    wait_job(0, JOB_PINNED, 500);
+    check_shared(0, 6, fills + 1, "lookups beside a commit");
+    check_shared(0, 7, fills + 1, "lookups beside a commit");
+    for (int job = 0; job < 8; job++) begin
+      if (job_state[job] == JOB_PINNED) begin
+        unpin(job);
+      end
+    end
+    release_held(Lines);
+
+    // FAULT through a lost line as two lookups of its context arrive
+    pin(6, 44);
+    force_rd_err_ctx = 44;
+    update(6, MEL_CTXU_REFILL);
+    force_rd_err_ctx = -1;
+    fills = ctx_fills[44];
+    queue_update(6, MEL_CTXU_FAULT);
+    queue_lookup(7, 44);
+    queue_lookup(8, 44);
+    wait_job(6, JOB_PINNED, 500);
+    wait_job(7, JOB_PINNED, 500);
+    wait_job(8, JOB_PINNED, 500);
+    check_shared(7, 8, fills + 1, "lookups beside a lost line");
+    if (job_line[7] == job_line[6]) begin
+      fail("lookup answered with the lost line");
+    end
+    expect_state(7, MEL_CTX_FAULTED, "lookups beside a lost line");
+    unpin(6);
+    unpin(7);
+    unpin(8);
+
+    // second lookup at every offset around the first one's fill, with fixed latencies first
+    rd_lat_max   = 1;
+    done_lat_max = 1;
+    for (int offset = 0; offset < 40; offset++) begin
+      if (offset == 10) begin
+        rd_lat_max   = 24;
+        done_lat_max = 4;
+      end
+      fills = ctx_fills[45+offset];
+      queue_lookup(9, 45 + offset);
+      run(offset % 10);
+      queue_lookup(10, 45 + offset);
+      wait_job(9, JOB_PINNED, 500);
+      wait_job(10, JOB_PINNED, 500);
+      check_shared(9, 10, fills + 1, "lookup during a fill");
+      unpin(9);
+      unpin(10);
+    end
+
+    $display("race cases: same %0d, two %0d, update %0d, fill %0d, fill before %0d, no victim %0d",
+             cov_same_b2b, cov_two_b2b, cov_update_same, cov_fill_same, cov_fill_prev,
+             cov_no_victim);
+    if (cov_same_b2b == 0 || cov_two_b2b == 0 || cov_update_same == 0 || cov_fill_same == 0 ||
+        cov_fill_prev == 0 || cov_no_victim == 0) begin
+      fail($sformatf(
+           "race cases missed: same %0d, two %0d, update %0d, fill %0d, fill before %0d, no victim %0d",
+           cov_same_b2b,
+           cov_two_b2b,
+           cov_update_same,
+           cov_fill_same,
+           cov_fill_prev,
+           cov_no_victim
+           ));
+    end
+  endtask
+
   initial begin
     int seed;
     if ($value$plusargs("seed=%d", seed)) begin
@@ -1140,6 +1646,9 @@ module tb_ctx;
     void'($value$plusargs("wr_err=%d", wr_err_pct));
     if (test_name == "directed" && num_ctx < 128) begin
       num_ctx = 128;
+    end
+    if (test_name == "fault" || test_name == "race") begin
+      num_ctx = MaxCtx;
     end
     if (num_ctx > MaxCtx) begin
       num_ctx = MaxCtx;
@@ -1169,6 +1678,12 @@ module tb_ctx;
 
     if (test_name == "directed") begin
       directed();
+      drain();
+    end else if (test_name == "fault") begin
+      fault_cases();
+      drain();
+    end else if (test_name == "race") begin
+      race_cases();
       drain();
     end else begin
       for (int round = 0; round <= resets; round++) begin
