@@ -821,8 +821,10 @@ Completion codes:
        SQ_HALTED (0x19) without running, until SQ_CTRL.RESTART
    * - context table read returned an error
      - CTX_READ (0x11)
-     - every admitted job of the context completes with this code; the
-       cached entry is dropped and nothing is written to the table
+     - every admitted job of the context completes with this code, the
+       cached entry is dropped and nothing is written to the table. The
+       context then counts as FAULTED, so later jobs complete with
+       CTX_FAULTED until RESUME or RESET
    * - state or normalizer read error
      - STATE_READ (0x12)
      - job fails, no select changes, context FAULTED
@@ -837,8 +839,8 @@ Completion codes:
      - job fails, no select changes, context FAULTED
    * - table entry write error
      - TABLE_WRITE (0x16)
-     - job fails, the cached select is unchanged, the cached state is
-       FAULTED
+     - the job or command fails, the cached select is unchanged and the
+       context counts as FAULTED, whatever the entry in memory holds
    * - record write error
      - none
      - the completion ring is FAULTED and its submission ring stops
@@ -852,6 +854,13 @@ Completion codes:
    * - an output element is infinite or NaN
      - none
      - NONFINITE set in the record, the job succeeds
+
+The engine keeps one fault bit per context. It is set when a context
+table read fails, when a job fails, and when a table entry write fails, and
+it is cleared only when the table write of a RESET, DELETE or RESUME
+returns OKAY. While it is set the context counts as FAULTED even if its
+entry in memory, read again after an eviction or an INVALIDATE, says
+otherwise, so a failed job is never skipped silently.
 
 Other contexts keep running through every case but the watchdog fault. A
 failed job writes its context's table entry with state FAULTED and the
