@@ -61,6 +61,7 @@ module mel_fp_add (
   logic [23:0] s1_larger_mantissa;
   logic [23:0] s1_smaller_mantissa;
   logic [ShiftCountWidth-1:0] s1_shift;
+  logic s1_sum_zero;
   logic s1_inf;
   logic s1_inf_sign;
   logic s1_nan;
@@ -74,6 +75,8 @@ module mel_fp_add (
     s1_smaller_mantissa <= {smaller[30:23] != 8'd0, smaller[22:0]};
     s1_shift <= (exponent_difference > 8'(ShiftLimit)) ? ShiftCountWidth'(ShiftLimit) :
         exponent_difference[ShiftCountWidth-1:0];
+    // only equal magnitudes cancel, so the zero sum is known here, ahead of the add
+    s1_sum_zero <= (a_magnitude == b_magnitude) && ((a[31] != b[31]) || (a_magnitude == 31'd0));
     s1_inf <= a_inf || b_inf;
     s1_inf_sign <= a_inf ? a[31] : b[31];
     s1_nan <= a_nan || b_nan || (a_inf && b_inf && (a[31] != b[31]));
@@ -111,11 +114,11 @@ module mel_fp_add (
 
   // the sum MSB sits one binade above the larger operand
   always_ff @(posedge clk) begin
-    s2_sign <= s1_inf ? s1_inf_sign : ((sum == '0) ? s1_zero_sign : s1_sign);
+    s2_sign <= s1_inf ? s1_inf_sign : (s1_sum_zero ? s1_zero_sign : s1_sign);
     s2_exponent <= exp_t'(s1_exponent) + exp_t'(1);
     s2_sum <= sum;
     s2_leading_zeros <= leading_zeros;
-    s2_zero <= (sum == '0);
+    s2_zero <= s1_sum_zero;
     s2_inf <= s1_inf;
     s2_nan <= s1_nan;
   end

@@ -61,6 +61,7 @@ module mel_fp_fma (
   // stage 1: partial products, one per slice of b
   logic s1_product_sign;
   exp_t s1_product_exponent;
+  exp_t s1_product_exponent_next;
   logic [PartialWidth-1:0] s1_partial[SliceCount];
   logic s1_product_zero;
   logic s1_addend_sign;
@@ -74,6 +75,7 @@ module mel_fp_fma (
   always_ff @(posedge clk) begin
     s1_product_sign <= product_sign;
     s1_product_exponent <= exp_t'(a[30:23]) + exp_t'(b[30:23]) - Bias;
+    s1_product_exponent_next <= exp_t'(a[30:23]) + exp_t'(b[30:23]) - Bias + exp_t'(1);
     for (int i = 0; i < SliceCount; i++) begin
       s1_partial[i] <= a_mantissa * b_mantissa[i*SliceWidth+:SliceWidth];
     end
@@ -110,9 +112,10 @@ module mel_fp_fma (
   logic s2_inf_sign;
   logic s2_nan;
 
+  // both exponents come from stage 1, so the late product[47] only selects
   always_ff @(posedge clk) begin
     s2_product_sign <= s1_product_sign;
-    s2_product_exponent <= product[47] ? s1_product_exponent + exp_t'(1) : s1_product_exponent;
+    s2_product_exponent <= product[47] ? s1_product_exponent_next : s1_product_exponent;
     s2_product_mantissa <= product[47] ? product : {product[46:0], 1'b0};
     s2_product_zero <= s1_product_zero;
     s2_addend_sign <= s1_addend_sign;
@@ -126,8 +129,10 @@ module mel_fp_fma (
 
   // a zero side never wins the compare, so its exponent is don't-care
   logic addend_larger;
+  logic addend_exponent_larger;
+  exp_t product_minus_addend;
+  exp_t addend_minus_product;
   exp_t big_exponent;
-  exp_t small_exponent;
   mantissa_t big_mantissa;
   mantissa_t small_mantissa;
   exp_t exponent_difference;
@@ -139,13 +144,19 @@ module mel_fp_fma (
       (s2_addend_exponent > s2_product_exponent) ||
       ((s2_addend_exponent == s2_product_exponent) &&
        (s2_addend_mantissa > s2_product_mantissa)));
-  assign big_exponent = addend_larger ? s2_addend_exponent : s2_product_exponent;
-  assign small_exponent = addend_larger ? s2_product_exponent : s2_addend_exponent;
+
+  // exponents alone choose the shift, because equal exponents shift by zero either way
+  assign addend_exponent_larger = !s2_addend_zero &&
+      (s2_product_zero || (s2_addend_exponent > s2_product_exponent));
+  assign product_minus_addend = s2_product_exponent - s2_addend_exponent;
+  assign addend_minus_product = s2_addend_exponent - s2_product_exponent;
+  assign big_exponent = addend_exponent_larger ? s2_addend_exponent : s2_product_exponent;
+  assign exponent_difference = addend_exponent_larger ? addend_minus_product : product_minus_addend;
+
   assign big_mantissa = addend_larger ? s2_addend_mantissa :
       (s2_product_zero ? '0 : s2_product_mantissa);
   assign small_mantissa = addend_larger ? (s2_product_zero ? '0 : s2_product_mantissa) :
       (s2_addend_zero ? '0 : s2_addend_mantissa);
-  assign exponent_difference = big_exponent - small_exponent;
 
   // a negative difference only comes with a zero small side
   assign shift = ((exponent_difference < 0) || (exponent_difference > exp_t'(ShiftLimit))) ?

@@ -56,12 +56,12 @@ module mel_fp_mul (
     s1_zero <= a_zero || b_zero;
   end
 
-  // stage 2: product and normalize
+  // stage 2: product sum
   logic [47:0] product;
   logic s2_sign;
   exp_t s2_exponent;
-  logic [22:0] s2_fraction;
-  logic s2_guard;
+  exp_t s2_exponent_next;
+  logic [47:22] s2_product;
   logic s2_sticky;
   logic s2_zero;
   logic s2_inf;
@@ -74,35 +74,47 @@ module mel_fp_mul (
     end
   end
 
+  // the normalizing shift waits for stage 3, because the product sum alone fills this cycle
   always_ff @(posedge clk) begin
     s2_sign <= s1_sign;
+    s2_exponent <= s1_exponent;
+    s2_exponent_next <= s1_exponent + exp_t'(1);
+    s2_product <= product[47:22];
+    s2_sticky <= |product[21:0];
     s2_zero <= s1_zero;
-    s2_inf  <= s1_inf;
-    s2_nan  <= s1_nan;
-    if (product[47]) begin
-      s2_exponent <= s1_exponent + exp_t'(1);
-      s2_fraction <= product[46:24];
-      s2_guard <= product[23];
-      s2_sticky <= |product[22:0];
-    end else begin
-      s2_exponent <= s1_exponent;
-      s2_fraction <= product[45:23];
-      s2_guard <= product[22];
-      s2_sticky <= |product[21:0];
-    end
+    s2_inf <= s1_inf;
+    s2_nan <= s1_nan;
   end
 
-  // stage 3: round and pack
+  // stage 3: normalize, round and pack
+  exp_t exponent;
+  logic [22:0] fraction;
+  logic guard;
+  logic sticky;
   logic [31:0] packed_result;
+
+  always_comb begin
+    if (s2_product[47]) begin
+      exponent = s2_exponent_next;
+      fraction = s2_product[46:24];
+      guard = s2_product[23];
+      sticky = s2_product[22] | s2_sticky;
+    end else begin
+      exponent = s2_exponent;
+      fraction = s2_product[45:23];
+      guard = s2_product[22];
+      sticky = s2_sticky;
+    end
+  end
 
   mel_fp_pack #(
       .EXP_WIDTH(ExpWidth)
   ) u_pack (
       .sign(s2_sign),
-      .exponent(s2_exponent),
-      .fraction(s2_fraction),
-      .guard(s2_guard),
-      .sticky(s2_sticky),
+      .exponent(exponent),
+      .fraction(fraction),
+      .guard(guard),
+      .sticky(sticky),
       .zero(s2_zero),
       .infinity(s2_inf),
       .nan(s2_nan),
