@@ -147,6 +147,7 @@ module mel_top
   logic prof_commit_valid;
   logic [MEL_SLOT_W-1:0] prof_commit_slot;
   mel_prof_status_t prof_status[MEL_NUM_SLOTS];
+  mel_prof_params_t prof_staging[MEL_NUM_SLOTS];
   logic prof_acq_valid;
   logic [MEL_SLOT_W-1:0] prof_acq_slot;
   mel_prof_acq_t prof_acq;
@@ -278,7 +279,8 @@ module mel_top
       .profw            (profw),
       .prof_commit_valid(prof_commit_valid),
       .prof_commit_slot (prof_commit_slot),
-      .prof_status      (prof_status)
+      .prof_status      (prof_status),
+      .prof_staging     (prof_staging)
   );
 
   // profile slots
@@ -292,6 +294,7 @@ module mel_top
       .commit_valid(prof_commit_valid),
       .commit_slot (prof_commit_slot),
       .status      (prof_status),
+      .staging     (prof_staging),
       .acq_valid   (prof_acq_valid),
       .acq_slot    (prof_acq_slot),
       .acq         (prof_acq),

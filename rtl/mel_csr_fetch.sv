@@ -1,0 +1,396 @@
+module mel_csr_fetch
+  import mel_pkg::*;
+#(
+    parameter mel_cfg_t CFG = MEL_CFG_DEFAULT,
+    parameter type alloc_t = mel_alloc_t,
+    parameter type rd_req_t = mel_rd_req_t,
+    parameter type rd_done_t = mel_rd_done_t,
+    parameter type rec_done_t = mel_rec_done_t
+) (
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            enable,
+    input  logic                            quiesce,
+    // register access
+    /* verilator lint_off UNUSEDSIGNAL */  // word addresses, the low bits are zero
+    input  logic      [MEL_AXIL_ADDR_W-1:0] reg_addr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic      [MEL_AXIL_DATA_W-1:0] reg_rdata,
+    input  logic                            reg_wr_valid,
+    input  logic      [MEL_AXIL_DATA_W-1:0] reg_wr_data,
+    // command queue head
+    input  logic                            cmd_valid,
+    input  mel_cmd_t                        cmd,
+    output logic                            cmd_pop,
+    // completion ring credits
+    input  logic      [     MEL_NUM_CQ-1:0] credit_ok,
+    input  logic      [     MEL_NUM_CQ-1:0] cq_faulted,
+    output logic                            claim_valid,
+    output logic      [                1:0] claim_cq,
+    // job-table allocation
+    input  logic                            alloc_ready,
+    input  logic      [      MEL_JOB_W-1:0] alloc_idx,
+    output logic                            alloc_valid,
+    output alloc_t                          alloc,
+    output logic      [     MEL_NUM_SQ-1:0] sq_halted,
+    // descriptor reads
+    output logic                            rd_req_valid,
+    input  logic                            rd_req_ready,
+    output rd_req_t                         rd_req,
+    input  logic                            rd_done_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // only descriptor errors matter here
+    input  rd_done_t                        rd_done,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                            rec_done_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // the entry count needs only the job
+    input  rec_done_t                       rec_done,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                            busy
+);
+
+  localparam int unsigned Rings = MEL_NUM_SQ;
+  localparam int unsigned NumJobs = CFG.num_jobs;
+  localparam int unsigned IndexW = MEL_RING_W;
+  localparam int unsigned EntryW = $clog2(NumJobs + 1);
+  localparam int unsigned JobIdxW = $clog2(NumJobs);
+  localparam int unsigned DescDepth = 2;
+  localparam logic [MEL_AXIL_ADDR_W-1:0] RegionBase = 16'h0100;
+
+  typedef logic [IndexW-1:0] index_t;
+  typedef logic [EntryW-1:0] entry_count_t;
+
+  // register offsets within a ring
+  localparam logic [4:0] OffBaseLo = 5'h00;
+  localparam logic [4:0] OffBaseHi = 5'h04;
+  localparam logic [4:0] OffSize = 5'h08;
+  localparam logic [4:0] OffTail = 5'h0C;
+  localparam logic [4:0] OffHead = 5'h10;
+  localparam logic [4:0] OffWeight = 5'h14;
+  localparam logic [4:0] OffCtrl = 5'h18;
+  localparam logic [4:0] OffStatus = 5'h1C;
+
+  logic         [     63:6] base            [Rings];
+  logic         [      3:0] size_log2       [Rings];
+  index_t                   tail            [Rings];
+  index_t                   head            [Rings];
+  logic         [      7:0] weight          [Rings];
+  logic         [      7:0] quota           [Rings];
+  logic         [Rings-1:0] ring_enable;
+  logic         [Rings-1:0] halted;
+  logic         [Rings-1:0] restart_pending;
+  entry_count_t             entries         [Rings];
+  logic         [      1:0] last_pick;
+
+  // register decode
+  logic                     in_region;
+  logic         [      1:0] reg_ring;
+  logic         [      4:0] reg_offset;
+  logic         [Rings-1:0] write_ring;
+
+  assign in_region  = reg_addr[MEL_AXIL_ADDR_W-1:7] == RegionBase[MEL_AXIL_ADDR_W-1:7];
+  assign reg_ring   = reg_addr[6:5];
+  assign reg_offset = {reg_addr[4:2], 2'b00};
+
+  always_comb begin
+    write_ring = '0;
+    if (reg_wr_valid && in_region) begin
+      write_ring[reg_ring] = 1'b1;
+    end
+  end
+
+  // job to ring, written at allocation
+  logic   [ 1:0] job_ring    [NumJobs];
+  logic          job_is_cmd  [NumJobs];
+
+  // offer register, held until the job table takes it
+  logic          offer_valid;
+  alloc_t        offer;
+  logic   [63:0] offer_addr;
+  logic          offer_fire;
+
+  assign alloc_valid = offer_valid;
+  assign alloc       = offer;
+  assign offer_fire  = offer_valid && alloc_ready;
+
+  // descriptor read queue
+  rd_req_t desc_push;
+  logic    desc_push_ready;
+  logic [$clog2(DescDepth+1)-1:0] desc_count;
+
+  always_comb begin
+    desc_push         = '0;
+    desc_push.addr    = offer_addr;
+    desc_push.beats   = MEL_BEATS_W'(1);
+    desc_push.dst     = MEL_RD_DESC;
+    desc_push.dst_idx = MEL_DSTIDX_W'(alloc_idx);
+    desc_push.dst_off = '0;
+    desc_push.job     = alloc_idx;
+  end
+
+  mel_fifo #(
+      .T    (rd_req_t),
+      .DEPTH(DescDepth)
+  ) u_desc (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(offer_fire && !offer.is_cmd),
+      .push_ready(desc_push_ready),
+      .push_data (desc_push),
+      .pop_valid (rd_req_valid),
+      .pop_ready (rd_req_ready),
+      .pop_data  (rd_req),
+      .count     (desc_count)
+  );
+
+  // eligibility
+  index_t             mask     [Rings];
+  logic   [Rings-1:0] eligible;
+  logic               run;
+  logic               cmd_go;
+
+  assign run    = enable && !quiesce && !offer_valid;
+  assign cmd_go = run && cmd_valid && credit_ok[cmd.cq] && !cq_faulted[cmd.cq];
+
+  always_comb begin
+    for (int n = 0; n < Rings; n++) begin
+      mask[n] = (size_log2[n] > 4'd12) ? '1 : index_t'((13'd1 << size_log2[n]) - 1'b1);
+      eligible[n] = run && desc_push_ready && ring_enable[n] && !halted[n]
+          && ((tail[n] & mask[n]) != head[n]) && credit_ok[n] && !cq_faulted[n];
+    end
+  end
+
+  // weighted round-robin, quotas reloaded from the weights when a round ends
+  logic [Rings-1:0] with_quota;
+  logic             new_round;
+  logic [      7:0] round_quota  [Rings];
+  logic [Rings-1:0] candidates;
+  logic [      1:0] search_start;
+  logic [      1:0] pick;
+  logic             pick_valid;
+  logic             sq_go;
+
+  always_comb begin
+    for (int n = 0; n < Rings; n++) begin
+      with_quota[n] = eligible[n] && quota[n] != '0;
+    end
+    new_round = with_quota == '0 && eligible != '0;
+    for (int n = 0; n < Rings; n++) begin
+      round_quota[n] = new_round ? ((weight[n] == '0) ? 8'd1 : weight[n]) : quota[n];
+    end
+    candidates   = new_round ? eligible : with_quota;
+    search_start = new_round ? last_pick + 2'd1 : last_pick;
+    pick         = '0;
+    pick_valid   = 1'b0;
+    for (int step = Rings - 1; step >= 0; step--) begin
+      logic [1:0] ring;
+      ring = search_start + 2'(step);
+      if (candidates[ring]) begin
+        pick       = ring;
+        pick_valid = 1'b1;
+      end
+    end
+    sq_go = pick_valid && !cmd_go;
+  end
+
+  assign cmd_pop     = cmd_go;
+  assign claim_valid = cmd_go || sq_go;
+  assign claim_cq    = cmd_go ? cmd.cq : pick;
+
+  // ring state
+  logic [  Rings-1:0] sq_fetch;
+  logic [  Rings-1:0] entry_done;
+  logic [  Rings-1:0] desc_error;
+  logic               done_in_range;
+  logic               rd_in_range;
+  logic [JobIdxW-1:0] done_job;
+  logic [JobIdxW-1:0] rd_job;
+  logic [JobIdxW-1:0] alloc_job;
+
+  assign done_in_range = 32'(rec_done.job) < NumJobs;
+  assign rd_in_range   = 32'(rd_done.job) < NumJobs;
+  assign done_job      = rec_done.job[JobIdxW-1:0];
+  assign rd_job        = rd_done.job[JobIdxW-1:0];
+  assign alloc_job     = alloc_idx[JobIdxW-1:0];
+
+  always_comb begin
+    for (int n = 0; n < Rings; n++) begin
+      sq_fetch[n] = sq_go && pick == 2'(n);
+      entry_done[n] = rec_done_valid && done_in_range && !job_is_cmd[done_job]
+          && job_ring[done_job] == 2'(n);
+      desc_error[n] = rd_done_valid && rd_done.dst == MEL_RD_DESC && rd_done.err
+          && rd_in_range && job_ring[rd_job] == 2'(n);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int n = 0; n < Rings; n++) begin
+        base[n]      <= '0;
+        size_log2[n] <= '0;
+        tail[n]      <= '0;
+        head[n]      <= '0;
+        weight[n]    <= 8'd1;
+        quota[n]     <= '0;
+        entries[n]   <= '0;
+      end
+      ring_enable     <= '0;
+      halted          <= '0;
+      restart_pending <= '0;
+      last_pick       <= 2'(Rings - 1);
+    end else begin
+      for (int n = 0; n < Rings; n++) begin
+        // host writes
+        if (write_ring[n]) begin
+          unique case (reg_offset)
+            OffBaseLo: base[n][31:6] <= reg_wr_data[31:6];
+            OffBaseHi: base[n][63:32] <= reg_wr_data;
+            OffSize:   size_log2[n] <= reg_wr_data[3:0];
+            OffTail:   tail[n] <= reg_wr_data[IndexW-1:0];
+            OffHead: begin
+              if (!ring_enable[n] || halted[n]) begin
+                head[n] <= reg_wr_data[IndexW-1:0] & mask[n];
+              end
+            end
+            OffWeight: weight[n] <= reg_wr_data[7:0];
+            OffCtrl: begin
+              ring_enable[n] <= reg_wr_data[0];
+              if (reg_wr_data[1]) begin
+                restart_pending[n] <= 1'b1;
+              end
+            end
+            default:   ;
+          endcase
+        end
+
+        // quotas of the current round
+        if (sq_go) begin
+          quota[n] <= round_quota[n] - 8'(sq_fetch[n]);
+        end
+
+        // fetch
+        if (sq_fetch[n]) begin
+          head[n] <= (head[n] + 1'b1) & mask[n];
+        end
+        entries[n] <= entries[n] + entry_count_t'(sq_fetch[n]) - entry_count_t'(entry_done[n]);
+
+        // halt and restart
+        if (restart_pending[n] && entries[n] == '0) begin
+          halted[n]          <= 1'b0;
+          restart_pending[n] <= 1'b0;
+        end else if (desc_error[n]) begin
+          halted[n] <= 1'b1;
+        end
+      end
+      if (sq_go) begin
+        last_pick <= pick;
+      end
+    end
+  end
+
+  // offer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_valid <= 1'b0;
+      offer       <= '0;
+      offer_addr  <= '0;
+    end else if (offer_fire) begin
+      offer_valid <= 1'b0;
+    end else if (cmd_go) begin
+      offer_valid  <= 1'b1;
+      offer        <= '0;
+      offer.is_cmd <= 1'b1;
+      offer.cq     <= cmd.cq;
+      offer.cmd    <= cmd;
+      offer_addr   <= '0;
+    end else if (sq_go) begin
+      offer_valid    <= 1'b1;
+      offer          <= '0;
+      offer.sq       <= pick;
+      offer.sq_index <= head[pick];
+      offer.cq       <= pick;
+      offer_addr     <= {base[pick], 6'b0} + {46'b0, head[pick], 6'b0};
+    end
+  end
+
+  // job table
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int j = 0; j < NumJobs; j++) begin
+        job_ring[j]   <= '0;
+        job_is_cmd[j] <= 1'b0;
+      end
+    end else if (offer_fire && 32'(alloc_idx) < NumJobs) begin
+      job_ring[alloc_job]   <= offer.sq;
+      job_is_cmd[alloc_job] <= offer.is_cmd;
+    end
+  end
+
+  assign sq_halted = halted;
+  assign busy      = offer_valid || desc_count != '0;
+
+  // register read
+  always_comb begin
+    reg_rdata = '0;
+    if (in_region) begin
+      unique case (reg_offset)
+        OffBaseLo: reg_rdata = {base[reg_ring][31:6], 6'b0};
+        OffBaseHi: reg_rdata = base[reg_ring][63:32];
+        OffSize:   reg_rdata = {28'b0, size_log2[reg_ring]};
+        OffTail:   reg_rdata = {20'b0, tail[reg_ring]};
+        OffHead:   reg_rdata = {20'b0, head[reg_ring]};
+        OffWeight: reg_rdata = {24'b0, weight[reg_ring]};
+        OffCtrl:   reg_rdata = {31'b0, ring_enable[reg_ring]};
+        OffStatus: reg_rdata = {16'b0, 8'(entries[reg_ring]), 7'b0, halted[reg_ring]};
+        default:   reg_rdata = '0;
+      endcase
+    end
+  end
+
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */  // rst_n also gates the assertions, which is no logic
+  a_alloc_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid && !alloc_ready |=> alloc_valid && $stable(
+      alloc
+  ))
+  else $error("mel_csr_fetch: allocation dropped or changed while waiting");
+
+  a_desc_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      offer_fire && !offer.is_cmd |-> desc_push_ready)
+  else $error("mel_csr_fetch: descriptor queue full at allocation");
+
+  a_rd_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_req_valid && !rd_req_ready |=> rd_req_valid && $stable(
+      rd_req
+  ))
+  else $error("mel_csr_fetch: descriptor read dropped or changed while waiting");
+
+  a_one_claim :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cmd_go && sq_go))
+  else $error("mel_csr_fetch: command and ring fetched in one cycle");
+
+  a_alloc_index :
+  assert property (@(posedge clk) disable iff (!rst_n) offer_fire |-> 32'(alloc_idx) < NumJobs)
+  else $error("mel_csr_fetch: job index %0d past the table", alloc_idx);
+
+  for (genvar n = 0; n < Rings; n++) begin : g_check
+    a_entries_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(entries[n]) <= NumJobs)
+    else $error("mel_csr_fetch: ring %0d counts more entries than the table holds", n);
+
+    a_entry_underflow :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        entry_done[n] && !sq_fetch[n] |-> entries[n] != '0)
+    else $error("mel_csr_fetch: ring %0d entry done with none counted", n);
+
+    a_fetch_has_work :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sq_fetch[n] |-> (tail[n] & mask[n]) != head[n] && !halted[n] && ring_enable[n])
+    else $error("mel_csr_fetch: ring %0d fetched with no work", n);
+  end
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
