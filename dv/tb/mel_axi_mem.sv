@@ -97,6 +97,8 @@ module mel_axi_mem #(
 
   error_range_t read_errors[$];
   error_range_t write_errors[$];
+  error_range_t read_delays[$];
+  int unsigned read_delay_cycles[$];
   int unsigned read_fail_countdown = 0;
   bit [1:0] read_fail_resp = 2'b10;
   int unsigned write_fail_countdown = 0;
@@ -170,6 +172,13 @@ module mel_axi_mem #(
     read_errors.push_back('{lo, hi, resp});
   endtask
 
+  // reads that touch the range are answered the given number of cycles later
+  task automatic add_read_delay(input longint unsigned lo, input longint unsigned hi,
+                                input int unsigned cycles);
+    read_delays.push_back('{lo, hi, 2'b00});
+    read_delay_cycles.push_back(cycles);
+  endtask
+
   task automatic add_write_error(input longint unsigned lo, input longint unsigned hi,
                                  input bit [1:0] resp);
     write_errors.push_back('{lo, hi, resp});
@@ -189,6 +198,8 @@ module mel_axi_mem #(
   task automatic clear_errors();
     read_errors.delete();
     write_errors.delete();
+    read_delays.delete();
+    read_delay_cycles.delete();
     read_fail_countdown  = 0;
     write_fail_countdown = 0;
   endtask
@@ -345,6 +356,8 @@ module mel_axi_mem #(
     burst_t burst;
     burst_t done;
     int pick;
+    longint unsigned beat_addr;
+    bit [1:0] beat_resp;
     if (!rst_n) begin
       drop_all();
       awready <= 1'b0;
@@ -371,12 +384,18 @@ module mel_axi_mem #(
         burst.beat = 0;
         burst.serial = read_serial++;
         check_request("read", araddr, arlen, arsize, arburst);
-        burst.resp = range_resp(1'b1, araddr, araddr + (arlen + 1) * LineBytes);
+        foreach (read_delays[i])
+        if (araddr < read_delays[i].hi && read_delays[i].lo < araddr + (arlen + 1) * LineBytes)
+          burst.due += read_delay_cycles[i];
+        burst.resp = RespOkay;
         if (read_fail_countdown != 0) begin
           read_fail_countdown--;
           if (read_fail_countdown == 0) burst.resp = read_fail_resp;
         end
-        if (burst.resp != RespOkay) read_errors_sent++;
+        if (burst.resp != RespOkay || range_resp(
+                1'b1, araddr, araddr + (arlen + 1) * LineBytes
+            ) != RespOkay)
+          read_errors_sent++;
         reads.push_back(burst);
         read_bursts++;
         if (reads.size() > max_reads_outstanding) max_reads_outstanding = reads.size();
@@ -460,10 +479,13 @@ module mel_axi_mem #(
           burst = reads[r_index];
           rvalid <= 1'b1;
           rid <= burst.id;
-          rresp <= burst.resp;
+          beat_addr = burst.addr + burst.beat * LineBytes;
+          beat_resp = burst.resp != RespOkay ? burst.resp :
+              range_resp(1'b1, beat_addr, beat_addr + LineBytes);
+          rresp <= beat_resp;
           rlast <= burst.beat == burst.len;
-          rdata <= (burst.resp == RespOkay) ? read_line(
-              burst.addr + burst.beat * LineBytes
+          rdata <= (beat_resp == RespOkay) ? read_line(
+              beat_addr
           ) : {(DATA_WIDTH / 32) {32'hDEAD_BEEF}};
         end else begin
           rvalid <= 1'b0;

@@ -79,12 +79,18 @@ module mel_axi_mon (
   int unsigned desc_fetched[NumRings];
   int unsigned desc_fetch_count[int unsigned];
   int unsigned cycles_out_of_reset = 0;
+  int unsigned record_acks[NumRings];
+  int unsigned record_errors[NumRings];
+  longint unsigned last_record_ack[NumRings];
 
   initial begin
     for (int n = 0; n < NumRings; n++) begin
-      sq_entries[n]   = 0;
-      cq_entries[n]   = 0;
-      desc_fetched[n] = 0;
+      sq_entries[n]      = 0;
+      cq_entries[n]      = 0;
+      desc_fetched[n]    = 0;
+      record_acks[n]     = 0;
+      record_errors[n]   = 0;
+      last_record_ack[n] = 0;
     end
   end
 
@@ -262,9 +268,14 @@ module mel_axi_mon (
     awaiting_data.push_back(write);
   endfunction
 
-  always @(posedge clk)
-    if (!rst_n && (awvalid || wvalid || arvalid))
+  // from the second edge of a reset, since a start with the reset already low clears the
+  // engine only at the first rising edge
+  logic rst_seen;
+  always @(posedge clk) begin
+    rst_seen <= !rst_n;
+    if (!rst_n && rst_seen && (awvalid || wvalid || arvalid))
       violation("manager valid asserted in reset");
+  end
 
   always @(posedge clk or negedge rst_n) begin
     write_t write;
@@ -335,6 +346,11 @@ module mel_axi_mon (
         else begin
           write = awaiting_resp[bid].pop_front();
           mark_lines(write, bresp);
+          if (bid < NumRings) begin
+            if (bresp == 2'b00) record_acks[bid]++;
+            else record_errors[bid]++;
+            last_record_ack[bid] = tb_top.cycle;
+          end
           if (bresp == 2'b00 && in_table(write.addr))
             foreach (write.data[i]) check_entry(write.addr + i * LineBytes, write.data[i]);
         end

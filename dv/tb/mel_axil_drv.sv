@@ -206,7 +206,7 @@ module mel_axil_drv #(
       {rdata, rresp}
   ));
   quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !awready && !wready && !arready && !bvalid && !rvalid);
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !awready && !wready && !arready && !bvalid && !rvalid);
   known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {awready, wready, arready, bvalid, rvalid}

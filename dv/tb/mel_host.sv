@@ -46,11 +46,15 @@ module mel_host;
   localparam longint unsigned NormOffset = 32 * 65536;
   localparam longint unsigned AreaBytes = NormOffset + 32 * 512;
   localparam bit [7:0] CodeDescRead = 8'h10;
+  localparam bit [7:0] CodeCtxRead = 8'h11;
   localparam bit [7:0] CodeAborted = 8'h18;
   localparam bit [7:0] CodeSqHalted = 8'h19;
   localparam bit [31:0] RecordPositionMask = ~32'h0FFF_0E00;
   localparam bit [3:0] CmdReset = 4'd1;
   localparam bit [3:0] CmdDelete = 4'd2;
+  localparam bit [3:0] CmdSuspend = 4'd3;
+  localparam bit [3:0] CmdResume = 4'd4;
+  localparam bit [3:0] CmdMigrate = 4'd5;
   localparam bit [3:0] CmdInvalidate = 4'd6;
 
   // tensor value ranges, exponent of BF16 magnitudes
@@ -78,11 +82,14 @@ module mel_host;
   int unsigned prof_current[NumSlots];
   int unsigned prof_pending[NumSlots];
   int unsigned prof_superseded[NumSlots];
+  longint unsigned last_commit_cycle = 0;
 
   job_t outstanding[int unsigned];
   int unsigned ctx_jobs[int][$];
   int unsigned next_tag = 1;
   int unsigned completion_order[$];
+  int unsigned record_version[int unsigned];
+  bit compare_state = 1'b1;
 
   bit polling = 1'b0;
   bit poll_stop = 1'b0;
@@ -90,6 +97,7 @@ module mel_host;
   int unsigned jobs_checked = 0;
   int unsigned jobs_failed = 0;
   int unsigned jobs_aborted = 0;
+  int unsigned jobs_unchecked = 0;
   int unsigned mismatches = 0;
   longint unsigned words_compared = 0;
   int unsigned errors = 0;
@@ -222,7 +230,7 @@ module mel_host;
 
   // context entry written straight to memory, allowed while the context is not cached
   task automatic ctx_create(input int ctx, input int heads, input bit dim128, input int ring,
-                            input bit [31:0] fresh = '1);
+                            input bit [31:0] fresh = '1, input bit fill_state = 1'b1);
     ctx_t entry;
     int unsigned dim = dim128 ? 128 : 64;
     bit [511:0] line = '0;
@@ -241,7 +249,7 @@ module mel_host;
     line[208] = dim128;
     put_line(table_base + 64 * ctx, line);
     for (int h = 0; h < heads; h++) begin
-      if (fresh[h]) continue;
+      if (fresh[h] || !fill_state) continue;
       for (longint unsigned offset = 0; offset < dim * dim * 4; offset += 64) begin
         bit [511:0] state;
         for (int w = 0; w < 16; w++) state[32*w+:32] = random_fp32(118, 126);
@@ -291,6 +299,7 @@ module mel_host;
       for (int i = 0; i < TableWords; i++) reg_write(RegProfTableData, profile.table_words[i]);
     end
     reg_write(RegProfCommit, slot);
+    last_commit_cycle = cycle;
     reg_read(RegProfStatus + 16'(4 * slot), status);
     if (status[23:20] != prof_superseded[slot] && prof_pending[slot] != 0) begin
       version = prof_pending[slot];
@@ -358,6 +367,9 @@ module mel_host;
     job.ctx = ctx;
     job.slot = slot;
     job.may_abort = 1'b0;
+    job.expect_code = -1;
+    job.skip_entry = 1'b0;
+    job.unchecked = 1'b0;
     return job;
   endfunction
 
@@ -413,6 +425,9 @@ module mel_host;
     job.ring = cq;
     job.slot = 0;
     job.may_abort = 1'b0;
+    job.expect_code = -1;
+    job.skip_entry = 1'b0;
+    job.unchecked = 1'b0;
     job.submitted = cycle;
     job.words[0] = ctx;
     if (contexts.exists(ctx)) begin
@@ -447,15 +462,49 @@ module mel_host;
     int heads = job.words[1][13:8];
     int tokens = job.words[1][28:16];
     string tag = $sformatf("job %0d ctx %0d", job.tag, job.ctx);
-    compare({tag, " table entry"}, entry, 64);
+    if (!job.skip_entry && compare_state) compare({tag, " table entry"}, entry, 64);
     for (int h = h0; h < h0 + heads && h < 32; h++) begin
       longint unsigned area = select[h] ? area_b : area_a;
-      compare($sformatf("%s head %0d state", tag, h), area + h * HeadBytes, dim * dim * 4);
-      compare($sformatf("%s head %0d z", tag, h), area + NormOffset + h * 512, dim * 4);
+      if (compare_state) begin
+        compare($sformatf("%s head %0d state", tag, h), area + h * HeadBytes, dim * dim * 4);
+        compare($sformatf("%s head %0d z", tag, h), area + NormOffset + h * 512, dim * 4);
+      end
       if (outputs)
         for (int t = 0; t < tokens; t++)
         compare($sformatf("%s head %0d token %0d output", tag, h, t), job_addr(job, 12
                 ) + (h - h0) * job.words[14] + t * job.words[15], 2 * dim);
+    end
+  endfunction
+
+  // outcomes the model does not cover: descriptor and table read errors, the on-chip fault bit
+  function automatic void check_fixed_record(input job_t job, input bit [31:0] record[4]);
+    bit [7:0] code = record[1][7:0];
+    bit [31:0] fields = {6'(job.words[1][13:8]), 5'(job.words[1][4:0]), 3'(job.slot), 16'(job.ctx)};
+    if (code != 8'(job.expect_code))
+      fail($sformatf("tag %0d completed with code %h, expected %h", job.tag, code, job.expect_code
+           ));
+    if (code == CodeDescRead) begin
+      if (record[0] != 0 || record[2] != 0 || record[3] != 0 || record[1][8] != 1'b0)
+        fail($sformatf(
+             "tag %0d DESC_READ record carries fields: %h %h %h %h",
+             job.tag,
+             record[0],
+             record[1],
+             record[2],
+             record[3]
+             ));
+      return;
+    end
+    if (record[0] != job.tag) fail($sformatf("tag %0d record names tag %0d", job.tag, record[0]));
+    if (job.is_cmd) begin
+      if (record[2] != 32'(job.ctx) || record[3] != 0)
+        fail($sformatf("cmd %0d record fields %h %h", job.tag, record[2], record[3]));
+    end else begin
+      if (record[2] != fields)
+        fail($sformatf("tag %0d record fields %h, expected %h", job.tag, record[2], fields));
+      if (record[3][28:16] != job.words[1][28:16])
+        fail($sformatf("tag %0d record token count %0d", job.tag, record[3][28:16]));
+      compare_heads(job, 1'b0);
     end
   endfunction
 
@@ -468,6 +517,15 @@ module mel_host;
     int status;
     jobs_checked++;
     if (code != 0) jobs_failed++;
+    if (job.expect_code >= 0) begin
+      check_fixed_record(job, record);
+      return;
+    end
+    if (job.unchecked) begin
+      jobs_unchecked++;
+      if (code != 0) fail($sformatf("job %0d completed with code %h", job.tag, code));
+      return;
+    end
     if (job.is_cmd) begin
       for (int i = 0; i < 8; i++) cmd[i] = job.words[i];
       status = mel_model_run_cmd(cmd, expected);
@@ -499,7 +557,8 @@ module mel_host;
                  cq_base[job.ring], expected[i], record[i]);
     end
     if (!job.is_cmd) compare_heads(job, status == 0);
-    else if (!(job.words[7][3:0] == CmdInvalidate && job.words[7][8]))
+    else if (!(job.words[7][3:0] == CmdInvalidate && job.words[7][8]) && compare_state &&
+             job.ctx < num_ctx)
       compare($sformatf("cmd %0d table entry", job.tag), table_base + 64 * job.ctx, 64);
   endfunction
 
@@ -541,6 +600,12 @@ module mel_host;
     job = outstanding[tag];
     outstanding.delete(tag);
     completion_order.push_back(tag);
+    record_version[tag] = record[3][15:0];
+
+    // memory may already hold the effect of a later entry of the context, so its table entry
+    // and areas are compared once nothing else of the context is in flight
+    compare_state = 1'b1;
+    foreach (outstanding[t]) if (outstanding[t].ctx == job.ctx) compare_state = 1'b0;
     if (job.is_cmd != (kind != 0)) fail($sformatf("tag %0d record kind %0d", tag, kind));
     if (job.ring != ring)
       fail($sformatf("tag %0d record in ring %0d, expected %0d", tag, ring, job.ring));
@@ -659,14 +724,78 @@ module mel_host;
     ctx_jobs.delete();
   endtask
 
+  // errors go to the memory model and to the reference model alike
+  task automatic inject_read_error(input longint unsigned addr, input longint unsigned bytes,
+                                   input bit [1:0] resp);
+    tb_top.mem.add_read_error(addr, addr + bytes, resp);
+    mel_model_inject_read_error(addr, addr + bytes, int'(resp));
+  endtask
+
+  task automatic inject_write_error(input longint unsigned addr, input longint unsigned bytes,
+                                    input bit [1:0] resp);
+    tb_top.mem.add_write_error(addr, addr + bytes, resp);
+    mel_model_inject_write_error(addr, addr + bytes, int'(resp));
+  endtask
+
+  task automatic clear_injected();
+    tb_top.mem.clear_errors();
+    mel_model_clear_errors();
+  endtask
+
+  function automatic bit [511:0] entry_line(input int ctx);
+    return tb_top.mem.read_line(table_base + 64 * ctx);
+  endfunction
+
+  function automatic int unsigned last_tag();
+    return next_tag - 1;
+  endfunction
+
+  task automatic wait_tag(input int unsigned tag, input longint unsigned limit = 2_000_000);
+    longint unsigned start = cycle;
+    while (outstanding.exists(tag) && cycle - start < limit) @(posedge tb_top.clk);
+    if (outstanding.exists(tag)) fail($sformatf("tag %0d did not complete", tag));
+  endtask
+
+  function automatic int order_of(input int unsigned tag);
+    foreach (completion_order[i]) if (completion_order[i] == tag) return i;
+    return -1;
+  endfunction
+
+  task automatic migrate(input int ctx, input int cq);
+    contexts[ctx].area_a = alloc(AreaBytes, 4096);
+    contexts[ctx].area_b = alloc(AreaBytes, 4096);
+    post_cmd(CmdMigrate, ctx, cq);
+  endtask
+
+  // a job whose record was dropped still ran, so the shadow takes its effect; the caller
+  // compares once the context's last such job is applied
+  function automatic void settle_lost(input int unsigned tag, input bit check);
+    job_t job = outstanding[tag];
+    int unsigned desc[16];
+    int unsigned expected[4];
+    for (int w = 0; w < 16; w++) desc[w] = job.words[w];
+    void'(mel_model_run_job(desc, int'(prof_current[job.slot]), expected));
+    if (check) compare_heads(job, 1'b1);
+    jobs_checked++;
+    void'(tb_top.mon.claim_descriptor(job.ring, job.index));
+    outstanding.delete(tag);
+    for (int i = 0; i < ctx_jobs[job.ctx].size(); i++)
+    if (ctx_jobs[job.ctx][i] == tag) begin
+      ctx_jobs[job.ctx].delete(i);
+      break;
+    end
+  endfunction
+
   // closing checks shared by every test
   task automatic finish(input string name);
     int unsigned unclaimed = tb_top.mon.unclaimed_descriptors();
     if (unclaimed != 0) fail($sformatf("%0d fetched descriptors have no record", unclaimed));
     if (outstanding.size() != 0) fail($sformatf("%0d jobs without a record", outstanding.size()));
     if (jobs_checked == 0) fail("no job was checked");
-    $display("%s: %0d records, %0d checked, %0d failed, %0d aborted, %0d words compared", name,
-             records_seen, jobs_checked, jobs_failed, jobs_aborted, words_compared);
+    $display(
+        "%s: %0d records, %0d checked, %0d failed, %0d aborted, %0d unchecked, %0d words compared",
+        name, records_seen, jobs_checked, jobs_failed, jobs_aborted, jobs_unchecked,
+        words_compared);
     $display("%s: %0d table-entry writes checked for their selected areas", name,
              tb_top.mon.table_checks);
     $display("%s: read busy %0d, write busy %0d of %0d cycles", name, tb_top.mem.r_busy_cycles,

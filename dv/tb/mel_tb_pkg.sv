@@ -13,6 +13,9 @@ package mel_tb_pkg;
     int unsigned version_lo;
     bit          may_abort;
     longint      submitted;
+    int          expect_code;
+    bit          skip_entry;
+    bit          unchecked;
   } job_t;
 
   typedef struct {

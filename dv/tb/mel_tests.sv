@@ -315,7 +315,12 @@ module mel_tests;
     $display("test %s: dim %0d heads %0d tokens %0d jobs %0d", name, dim, heads, tokens, jobs);
     if (!(name inside {"decode", "prefill", "partial_heads", "norm", "gating", "fmap",
                        "decay_edges", "small_denominator", "multi_ring", "random",
-                       "reset_traffic", "out_of_order", "stub_smoke"})) begin
+                       "reset_traffic", "out_of_order", "stub_smoke", "err_job",
+                       "err_last_state_write", "err_desc_halt", "err_ctx_read",
+                       "err_record_write", "target_prefill", "target_decode",
+                       "target_reconfig", "cmd_sequence", "cmd_behind_desc",
+                       "invalidate_younger", "invalidate_evict", "invalidate_all_commit",
+                       "profile_supersede", "irq"})) begin
       $display("TEST FAILED");
       $fatal(1, "unknown test '%s'", name);
     end

@@ -5,4 +5,7 @@ dv/tb/mel_axi_mon.sv
 dv/tb/mel_axil_drv.sv
 dv/tb/mel_host.sv
 dv/tb/mel_tests.sv
+dv/tb/mel_tests_err.sv
+dv/tb/mel_tests_target.sv
+dv/tb/mel_tests_cmd.sv
 dv/tb/tb_top.sv

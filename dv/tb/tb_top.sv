@@ -228,6 +228,12 @@ module tb_top;
 
   mel_tests tests ();
 
+  mel_tests_err tests_err ();
+
+  mel_tests_target tests_target ();
+
+  mel_tests_cmd tests_cmd ();
+
   // rising edges since the last reset release, and the first AXI4-Lite transfer
   int unsigned edges_since_reset = 0;
   int unsigned first_axil_edge = 0;
