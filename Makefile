@@ -14,7 +14,7 @@ PYTHON ?= python3
 
 RUNNER := $(PYTHON) dv/run_tests.py --sim '$(SIM_RUN)' --random-init '$(SIM_RANDOM_INIT)' --jobs $(JOBS)
 
-.PHONY: lint test test-unit elab mutants model synth synth-unit coverage formal pnr clean
+.PHONY: lint test test-unit targets elab mutants model synth synth-unit coverage formal pnr clean
 
 lint:
 	@for build in $(BUILDS); do \
@@ -25,6 +25,9 @@ lint:
 
 test:
 	$(RUNNER) --tests '$(TESTS)'
+
+targets:
+	$(RUNNER) --list dv/tb/targets.list --out build/targets --tests '$(TESTS)'
 
 test-unit:
 	@test -n "$(UNIT)" || { echo "test-unit needs UNIT=name"; exit 1; }
@@ -58,7 +61,13 @@ synth-unit:
 	@test -n "$(filter-out mel_top,$(TOP))" || { echo "synth-unit needs TOP=unit"; exit 1; }
 	$(call SYNTH,$(TOP),$(FILELIST),build/synth/$(TOP))
 
-coverage formal pnr:
+coverage:
+	$(PYTHON) dv/coverage/coverage.py --jobs $(JOBS) --tests '$(TESTS)'
+
+formal:
+	$(PYTHON) dv/formal/run_formal.py --jobs $(JOBS)
+
+pnr:
 	@echo "$@: no flow is set up yet"; exit 1
 
 clean:

@@ -181,12 +181,13 @@ def main():
     parser.add_argument("--random-init", default="", help="options for a random start state")
     parser.add_argument("--tests", default="", help="regular expression on test names")
     parser.add_argument("--unit", default="", help="only the tests under dv/unit/UNIT")
+    parser.add_argument("--list", default="", help="run this list file instead of every tests.list")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--out", default=str(ROOT / "build" / "test"))
     parser.add_argument("--known", default=str(ROOT / "dv" / "tests" / "known_failures.list"))
     args = parser.parse_args()
 
-    tests = select(collect(), args)
+    tests = select(parse_list((ROOT / args.list).resolve()) if args.list else collect(), args)
     known = read_known(Path(args.known))
     out = Path(args.out)
 
