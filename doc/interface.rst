@@ -763,9 +763,9 @@ changes nothing: SUSPEND needs ACTIVE, RESUME needs SUSPENDED or FAULTED
 but INVALID. DELETE of an INVALID context succeeds. RESET clears the fault
 code. MIGRATE copies 4d^2 bytes of state and 4d bytes of ``z`` for every
 non-FRESH head and keeps the FRESH bits, the host tag and the commit count.
-INVALIDATE of one context completes with CTX_INVALID when the entry read
-from memory is INVALID, and then drops it from the cache. INVALIDATE with
-ALL always succeeds. An aborted job that
+INVALIDATE always completes with code 0, whatever the entry read from
+memory holds. RESUME keeps the fault code of the entry, and only RESET
+clears it. An aborted job that
 has not started completes at once with ABORTED. One that has started stops
 issuing passes, discards its pages without writing them back, waits for all
 its outstanding reads and writes, and completes with ABORTED, so the

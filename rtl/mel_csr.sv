@@ -535,9 +535,7 @@ module mel_csr
   else $error("mel_csr: command pushed into a full queue");
 
   a_closed_in_reset :
-  assert property (@(posedge clk) !rst_n && $past(
-      !rst_n
-  ) |-> !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid &&
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid &&
       !alloc_valid && !rd_req_valid)
   else $error("mel_csr: handshake output high in reset");
   /* verilator lint_on SYNCASYNCNET */

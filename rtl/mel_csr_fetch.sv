@@ -376,8 +376,9 @@ module mel_csr_fetch
   else $error("mel_csr_fetch: job index %0d past the table", alloc_idx);
 
   for (genvar n = 0; n < Rings; n++) begin : g_check
+    // the count includes an offer that is loaded but not yet taken by the job table
     a_entries_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) 32'(entries[n]) <= NumJobs)
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(entries[n]) <= NumJobs + 1)
     else $error("mel_csr_fetch: ring %0d counts more entries than the table holds", n);
 
     a_entry_underflow :

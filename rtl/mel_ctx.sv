@@ -790,7 +790,7 @@ module mel_ctx
   else $error("mel_ctx: update dropped or changed while stalled");
 
   a_no_ready_in_reset :
-  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !lookup_ready && !ctxu_ready)
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !lookup_ready && !ctxu_ready)
   else $error("mel_ctx: port ready during reset");
 
   // one request per job

@@ -31,6 +31,7 @@ module mel_err
     input  logic                         nonfinite_valid,
     input  logic         [MEL_JOB_W-1:0] nonfinite_job,
     output logic         [         31:0] job_failed,
+    output mel_err_e                     job_code       [        32],
     // completion records
     input  logic                         rec_valid,
     output logic                         rec_ready,
@@ -139,8 +140,12 @@ module mel_err
 
   always_comb begin
     job_failed = '0;
+    for (int j = 0; j < 32; j++) begin
+      job_code[j] = MEL_ERR_OK;
+    end
     for (int j = 0; j < NumJobs; j++) begin
       job_failed[j] = code_q[j] != MEL_ERR_OK;
+      job_code[j]   = code_q[j];
     end
   end
 

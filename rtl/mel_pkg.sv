@@ -35,7 +35,9 @@ package mel_pkg;
   localparam int unsigned MEL_MAX_RD_BURSTS = 32;
   localparam int unsigned MEL_MAX_BURST = 64;
   localparam int unsigned MEL_MAX_HEADS = 32;
+  /* verilator lint_off UNUSEDPARAM */  // limits of the specification, read by the testbenches
   localparam int unsigned MEL_MAX_DIM = 128;
+  /* verilator lint_on UNUSEDPARAM */
   localparam int unsigned MEL_MAX_TOKENS = 4096;
   localparam int unsigned MEL_QUAD_SEGMENTS = 64;
   localparam int unsigned MEL_TILE = 16;
@@ -67,7 +69,9 @@ package mel_pkg;
 
   localparam logic [1:0] MEL_RESP_OKAY = 2'b00;
   localparam logic [1:0] MEL_RESP_SLVERR = 2'b10;
+  /* verilator lint_off UNUSEDPARAM */  // the design treats both error responses alike
   localparam logic [1:0] MEL_RESP_DECERR = 2'b11;
+  /* verilator lint_on UNUSEDPARAM */
 
   // floating point pipeline latencies
   localparam int unsigned MEL_FP_MUL_LAT = 3;
@@ -78,12 +82,8 @@ package mel_pkg;
   localparam int unsigned MEL_OPND_LAT = 2;
 
   // memory layout
-  localparam logic [63:0] MEL_HEAD_STATE_BYTES = 64'd65536;
   localparam logic [63:0] MEL_NORM_OFFSET = 64'd32 * 64'd65536;
-  localparam logic [63:0] MEL_NORM_BLOCK_BYTES = 64'd512;
-  localparam int unsigned MEL_DESC_BYTES = 64;
   localparam int unsigned MEL_REC_BYTES = 16;
-  localparam int unsigned MEL_CTX_ENTRY_BYTES = 64;
 
   typedef logic [31:0] fp32_t;
   typedef logic [15:0] bf16_t;
@@ -252,10 +252,10 @@ package mel_pkg;
   } mel_profw_t;
 
   typedef struct packed {
-    logic                  committed;
-    logic [MEL_BUF_W-1:0]  buf_idx;
-    logic [MEL_VER_W-1:0]  version;
-    mel_prof_params_t      params;
+    logic                 committed;
+    logic [MEL_BUF_W-1:0] buf_idx;
+    logic [MEL_VER_W-1:0] version;
+    mel_prof_params_t     params;
   } mel_prof_acq_t;
 
   // context commands
@@ -530,14 +530,17 @@ package mel_pkg;
   } mel_job_err_t;
 
   // state beat index to bank and word of a page
+  /* verilator lint_off UNUSEDSIGNAL */  // each dimension uses its own bits of the index
   function automatic logic [3:0] mel_state_bank(input logic [MEL_DSTOFF_W-1:0] beat,
                                                 input logic dim128);
     return dim128 ? beat[6:3] : beat[5:2];
   endfunction
 
-  function automatic logic [MEL_TWORD_W-1:0] mel_state_word(
-      input logic [MEL_DSTOFF_W-1:0] beat, input logic dim128);
+  function automatic logic [MEL_TWORD_W-1:0] mel_state_word(input logic [MEL_DSTOFF_W-1:0] beat,
+                                                            input logic dim128);
     return dim128 ? {beat[9:7], beat[2:0]} : {2'b00, beat[7:6], beat[1:0]};
   endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

@@ -613,9 +613,7 @@ module mel_rd
   else $error("mel_rd: read on a record id");
 
   a_no_reset_valid :
-  assert property (@(posedge clk) !rst_n && $past(
-      !rst_n
-  ) |-> !ar_valid && req_ready == '0 && !r_ready && !beat_valid && !done_valid)
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !ar_valid && req_ready == '0 && !r_ready && !beat_valid && !done_valid)
   else $error("mel_rd: handshake during reset");
 
   a_burst_cap :

@@ -78,6 +78,7 @@ module mel_sched_jobs
     output logic                               job_err_valid,
     output job_err_t                           job_err,
     input  logic            [            31:0] job_failed,
+    input  mel_err_e                           job_code            [32],
     output logic                               rec_valid,
     input  logic                               rec_ready,
     output rec_req_t                           rec,
@@ -825,7 +826,7 @@ module mel_sched_jobs
           read_fail_q[j] <= 1'b1;
           fail_code_q[j] <= rd_done.dst == MEL_RD_TOKEN ? MEL_ERR_INPUT_READ : MEL_ERR_STATE_READ;
         end else if (state_q[j] == E_DRAIN && job_failed[j] && fail_code_q[j] == MEL_ERR_OK) begin
-          fail_code_q[j] <= MEL_ERR_STATE_WRITE;
+          fail_code_q[j] <= job_code[j];
         end
       end
     end

@@ -40,10 +40,7 @@ module mel_sched_start
       code = check_ctx(fields, desc, prof_dim128);
     end else begin
       unique case (alloc.cmd.op)
-        MEL_CMD_RESUME: begin
-          new_fields.state      = MEL_CTX_ACTIVE;
-          new_fields.fault_code = '0;
-        end
+        MEL_CMD_RESUME:  new_fields.state = MEL_CTX_ACTIVE;
         MEL_CMD_SUSPEND: new_fields.state = MEL_CTX_SUSPENDED;
         MEL_CMD_DELETE:  new_fields.state = MEL_CTX_INVALID;
         MEL_CMD_RESET: begin

@@ -138,6 +138,7 @@ module mel_top
   logic job_err_valid;
   mel_job_err_t job_err;
   logic [31:0] job_failed;
+  mel_err_e job_code[32];
   logic nonfinite_valid;
   logic [MEL_JOB_W-1:0] nonfinite_job;
 
@@ -420,6 +421,7 @@ module mel_top
       .job_err_valid        (job_err_valid),
       .job_err              (job_err),
       .job_failed           (job_failed),
+      .job_code             (job_code),
       .rec_valid            (rec_valid),
       .rec_ready            (rec_ready),
       .rec                  (rec),
@@ -631,6 +633,7 @@ module mel_top
       .nonfinite_valid(nonfinite_valid),
       .nonfinite_job  (nonfinite_job),
       .job_failed     (job_failed),
+      .job_code       (job_code),
       .rec_valid      (rec_valid),
       .rec_ready      (rec_ready),
       .rec            (rec),
@@ -688,11 +691,11 @@ module mel_top
   assign b = '{id: m_axi_bid, resp: m_axi_bresp};
 
 `ifndef SYNTHESIS
-  // nothing leaves the manager port while the engine is in reset; the first edge of a reset
-  // is skipped because a simulation that starts with the reset low sees no falling edge
-  assert property (@(posedge clk) !rst_n_sync && $past(
-      !rst_n_sync
-  ) |-> !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid)
+  /* verilator lint_off SYNCASYNCNET */  // assertions sample the synchronized reset
+  // nothing leaves the manager port while the engine is in reset. the check starts at the
+  // second edge of a reset, because a simulation that starts with the reset already low sees
+  // no falling edge and clears the flops only at the first rising one
+  assert property (@(posedge clk) !rst_n_sync ##1 !rst_n_sync |-> !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid)
   else $error("axi request during reset");
 
   // a burst never crosses 4 KiB
@@ -706,6 +709,7 @@ module mel_top
   assert property (@(posedge clk) disable iff (!rst_n_sync)
       (m_axi_arvalid |-> m_axi_araddr[5:0] == 6'd0) and (m_axi_awvalid |-> m_axi_awaddr[5:0] == 6'd0))
   else $error("unaligned burst");
+  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

@@ -554,9 +554,7 @@ module mel_wr
   else $error("mel_wr: id %0d used by source %0d", aw.id, aw_head.src);
 
   a_no_reset_valid :
-  assert property (@(posedge clk) !rst_n && $past(
-      !rst_n
-  ) |-> !aw_valid && !w_valid && req_ready == '0 && data_ready == '0 && !b_ready && !bevt_valid)
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !aw_valid && !w_valid && req_ready == '0 && data_ready == '0 && !b_ready && !bevt_valid)
   else $error("mel_wr: handshake during reset");
 
   a_b_expected :

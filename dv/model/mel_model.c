@@ -812,8 +812,6 @@ int mel_model_run_cmd(const uint32_t cmd[8], uint32_t record[4])
       code = migrate(ctx, entry, new_a, new_b);
       break;
     default:
-      if (!all && entry.state == CTX_INVALID)
-        code = CODE_CTX_INVALID;
       break;
     }
   }

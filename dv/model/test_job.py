@@ -405,7 +405,7 @@ def main():
     check.equal("deleted state", bench.entry(5)["state"], 0)
     check.equal("job on deleted", bench.job(good, 1)[0], 0x08)
     code, record = bench.command(INVALIDATE, 5)
-    check.equal("invalidate deleted", code, 0x08)
+    check.equal("invalidate deleted", code, 0)
     check.equal("fence kind", (record[1] >> 12) & 3, 2)
     check.equal("invalidate all", bench.command(INVALIDATE, 0, all_contexts=1)[0], 0)
     check.equal("invalidate active", bench.command(INVALIDATE, 9)[0], 0)

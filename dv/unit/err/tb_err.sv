@@ -28,6 +28,7 @@ module tb_err;
   logic nonfinite_valid;
   logic [MEL_JOB_W-1:0] nonfinite_job;
   logic [31:0] job_failed;
+  mel_err_e dut_job_code[32];
   logic rec_valid;
   logic rec_ready;
   mel_rec_req_t rec;
@@ -65,6 +66,7 @@ module tb_err;
       .nonfinite_valid(nonfinite_valid),
       .nonfinite_job  (nonfinite_job),
       .job_failed     (job_failed),
+      .job_code       (dut_job_code),
       .rec_valid      (rec_valid),
       .rec_ready      (rec_ready),
       .rec            (rec),
@@ -355,8 +357,14 @@ module tb_err;
 
     // job_failed follows the first error a cycle later
     for (int j = 0; j < NumJobs; j++)
-      if (job_failed[j] != (job_code[j] != MEL_ERR_OK))
-        fail($sformatf("job_failed[%0d] = %0d, code %h", j, job_failed[j], job_code[j]));
+      if (job_failed[j] != (job_code[j] != MEL_ERR_OK) || dut_job_code[j] != job_code[j])
+        fail($sformatf(
+             "job_failed[%0d] = %0d, code %h, expected %h",
+             j,
+             job_failed[j],
+             dut_job_code[j],
+             job_code[j]
+             ));
     if (job_failed[31:NumJobs] != '0) fail("job_failed set past the table");
     check_done();
 

@@ -85,6 +85,12 @@ module tb_sched;
   logic job_err_valid;
   mel_job_err_t job_err;
   logic [31:0] job_failed;
+  mel_err_e job_code[32];
+
+  // the model fails jobs only through state writes
+  always_comb begin
+    for (int j = 0; j < 32; j++) job_code[j] = job_failed[j] ? MEL_ERR_STATE_WRITE : MEL_ERR_OK;
+  end
   logic rec_valid;
   logic rec_ready;
   mel_rec_req_t rec;
@@ -163,6 +169,7 @@ module tb_sched;
       .job_err_valid        (job_err_valid),
       .job_err              (job_err),
       .job_failed           (job_failed),
+      .job_code             (job_code),
       .rec_valid            (rec_valid),
       .rec_ready            (rec_ready),
       .rec                  (rec),
@@ -295,7 +302,6 @@ module tb_sched;
               u.exp_code = MEL_ERR_CTX_INVALID;
             end else begin
               ref_ctx[c].state = MEL_CTX_ACTIVE;
-              ref_ctx[c].fault_code = 0;
             end
           end
           MEL_CMD_SUSPEND: begin
