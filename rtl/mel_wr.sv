@@ -330,7 +330,7 @@ module mel_wr
     end
   end
 
-  assign w_take = wq_valid && wout_push_ready && data_valid[wq_head.src];
+  assign w_take = wq_valid && wout_push_ready && |(data_valid & data_ready);
   assign w_last = w_count == wq_head.len;
   assign wq_pop = w_take && w_last;
   assign w_beat = '{data: w_source.data, strb: w_source.strb, last: w_last};
@@ -372,7 +372,7 @@ module mel_wr
           src: issue_src,
           job: issue_split.job,
           cq: issue_split.cq,
-          last: split_last[issue_src]
+          last: |(split_last & issue_grant)
       };
 
   for (genvar i = 0; i < Ids; i++) begin : g_id
