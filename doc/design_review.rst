@@ -23,14 +23,14 @@ described in the consistency protocol page.
      - high
      - Select and FRESH are kept per head. A commit flips only the job's
        heads, and MIGRATE copies each head from the area it selects.
-     - top_partial_heads (not yet written)
+     - partial_heads
    * - R2
      - INVALIDATE waits for a pin held by a younger job, which waits for
        INVALIDATE to complete.
      - high
      - INVALIDATE waits only for older entries and an outstanding entry
        write, takes no pin and refills in place. No command waits for a pin.
-     - top_invalidate_younger (not yet written), ctx_msg run
+     - invalidate_younger, ctx_msg run
    * - R3
      - CQ slots reserved at fetch let the tail pass an unwritten slot when
        a younger job finishes first.
@@ -38,7 +38,7 @@ described in the consistency protocol page.
      - Only a credit is taken at fetch. The slot is given when the record
        is written, one write ID serves each CQ and the tail advances over
        acknowledged records in order.
-     - top_cq_out_of_order (not yet written)
+     - out_of_order
    * - R4
      - An error on a record write leaves the jobs of that CQ holding their
        job-table entries, pins and profile references.
@@ -46,21 +46,21 @@ described in the consistency protocol page.
      - The CQ halts and its SQ stops fetching, but every job holding a
        credit there still completes and releases its resources, and its
        record is dropped and counted.
-     - top_record_write_error (not yet written)
+     - record_write_error
    * - R5
      - After an engine reset alone, a stale OKAY of an old job is counted
        for a new one, which flips before its last write returns.
      - medium
      - The engine is reset only together with the AXI subordinate side or
        after a quiesce. After a watchdog fault only the joint reset is safe.
-     - top_reset_traffic (not yet written), ctx_msg run (joint reset)
+     - reset_traffic, ctx_msg run (joint reset)
    * - R6
      - A reset between the table-entry acknowledgement and the record write
        makes the host apply the job's tokens twice.
      - medium
      - The entry holds the host tag of the last committed job and a commit
        count, and the host resubmits only later jobs.
-     - top_reset_recovery (not yet written), ctx_msg run
+     - reset_traffic (resets at a random point, not aimed at the window between the table write and the record), ctx_msg run
    * - R7
      - Migration bursts delay token inputs until the prefill prefetch runs
        dry, and copies can take every free page.
@@ -69,70 +69,70 @@ described in the consistency protocol page.
        bursts in flight are capped, the prefetch covers the backlog, and a
        copy holds one page and never the last free page while a head with
        tokens waits.
-     - reconfiguration target run (not yet written)
+     - target_reconfig in ``make targets``, which misses the 1% figure (known issue)
    * - R8
      - The write channel must carry about 79% in decode, so any gap between
        bursts loses the decode target.
      - medium
      - mel_wr issues AW ahead of W with no idle cycle between bursts, and
        the decode run states its WREADY backpressure.
-     - decode target run (not yet written)
+     - target_decode in ``make targets``
    * - R9
      - With commits every 2,000 cycles to a slot whose old bank is held by
        a long job, a two-deep queue refuses almost every commit.
      - medium
      - One pending commit per slot, which a newer commit supersedes and a
        counter records. Four buffers always suffice.
-     - top_profile_supersede (not yet written)
+     - profile_supersede
    * - R10
      - A d = 64 pass lasts 16 cycles, which leaves the 16-lane unpack no
        slack and needs about 38 bursts in flight against 32.
      - medium
      - mel_fmap has more than 16 lanes or a separate unpack path, and token
        inputs are fetched several tokens per burst.
-     - d = 64 prefill run, top_dim_interleave (not yet written)
+     - prefill_d64_t512 and multi_ring (d = 64 and 128 interleaved); the array busy figure of a d = 64 prefill is not measured yet
    * - S1
      - A command acts on a context while an older job of that context is
        still being fetched, so the job runs after the command.
      - high
      - Entries are admitted in fetch order, and nothing acts until every
        older descriptor has landed or failed.
-     - top_cmd_behind_desc (not yet written), ctx_msg run
+     - cmd_behind_desc_reset, cmd_behind_desc_suspend, cmd_behind_desc_migrate, ctx_msg run
    * - S2
      - A line being refilled by INVALIDATE is evicted and retagged, and the
        refill data lands in the other context's line.
      - high
      - A FILLING line is never a victim.
-     - top_invalidate_evict (not yet written), ctx_msg run
+     - invalidate_evict, ctx_pin_race (unit), ctx_msg run
    * - S3
      - An INVALIDATE-all refill read is served before a younger job's table
        write and returns after it, which undoes the write in the line.
      - high
      - A table write is held while a read of the entry is outstanding and
        is built from the refilled value.
-     - top_invalidate_all_commit (not yet written), ctx_msg run
+     - invalidate_all_commit, invalidate_all_fault, ctx_msg run
    * - S4
      - A migration copy never gets a page while the prefill load always has
        a head waiting.
      - medium
      - After being passed over for 4 page grants the copy takes the next
        freed page.
-     - top_migrate_starve (not yet written), reconfiguration target run,
-       ctx_msg run
+     - sched_migrate_load (unit), target_reconfig in ``make targets``, ctx_msg run;
+       the top-level test top_migrate_starve is not yet written
    * - S5
      - After a descriptor read error, the context's next job on that ring
        commits without the tokens of the failed job.
      - high
      - The ring halts, younger fetched jobs of it complete with SQ_HALTED,
        and fetch resumes only after the host restarts the ring.
-     - top_desc_error_halt (not yet written), ctx_msg run
+     - desc_error_halt, ctx_msg run
    * - S6
      - A context-table read error either fills the line with the error data,
        which a commit then writes back, or leaves the line FILLING forever.
      - high
      - Every admitted entry of the context completes with CTX_READ, the
        line is dropped and nothing is written to the table.
-     - top_ctx_read_error (not yet written), ctx_msg run
+     - ctx_read_error, ctx_msg run
    * - M1
      - A job's state read fails and its FAULTED write fails as well. A
        refill by INVALIDATE (or an eviction) replaces the FAULTED line with
@@ -142,7 +142,7 @@ described in the consistency protocol page.
      - One fault bit per context on chip, set whenever the context becomes
        FAULTED and cleared only by a successful RESET, DELETE or RESUME.
        A job that starts with the bit set completes with CTX_FAULTED.
-     - top_fault_write_error (not yet written), ctx_msg run
+     - ctx_fault (unit), ctx_msg run; the top-level test with a failed FAULTED write is not yet written
    * - M2
      - A fill for a RESET (or a job) returns an error. The entries admitted
        then complete with CTX_READ, but a job admitted afterwards refills
@@ -150,13 +150,13 @@ described in the consistency protocol page.
        job.
      - high
      - The same fault bit is set on a context-table read error.
-     - top_ctx_read_error_refill (not yet written), ctx_msg run
+     - ctx_read_error_refill, ctx_fault (unit), ctx_msg run
    * - P1
      - Two pins in consecutive cycles both see a line INVALID in the lookup
        stage and allocate it twice. A hit or a victim seen in the lookup
        stage can likewise be changed by the update ahead of it.
      - high
-     - The lookup stage holds a request for one cycle when the update stage
-       has the same context, allocates a line, or when the request itself
-       needs a victim.
-     - top_ctx_pin_burst (not yet written), ctx_pipe run
+     - mel_ctx decides a lookup in one stage on the registered line state,
+       and refuses a lookup in a cycle in which an update is accepted or a
+       fill lands on its line, so no line is allocated twice.
+     - ctx_pin_race (unit), ctx_pipe run

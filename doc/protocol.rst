@@ -32,8 +32,10 @@ Cache lines
 -----------
 
 A line is INVALID, FILLING or VALID and carries a pin count and an
-outstanding-write flag. Every admitted entry except INVALIDATE holds one pin
-until it completes. A lookup that hits a FILLING line pins it and waits
+outstanding-write flag. Every admitted entry except INVALIDATE with ALL holds
+one pin until it completes, so INVALIDATE of one context pins the line it
+refills. A pin never makes a command wait, because no command waits for a
+line to be unpinned. A lookup that hits a FILLING line pins it and waits
 for the fill. A victim must be VALID or INVALID, unpinned and without an
 outstanding write, so a FILLING line is never retagged.
 
@@ -45,11 +47,13 @@ Table reads and writes never overlap on one entry:
   writer keeps its pin until the write returns, and INVALIDATE waits for
   the write.
 
-The pipeline that looks lines up and updates them must not let a lookup use
-tables that the request ahead of it is about to change. A request in the
-lookup stage is held for one cycle when the request in the update stage has
-the same context, when the update stage allocates a line, or when the
-lookup itself misses and needs a victim.
+A lookup must not use line tables that a request ahead of it is about to
+change. The cycle model has separate lookup and update stages and needs a
+one-cycle hold of the lookup when the update stage has the same context,
+allocates a line, or when the lookup itself needs a victim. mel_ctx
+reaches the same rule in one stage: it decides a lookup on the line state
+registered at the last edge and refuses a lookup in any cycle in which an
+update is accepted or a fill lands on its line.
 
 Commit and faults
 -----------------
