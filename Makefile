@@ -6,6 +6,8 @@ include tools/tools.mk
 
 BUILDS := rtl/mel.f rtl/mel_p4.f rtl/mel_p16.f rtl/mel_c256.f rtl/mel_j4.f rtl/mel_j32.f
 TOP := mel_top
+LINT_BUILDS := $(BUILDS:rtl/%.f=lint-%)
+ELAB_BUILDS := $(BUILDS:rtl/%.f=elab-%)
 FILELIST ?= rtl/mel.f
 JOBS ?= $(shell nproc)
 TESTS ?=
@@ -14,14 +16,15 @@ PYTHON ?= python3
 
 RUNNER := $(PYTHON) dv/run_tests.py --sim '$(SIM_RUN)' --random-init '$(SIM_RANDOM_INIT)' --jobs $(JOBS)
 
-.PHONY: lint test test-unit targets elab mutants model synth synth-unit coverage formal pnr clean
+.PHONY: lint $(LINT_BUILDS) elab $(ELAB_BUILDS) test test-unit targets mutants model synth synth-unit coverage formal pnr clean
 
-lint:
-	@for build in $(BUILDS); do \
-	  echo "lint $$build"; \
-	  verilator --lint-only -Wall --top-module $(TOP) -f $$build; \
-	  slang -q -Werror --top $(TOP) -f $$build; \
-	done
+lint: $(LINT_BUILDS)
+
+$(LINT_BUILDS): lint-%:
+	@echo "lint rtl/$*.f"
+	@mkdir -p build/lint
+	@verilator --lint-only -Wall --top-module $(TOP) -Mdir build/lint/$* -f rtl/$*.f
+	@slang -q -Werror --top $(TOP) -f rtl/$*.f
 
 test:
 	$(RUNNER) --tests '$(TESTS)'
@@ -33,11 +36,11 @@ test-unit:
 	@test -n "$(UNIT)" || { echo "test-unit needs UNIT=name"; exit 1; }
 	$(RUNNER) --unit '$(UNIT)' --tests '$(TESTS)'
 
-elab:
-	@for build in $(BUILDS); do \
-	  echo "elab $$build"; \
-	  $(call ELAB_CHECK,$(TOP),$$build); \
-	done
+elab: $(ELAB_BUILDS)
+
+$(ELAB_BUILDS): elab-%:
+	@echo "elab rtl/$*.f"
+	@$(call ELAB_CHECK,$(TOP),rtl/$*.f)
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --sim '$(SIM_RUN)' --build '$(SIM_BUILD)' --random-init '$(SIM_RANDOM_INIT)' --jobs $(JOBS)

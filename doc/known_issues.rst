@@ -14,9 +14,10 @@ release.
    * - Reconfiguration target missed
      - The prefill load with a profile commit every 2,000 cycles and eight
        context migrations takes 5.22% more cycles than the load alone,
-       against a limit of 1% (``make targets``, target_reconfig). The cause
-       has not been isolated between the copies, the commits and the
-       testbench's own register traffic.
+       against a limit of 1% (``make targets``, target_reconfig). The same
+       run with the commits and no migrations (``+migrations=0``) loses
+       nothing (-0.02%), so the loss comes from the migration copies. Where
+       the copies cost the array its time has not been found.
    * - Full design not synthesized, timed or laid out
      - ``make synth`` has not been run on mel_top, and ``make pnr`` has no
        flow yet. Only the FP32 primitives, one array cell and one readout
