@@ -275,8 +275,8 @@ module mel_ctx
 
   assign ctxu_fire  = ctxu_valid && ctxu_ready;
 
-  // An update of a line lost to a failed refill is answered with an error and never written,
-  // because the line holds no table entry to build it from.
+  // an update of a line lost to a failed refill is answered with an error and not written,
+  // because the line holds no table entry to build it from
   assign write_push = ctxu_fire && ctxu_is_write && (line_state[ctxu_line] == LINE_VALID);
 
   // new entry value for a write
@@ -327,8 +327,8 @@ module mel_ctx
   assign victim_line = free_pick[MEL_CSLOT_W] ? free_pick[MEL_CSLOT_W-1:0] :
       evict_pick[MEL_CSLOT_W-1:0];
 
-  // A lookup waits out any update or fill landing on its line in the same cycle, so that
-  // pins, waits and state each change from one source per cycle.
+  // a lookup waits out an update or a fill landing on its line in the same cycle, to keep
+  // pins, waits and state to one source per cycle
   assign lookup_ready = active && !ctxu_fire &&
       (hit_any ? !(done_line_valid && (done_line == hit_line)) : victim_found);
   assign lookup_fire = lookup_valid && lookup_ready;
@@ -702,8 +702,8 @@ module mel_ctx
       .read_fault(fill_fault)
   );
 
-  // A FAULT update may come through a line lost to a failed refill while the context has since
-  // been cached again in another line, so every line of that context takes the bit.
+  // a FAULT update can arrive through a line lost to a failed refill after the context was
+  // cached again in another line, so all lines of that context take the bit
   always_comb begin
     for (int line = 0; line < Entries; line++) begin
       fault_accept_match[line] = fault_accept && (line_tag[line] == fault_accept_ctx);

@@ -117,8 +117,8 @@ module mel_rd
   assign stop = ctrl.quiesce || fatal;
 
   // free lists
-  // indices come from a counter until each has been used once and from a
-  // recycle FIFO afterwards, because FIFO storage has no reset to preload.
+  // indices come from a counter until each has been used once, then from a recycle
+  // FIFO, because the FIFO storage has no reset to preload
   logic request_alloc;
   request_idx_t request_alloc_idx;
   logic request_available;
@@ -336,9 +336,8 @@ module mel_rd
     end
   end
 
-  // every burst after the first of a request starts on a 4 KiB boundary,
-  // so the next address is the page increment and does not wait on the
-  // burst length.
+  // bursts after the first of a request start on a 4 KiB boundary, so the next address
+  // is the page increment and does not wait on the burst length
   always_ff @(posedge clk) begin
     for (int unsigned c = 0; c < Clients; c++) begin
       if (accept_grant[c]) begin
@@ -547,8 +546,8 @@ module mel_rd
     end
   end
 
-  // requests still waiting to issue under quiesce or fatal do not count, so
-  // the response watchdog does not fire on a quiesced engine.
+  // requests held back by quiesce or fatal do not count, to keep the response watchdog
+  // quiet on a quiesced engine
   assign idle = bursts_inflight == '0 && !tally_valid && (active == '0 || stop);
 
 `ifndef SYNTHESIS

@@ -692,9 +692,9 @@ module mel_top
 
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */  // assertions sample the synchronized reset
-  // nothing leaves the manager port while the engine is in reset. the check starts at the
-  // second edge of a reset, because a simulation that starts with the reset already low sees
-  // no falling edge and clears the flops only at the first rising one
+  // no request leaves the manager port during reset
+  // the check starts at the second clock of a reset, because a simulation that starts with
+  // the reset already low sees no falling edge and clears the flops at the first rising one
   assert property (@(posedge clk) !rst_n_sync ##1 !rst_n_sync |-> !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid)
   else $error("axi request during reset");
 

@@ -236,8 +236,8 @@ module mel_wr
     end
   end
 
-  // every burst after the first of a request starts on a 4 KiB boundary,
-  // so the next address is the page increment.
+  // bursts after the first of a request start on a 4 KiB boundary, so the next address
+  // is the page increment
   always_ff @(posedge clk) begin
     for (int unsigned c = 0; c < Clients; c++) begin
       if (accept_grant[c]) begin
@@ -281,8 +281,7 @@ module mel_wr
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // a burst enters the W queue only once its AW has been accepted, so W
-  // never runs ahead of AW.
+  // a burst enters the W queue only after its AW is accepted, so W cannot run ahead of AW
   assign aw_valid = aw_pending && wq_push_ready;
   assign aw = aw_head.a;
   assign aw_fire = aw_valid && aw_ready;
@@ -420,9 +419,9 @@ module mel_wr
     end
   end
 
-  // bursts are counted per job from acceptance. The count drops in the
-  // cycle after bevt, so a unit that registers bevt has taken the error
-  // before job_busy falls.
+  // bursts per job, counted from acceptance
+  // the count drops in the cycle after bevt, so a unit that registers bevt has taken the
+  // error before job_busy falls
   job_count_t job_count[Jobs];
   job_count_t job_next [Jobs];
 
