@@ -336,7 +336,9 @@ module mel_fmap
     select_page  = '0;
     for (int step = NumPages; step >= 1; step--) begin
       page_t candidate;
-      candidate = page_t'((int'(prep_rr) + step) % NumPages);
+      int    position;
+      position  = int'(prep_rr) + step;
+      candidate = page_t'(position >= NumPages ? position - NumPages : position);
       if (prep_eligible[candidate]) begin
         select_valid = 1'b1;
         select_page  = candidate;

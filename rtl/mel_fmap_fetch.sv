@@ -127,7 +127,9 @@ module mel_fmap_fetch
     pick_g = 1'b0;
     for (int step = NumPages; step >= 1; step--) begin
       page_t candidate;
-      candidate = page_t'((int'(issue_rr) + step) % NumPages);
+      int    position;
+      position  = int'(issue_rr) + step;
+      candidate = page_t'(position >= NumPages ? position - NumPages : position);
       if (want_g[candidate] || want_tokens[candidate]) begin
         pick_valid = 1'b1;
         pick_page = candidate;
