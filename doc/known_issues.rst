@@ -25,10 +25,25 @@ release.
        the mel_ctx line fields (17,472 bits) as a memory over its
        4,096-bit limit, and the RAM wrapper has no mapping to the ASAP7
        macros yet.
-   * - Admission path not timed
-     - In mel_sched the descriptor select, the admission checks and the
-       same-cycle profile answer form one combinational path that has not
-       been synthesized and may need a pipeline stage at 333 MHz.
+   * - Long paths not yet timed
+     - A read of the RTL found paths that have not been synthesized and may
+       need a register at 333 MHz: the start choice in mel_sched, which
+       selects a job, reads its cached context fields through a 64-way
+       select, checks them and feeds the per-context blockers in one cycle;
+       the dispatch choice, which computes four 64-bit addresses in the
+       same cycle; the admission checks with the same-cycle profile
+       answer; the table-write address of mel_ctx, which reaches the
+       burst split of mel_wr combinationally; the lookup and update ports
+       of mel_ctx, which compare 64 tags after a 64-way select; the fault
+       bit read (a 4,096-way select after a 64-way one); and the R-channel
+       ID lookup of mel_rd, two chained selects from the port.
+   * - Context lines held in flops
+     - The 64 cached context entries of mel_ctx (17,472 bits) are flops
+       with several wide read ports, not a RAM behind a wrapper, and
+       synthesis refuses them as a memory above its 4,096-bit limit.
+   * - Units above the size guide
+     - mel_sched_jobs, mel_fmap, mel_ctx and mel_norm each hold 690 to 850
+       lines of logic, past the 600 at which a unit is split.
    * - Tests not yet written
      - top_reset_recovery (a reset aimed between a table write and its
        record), top_migrate_starve (a migration under the full prefill
@@ -41,6 +56,3 @@ release.
        waits, except after four grants, is checked by assertions in
        mel_sched and by the completion time of migrations, not by a
        scoreboard.
-   * - mel_fmap above the size guide
-     - mel_fmap holds about 685 lines of logic after the fetch path was
-       split out; the operand stream is the next candidate to split.
