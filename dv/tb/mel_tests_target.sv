@@ -87,12 +87,19 @@ module mel_tests_target;
     tb_top.mem.clear_stats();
   endtask
 
+  // the load's time ends with the record of its last job; other work, such as a migration
+  // posted beside it, is waited for afterwards and does not count
   task automatic run_load(input job_t batch[$], input int ring, output longint unsigned cycles);
     longint unsigned start;
+    int unsigned pending;
     foreach (batch[i]) host.queue_job(batch[i], ring);
     start = tb_top.cycle;
     host.doorbell(ring);
-    host.wait_done(50_000_000);
+    do begin
+      @(posedge tb_top.clk);
+      pending = 0;
+      foreach (batch[i]) if (host.outstanding.exists(batch[i].tag)) pending++;
+    end while (pending != 0 && tb_top.cycle - start < 50_000_000);
     cycles = tb_top.cycle - start;
   endtask
 
@@ -107,6 +114,7 @@ module mel_tests_target;
     build_load(0, contexts, 0, batch);
     start_counters();
     run_load(batch, 0, cycles);
+    host.wait_done();
     host.reg_read(RegPerfCycles, perf_cycles);
     host.reg_read(RegPerfArrayBusy, busy);
     $display("prefill: %0d jobs of %0d heads and %0d tokens in %0d cycles, array busy %0d of %0d",
@@ -187,6 +195,7 @@ module mel_tests_target;
     job_t batch[$];
     longint unsigned quiet_cycles;
     longint unsigned busy_cycles;
+    longint unsigned load_end;
     int unsigned late;
     bit running;
     real loss;
@@ -211,7 +220,9 @@ module mel_tests_target;
         running = 1'b0;
       end
     join
+    load_end = tb_top.cycle;
     host.wait_done();
+    $display("reconfiguration: migrations done %0d cycles after the load", tb_top.cycle - load_end);
     loss = 100.0 * (real'(busy_cycles) - real'(quiet_cycles)) / real'(quiet_cycles);
     $display("reconfiguration: load alone %0d cycles, with commits and migrations %0d cycles",
              quiet_cycles, busy_cycles);
