@@ -1,0 +1,24 @@
+[tasks]
+bmc
+cover
+
+[options]
+bmc: mode bmc
+cover: mode cover
+depth 12
+
+[engines]
+bmc: abc bmc3
+cover: smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS --top mel_ctx_formal mel_pkg.sv mel_fifo.sv mel_ctx_fault.sv mel_ctx.sv mel_ctx_track.sv mel_ctx_formal.sv
+prep -top mel_ctx_formal
+
+[files]
+../../../rtl/mel_pkg.sv
+../../../rtl/mel_fifo.sv
+../../../rtl/mel_ctx_fault.sv
+../../../rtl/mel_ctx.sv
+mel_ctx_track.sv
+mel_ctx_formal.sv

@@ -1,0 +1,259 @@
+/* verilator lint_off UNUSEDSIGNAL */  // a monitor takes whole port structs and uses a few fields
+module mel_ctx_track
+  import mel_pkg::*;
+#(
+    parameter int unsigned JOBS = 2
+) (
+    input logic clk,
+    input logic rst_n,
+    input mel_ctrl_t ctrl,
+    input logic lookup_valid,
+    input logic lookup_ready,
+    input mel_ctx_lookup_t lookup,
+    input logic lookup_rsp_valid,
+    input mel_ctx_lookup_rsp_t lookup_rsp,
+    input logic [MEL_CSLOT_W-1:0] read_cslot,
+    input mel_ctx_fields_t read_fields,
+    input logic read_valid,
+    input logic ctxu_valid,
+    input logic ctxu_ready,
+    input mel_ctxu_t ctxu,
+    input logic ctxu_rsp_valid,
+    input mel_ctxu_rsp_t ctxu_rsp,
+    input logic unpin_valid,
+    input logic [MEL_CSLOT_W-1:0] unpin_cslot,
+    input logic rd_req_valid,
+    input logic rd_req_ready,
+    input mel_rd_req_t rd_req,
+    input logic rd_beat_valid,
+    input mel_rd_beat_t rd_beat,
+    input logic rd_done_valid,
+    input mel_rd_done_t rd_done,
+    input logic wr_req_valid,
+    input logic wr_req_ready,
+    input mel_wr_req_t wr_req,
+    input logic wr_data_valid,
+    input logic wr_data_ready,
+    input logic bevt_valid,
+    input mel_wr_bevt_t bevt,
+
+    // per job
+    output logic [JOBS-1:0] lookup_pending,
+    output logic [MEL_CTX_W-1:0] lookup_ctx[JOBS],
+    output logic [JOBS-1:0] ctxu_pending,
+    output logic [JOBS-1:0] write_out,
+    output logic [JOBS-1:0] write_data_sent,
+
+    // per line
+    output logic [MEL_CACHE_ENTRIES-1:0] line_reading,
+    output logic [MEL_CACHE_ENTRIES-1:0] line_beat_seen,
+    output logic [MEL_CACHE_ENTRIES-1:0] line_beat_err,
+    output logic [3:0] line_pins[MEL_CACHE_ENTRIES],
+
+    // facts about this cycle's events
+    output logic rd_fire,
+    output logic [MEL_CSLOT_W-1:0] rd_line,
+    output logic [MEL_CTX_W-1:0] rd_tag,
+    output logic rd_line_holds,
+    output logic [MEL_CTX_W-1:0] rd_line_tag,
+    output logic rd_write_busy,
+    output logic wr_fire,
+    output logic wr_read_busy,
+    output logic rsp_line_ok,
+    output logic [MEL_CTX_W-1:0] rsp_line_tag,
+    output logic prev_read_valid,
+    output logic [MEL_CSLOT_W-1:0] prev_read_cslot,
+    output logic [31:0] prev_select,
+    output logic prev_okay_write
+);
+
+  localparam int unsigned Lines = MEL_CACHE_ENTRIES;
+  localparam int unsigned SeqW = 4;
+
+  typedef logic [MEL_CTX_W-1:0] tag_t;
+  typedef logic [SeqW-1:0] seq_t;
+
+  function automatic tag_t tag_of(input logic [MEL_ADDR_W-1:0] addr);
+    logic [MEL_ADDR_W-1:0] offset;
+    offset = addr - ctrl.ctx_table_base;
+    return offset[6+:MEL_CTX_W];
+  endfunction
+
+  // events
+  logic lookup_fire;
+  logic ctxu_fire;
+  logic beat_ctxe;
+  logic done_ctxe;
+  logic bevt_table;
+  logic data_fire;
+  tag_t wr_tag;
+
+  assign lookup_fire = lookup_valid && lookup_ready;
+  assign ctxu_fire = ctxu_valid && ctxu_ready;
+  assign rd_fire = rd_req_valid && rd_req_ready;
+  assign rd_line = rd_req.dst_idx[MEL_CSLOT_W-1:0];
+  assign rd_tag = tag_of(rd_req.addr);
+  assign wr_fire = wr_req_valid && wr_req_ready;
+  assign wr_tag = tag_of(wr_req.addr);
+  assign data_fire = wr_data_valid && wr_data_ready;
+  assign beat_ctxe = rd_beat_valid && rd_beat.dst == MEL_RD_CTXE;
+  assign done_ctxe = rd_done_valid && rd_done.dst == MEL_RD_CTXE;
+  assign bevt_table = bevt_valid && bevt.src == MEL_WR_TABLE;
+
+  // what each line was last asked to hold
+  tag_t line_tag[Lines];
+  logic [Lines-1:0] line_holds;
+  logic [Lines-1:0] line_ok;
+
+  // table writes, by job
+  tag_t write_tag[JOBS];
+  logic [MEL_CSLOT_W-1:0] write_line[JOBS];
+  seq_t write_seq[JOBS];
+  seq_t req_count;
+  seq_t data_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_pending <= '0;
+      ctxu_pending <= '0;
+      write_out <= '0;
+      req_count <= '0;
+      data_count <= '0;
+      for (int job = 0; job < JOBS; job++) begin
+        lookup_ctx[job] <= '0;
+        write_tag[job]  <= '0;
+        write_line[job] <= '0;
+        write_seq[job]  <= '0;
+      end
+    end else begin
+      for (int job = 0; job < JOBS; job++) begin
+        if (lookup_rsp_valid && int'(lookup_rsp.job) == job) begin
+          lookup_pending[job] <= 1'b0;
+        end
+        if (lookup_fire && int'(lookup.job) == job) begin
+          lookup_pending[job] <= 1'b1;
+          lookup_ctx[job] <= lookup.ctx;
+        end
+        if (ctxu_rsp_valid && int'(ctxu_rsp.job) == job) begin
+          ctxu_pending[job] <= 1'b0;
+        end
+        if (ctxu_fire && int'(ctxu.job) == job) begin
+          ctxu_pending[job] <= 1'b1;
+          write_line[job]   <= ctxu.cslot;
+        end
+        if (bevt_table && int'(bevt.job) == job) begin
+          write_out[job] <= 1'b0;
+        end
+        if (wr_fire && int'(wr_req.job) == job) begin
+          write_out[job] <= 1'b1;
+          write_tag[job] <= wr_tag;
+          write_seq[job] <= req_count;
+        end
+      end
+      req_count  <= req_count + seq_t'(wr_fire);
+      data_count <= data_count + seq_t'(data_fire);
+    end
+  end
+
+  // data goes out in request order, so the count tells whose beat has left
+  always_comb begin
+    for (int job = 0; job < JOBS; job++) begin
+      automatic seq_t ahead = data_count - write_seq[job];
+      write_data_sent[job] = write_out[job] && ahead != '0 && int'(ahead) <= JOBS;
+    end
+  end
+
+  // line reads and pins
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_reading <= '0;
+      line_beat_seen <= '0;
+      line_beat_err <= '0;
+      line_holds <= '0;
+      line_ok <= '0;
+      for (int line = 0; line < Lines; line++) begin
+        line_tag[line]  <= '0;
+        line_pins[line] <= '0;
+      end
+    end else begin
+      for (int line = 0; line < Lines; line++) begin
+        automatic logic [3:0] pins = line_pins[line];
+
+        if (beat_ctxe && int'(rd_beat.dst_idx) == line) begin
+          line_beat_seen[line] <= 1'b1;
+          line_beat_err[line]  <= rd_beat.err;
+        end
+        if (done_ctxe && int'(rd_done.dst_idx) == line) begin
+          line_reading[line] <= 1'b0;
+          line_holds[line] <= !rd_done.err;
+          line_ok[line] <= !rd_done.err;
+        end
+        if (rd_fire && int'(rd_line) == line) begin
+          line_reading[line] <= 1'b1;
+          line_beat_seen[line] <= 1'b0;
+          line_tag[line] <= rd_tag;
+          line_holds[line] <= 1'b1;
+          if (!line_holds[line] || line_tag[line] != rd_tag) begin
+            line_ok[line] <= 1'b0;
+          end
+        end
+
+        if (lookup_rsp_valid && !lookup_rsp.err && int'(lookup_rsp.cslot) == line) begin
+          pins = pins + 1'b1;
+        end
+        if (unpin_valid && int'(unpin_cslot) == line) begin
+          pins = pins - 1'b1;
+        end
+        line_pins[line] <= pins;
+      end
+    end
+  end
+
+  // facts for this cycle
+  always_comb begin
+    rd_line_holds = line_holds[rd_line];
+    rd_line_tag   = line_tag[rd_line];
+    rd_write_busy = 1'b0;
+    for (int job = 0; job < JOBS; job++) begin
+      if (write_out[job] && (write_tag[job] == rd_tag || write_line[job] == rd_line)) begin
+        rd_write_busy = 1'b1;
+      end
+    end
+    wr_read_busy = 1'b0;
+    for (int line = 0; line < Lines; line++) begin
+      if (line_reading[line] && line_tag[line] == wr_tag) begin
+        wr_read_busy = 1'b1;
+      end
+    end
+    rsp_line_ok  = line_ok[lookup_rsp.cslot];
+    rsp_line_tag = line_tag[lookup_rsp.cslot];
+  end
+
+  // the watched line of the read port, one cycle back
+  logic okay_write_now;
+
+  always_comb begin
+    okay_write_now = 1'b0;
+    for (int job = 0; job < JOBS; job++) begin
+      if (bevt_table && !bevt.err && int'(bevt.job) == job && write_out[job] &&
+          line_holds[read_cslot] && write_tag[job] == line_tag[read_cslot]) begin
+        okay_write_now = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prev_read_valid <= 1'b0;
+      prev_read_cslot <= '0;
+      prev_select <= '0;
+      prev_okay_write <= 1'b0;
+    end else begin
+      prev_read_valid <= read_valid;
+      prev_read_cslot <= read_cslot;
+      prev_select <= read_fields.select;
+      prev_okay_write <= okay_write_now;
+    end
+  end
+
+endmodule

@@ -1,0 +1,2 @@
+-f dv/unit/common/common.f
+dv/formal/fifo/mel_fifo_sva.sv

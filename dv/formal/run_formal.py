@@ -1,0 +1,67 @@
+#!/usr/bin/env python3
+"""Run every proof under dv/formal and fail on any proof that fails or stays undecided."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent.parent
+OUT = ROOT / "build" / "formal"
+
+
+def run_proof(sby, timeout_s):
+    name = sby.stem
+    prefix = OUT / sby.parent.name / name
+    prefix.parent.mkdir(parents=True, exist_ok=True)
+    log_path = OUT / sby.parent.name / f"{name}.log"
+    start = time.monotonic()
+    with open(log_path, "w") as log:
+        try:
+            code = subprocess.run(["sby", "-f", "--prefix", str(prefix), sby.name], cwd=sby.parent,
+                                  stdout=log, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                                  timeout=timeout_s).returncode
+        except subprocess.TimeoutExpired:
+            code = None
+    seconds = time.monotonic() - start
+    text = log_path.read_text(errors="replace")
+    tasks = re.findall(r"\[([^\]]+)\] DONE \((\w+), rc=(\d+)\)", text)
+    detail = ", ".join(f"{Path(task).name.removeprefix(name + '_')} {state}" for task, state, _ in tasks)
+    if code is None:
+        return sby, "timeout", detail, seconds
+    return sby, "pass" if code == 0 and tasks else "fail", detail, seconds
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=float, default=600.0, help="limit per .sby file in seconds")
+    parser.add_argument("--only", default="", help="regular expression on proof names")
+    args = parser.parse_args()
+
+    proofs = sorted((ROOT / "dv" / "formal").rglob("*.sby"))
+    if args.only:
+        proofs = [p for p in proofs if re.search(args.only, p.stem)]
+    if not proofs:
+        sys.exit("no proofs found")
+    OUT.mkdir(parents=True, exist_ok=True)
+
+    failed = 0
+    lines = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        for sby, status, detail, seconds in pool.map(lambda p: run_proof(p, args.timeout), proofs):
+            line = f"{status.upper():8} {sby.relative_to(ROOT)}  {seconds:.0f} s  ({detail})"
+            lines.append(line)
+            print(line, flush=True)
+            failed += status != "pass"
+    (OUT / "summary.txt").write_text("\n".join(lines) + "\n")
+    print(f"{len(proofs) - failed} proofs passed, {failed} failed or undecided")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
