@@ -11,20 +11,21 @@ release.
 
    * - Item
      - Reason
-   * - Reconfiguration target missed
-     - The prefill load with a profile commit every 2,000 cycles and eight
-       context migrations takes 5.22% more cycles than the load alone,
-       against a limit of 1% (``make targets``, target_reconfig). The same
-       run with the commits and no migrations (``+migrations=0``) loses
-       nothing (-0.02%), so the loss comes from the migration copies. Where
-       the copies cost the array its time has not been found.
+   * - Migrations starve under the prefill load
+     - In the reconfiguration run (``make targets``, target_reconfig) the
+       prefill contexts lose 0.58% against the load alone, within the 1%
+       target, but the eight migrations posted during the load finish
+       99,186 cycles after it. Every page is held by a head for about
+       250,000 cycles, so a copy gets a page only where heads finish, and
+       the bounded wait of four grants gives it about two pages there. The
+       first measurement, which waited for the migrations as part of the
+       load, gave 5.22%. Finishing migrations inside such a load needs a
+       page share for copies, which the page rules do not give yet.
    * - Full design not synthesized, timed or laid out
      - ``make synth`` has not been run on mel_top, and ``make pnr`` has no
        flow yet. Only the FP32 primitives, one array cell and one readout
-       tree were synthesized and timed. Synthesis refuses the flop array of
-       the mel_ctx line fields (17,472 bits) as a memory over its
-       4,096-bit limit, and the RAM wrapper has no mapping to the ASAP7
-       macros yet.
+       tree were synthesized and timed, and the RAM wrapper has no mapping
+       to the ASAP7 macros yet.
    * - Long paths not yet timed
      - A read of the RTL found paths that have not been synthesized and may
        need a register at 333 MHz: the start choice in mel_sched, which
