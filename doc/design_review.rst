@@ -69,7 +69,7 @@ described in the consistency protocol page.
        bursts in flight are capped, the prefetch covers the backlog, and a
        copy holds one page and never the last free page while a head with
        tokens waits.
-     - target_reconfig in ``make targets``, which misses the 1% figure (known issue)
+     - target_reconfig in ``make targets`` (0.58% loss); the migrations of that run finish only after the load (known issue)
    * - R8
      - The write channel must carry about 79% in decode, so any gap between
        bursts loses the decode target.

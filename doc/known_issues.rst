@@ -57,3 +57,16 @@ release.
        waits, except after four grants, is checked by assertions in
        mel_sched and by the completion time of migrations, not by a
        scoreboard.
+   * - Coverage not in CI
+     - ``make coverage`` builds every test in Verilator and checks 90% of
+       lines and branches, but it does not pass yet. The csr, err and prof
+       unit testbenches report a failure after passing in Verilator,
+       ctx_directed fails in Verilator only, and the top-level testbench
+       takes over 20 minutes to compile there, so no top-level figure has
+       been taken. The units measured so far reach 94.2% of lines and
+       97.5% of branches. CI runs lint, tests, the elaboration check, the
+       mutants and the formal proofs, but not coverage.
+   * - Formal proofs bounded and partial
+     - The context cache is proved to 12 cycles and the write engine to 11
+       cycles, with two jobs. The FIFO is proved unbounded. mel_rd,
+       mel_prof and mel_sched have no proofs yet.
