@@ -1,9 +1,13 @@
 #!/usr/bin/env python3
-"""Apply each enabled mutant to a copy of rtl/ and run the test that must catch it."""
+"""Apply each enabled mutant to a copy of rtl/ and run the test that must catch it.
+
+A row listed in equivalent.tsv counts as equivalent only when its eqy proof passes on this run.
+"""
 
 import argparse
 import concurrent.futures
 import shutil
+import subprocess
 import sys
 from pathlib import Path
 
@@ -13,6 +17,7 @@ import run_tests  # noqa: E402
 ROOT = run_tests.ROOT
 HERE = Path(__file__).resolve().parent
 MAX_WAIVERS = 2
+MAX_SHIFT = 20
 
 
 def read_words(path):
@@ -34,6 +39,52 @@ def read_waivers(path):
     return waivers
 
 
+def read_equivalent(path):
+    proofs = {}
+    for line in read_words(path):
+        fields = [f.strip() for f in line.split("\t")]
+        if len(fields) != 3 or not all(fields):
+            sys.exit(f"{path}: expected id, reason and eqy script: {line}")
+        script = HERE / fields[2]
+        if not script.exists():
+            sys.exit(f"{path}: {fields[0]} names a missing script {fields[2]}")
+        proofs[fields[0]] = script
+    return proofs
+
+
+# The script reads the original sources from gold/ and the mutated copy from gate/.
+# Only the PASS mark counts, since the checker also exits 0 on an undecided proof.
+def run_proof(script, workdir, timeout_s):
+    folder = workdir / "eqy"
+    if folder.exists():
+        shutil.rmtree(folder)
+    folder.mkdir(parents=True)
+    (folder / "gold").symlink_to(ROOT / "rtl")
+    (folder / "gate").symlink_to((workdir / "rtl").resolve())
+    code, _ = run_tests.run_command(["eqy", "-f", "-j", "2", "-d", "proof", str(script)], folder,
+                                    folder / "eqy.log", timeout_s)
+    marks = {name for name in ("PASS", "FAIL", "UNKNOWN", "ERROR", "TIMEOUT")
+             if (folder / "proof" / name).exists()}
+    return code == 0 and marks == {"PASS"}
+
+
+# Edits above a drawn line move it. The row keeps its recorded number, and the nearest
+# line within MAX_SHIFT that still holds the old text is taken, so a line that is gone
+# or that two candidates match equally well stops the run.
+def find_line(row, lines):
+    number = int(row["line"])
+    found = [n for n in range(max(1, number - MAX_SHIFT), min(len(lines), number + MAX_SHIFT) + 1)
+             if row["old_text"] in lines[n - 1]]
+    if not found:
+        sys.exit(f"{row['id']}: no line near {row['file']}:{number} holds: {row['old_text']}")
+    found.sort(key=lambda n: abs(n - number))
+    if len(found) > 1 and abs(found[0] - number) == abs(found[1] - number):
+        sys.exit(f"{row['id']}: lines {found[0]} and {found[1]} of {row['file']} both hold the old text")
+    if found[0] != number:
+        print(f"{row['id']}: {row['file']}:{number} has moved to line {found[0]}")
+    return found[0]
+
+
 def make_copy(row, out):
     workdir = out / row["id"]
     copy = workdir / "rtl"
@@ -44,9 +95,7 @@ def make_copy(row, out):
     shutil.copytree(ROOT / "rtl", copy)
     target = copy / Path(row["file"]).relative_to("rtl")
     lines = target.read_text().split("\n")
-    number = int(row["line"])
-    if row["old_text"] not in lines[number - 1]:
-        sys.exit(f"{row['id']}: {row['file']}:{number} does not hold: {row['old_text']}")
+    number = find_line(row, lines)
     lines[number - 1] = lines[number - 1].replace(row["old_text"], row["new_text"], 1)
     target.write_text("\n".join(lines))
     return workdir
@@ -61,11 +110,18 @@ def main():
     parser.add_argument("--table", default=str(HERE / "mutants.tsv"))
     parser.add_argument("--enabled", default=str(HERE / "enabled_units"))
     parser.add_argument("--waivers", default=str(HERE / "waivers.tsv"))
+    parser.add_argument("--equivalent", default=str(HERE / "equivalent.tsv"))
+    parser.add_argument("--proof-timeout", type=float, default=300.0)
     parser.add_argument("--out", default=str(ROOT / "build" / "mutants"))
     args = parser.parse_args()
 
     enabled = set(read_words(Path(args.enabled)))
     waivers = read_waivers(Path(args.waivers))
+    proofs = read_equivalent(Path(args.equivalent))
+    both = sorted(set(waivers) & set(proofs))
+    if both:
+        print("rows both waived and listed as equivalent: " + " ".join(both))
+        return 1
     table = Path(args.table)
     rows = []
     if table.exists():
@@ -96,24 +152,33 @@ def main():
 
         def run_one(row):
             workdir = make_copy(row, out)
-            return row, run_tests.run_test(tests[row["test"]], args, workdir)
+            result = run_tests.run_test(tests[row["test"]], args, workdir)
+            proved = None
+            if row["id"] in proofs:
+                proved = run_proof(proofs[row["id"]], workdir, args.proof_timeout)
+            return row, result, proved
 
         results = list(pool.map(run_one, rows))
 
     words = {"fail": "killed", "pass": "survived", "nobuild": "no-build", "timeout": "timeout"}
     counts = {}
     unwaived = 0
-    for row, result in results:
+    for row, result, proved in results:
         outcome = words[result.status]
+        if proved is not None and outcome == "killed":
+            outcome = "contradicted"
+        elif proved is not None and outcome == "survived":
+            outcome = "equivalent" if proved else "unproved"
         counts[outcome] = counts.get(outcome, 0) + 1
         note = ""
-        if outcome != "killed":
+        if outcome not in ("killed", "equivalent"):
             if row["id"] in waivers:
                 note = f"  waived: {waivers[row['id']]}"
             else:
                 unwaived += 1
-        print(f"{row['id']:5} {outcome:9} {row['file']}:{row['line']}  {row['test']}{note}")
-    summary = ", ".join(f"{counts.get(k, 0)} {k}" for k in ("killed", "survived", "no-build", "timeout"))
+        print(f"{row['id']:5} {outcome:12} {row['file']}:{row['line']}  {row['test']}{note}")
+    kinds = ("killed", "equivalent", "survived", "unproved", "contradicted", "no-build", "timeout")
+    summary = ", ".join(f"{counts.get(k, 0)} {k}" for k in kinds)
     print(f"mutants: {summary}, {unwaived} not waived")
     return 1 if unwaived else 0
 

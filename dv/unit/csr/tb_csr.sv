@@ -781,6 +781,25 @@ module tb_csr;
     end
   endtask
 
+  // equal weights and every ring busy, so the rings take turns in ring order
+  task automatic test_wrr_order();
+    do_reset();
+    wait_cycles(2);
+    for (int n = 0; n < Rings; n++) setup_ring(n, 8, 12, 8'd1);
+    for (int n = 0; n < Rings; n++) doorbell(n, 200);
+    wr(RegCtrl, 1);
+    while (fetches.size() < 160) begin
+      wait_cycles(50);
+      for (int n = 0; n < Rings; n++) host_poll(n);
+    end
+    wr(RegCtrl, 0);
+    for (int i = 1; i < 160; i++) begin
+      if (fetches[i].sq != (fetches[i-1].sq + 1) % Rings)
+        fail($sformatf("fetch %0d from ring %0d follows ring %0d", i, fetches[i].sq, fetches[i-1].sq
+             ));
+    end
+  endtask
+
   // random traffic with descriptor and record errors, restarts, commands and credits
   task automatic test_traffic(input bit with_reset);
     bit [31:0] data;
@@ -985,6 +1004,7 @@ module tb_csr;
     case (test_name)
       "regs": test_regs();
       "wrr": test_wrr();
+      "wrr_order": test_wrr_order();
       "traffic": test_traffic(1'b0);
       "reset": test_traffic(1'b1);
       "cmdq": test_cmdq();

@@ -46,6 +46,7 @@ module tb_rd;
   int r_gap_pct;
   int max_latency;
   int client_rate_pct[Clients];
+  bit serial;
 
   // clock, reset, watchdog
   logic clk = 1'b0;
@@ -233,6 +234,7 @@ module tb_rd;
       end
     endcase
     if (mode == "throughput") beats = 1;
+    if (mode == "serial") beats = 1 + rand_below(4);
     offset = rand_below(1024 - beats + 1);
     for (int b = 0; b < beats; b++) begin
       if (slot_map.exists(slot_key(dst, idx, offset + b))) return 1'b0;
@@ -297,9 +299,21 @@ module tb_rd;
       r_gap_pct = 0;
       max_latency = 150;
       client_rate_pct = '{0, 0, 100, 5};
+    end else if (mode == "serial") begin
+      // each request completes before the next, so every one after the first
+      // 32 reuses a freed request index
+      run_cycles = 8000;
+      inject_errors = 1'b0;
+      do_resets = 1'b0;
+      do_quiesce = 1'b0;
+      ar_stall_pct = 0;
+      r_gap_pct = 0;
+      max_latency = 8;
+      client_rate_pct = '{50, 50, 50, 50};
     end
-    ctrl  = '0;
-    fatal = 1'b0;
+    serial = mode == "serial";
+    ctrl   = '0;
+    fatal  = 1'b0;
     clear_model();
     #1 rst_n = 1'b0;
     repeat (3) @(posedge clk);
@@ -345,6 +359,9 @@ module tb_rd;
         kick_held = 1'b1;
       end
     end else begin
+      int open_total;
+      open_total = 0;
+      for (int c = 0; c < Clients; c++) open_total += client_outstanding[c] + int'(req_valid[c]);
       kick_held = 1'b0;
       for (int c = 0; c < Clients; c++) begin
         if (req_valid[c] && s_req_ready[c]) begin
@@ -357,14 +374,16 @@ module tb_rd;
         end
         if (!(req_valid[c] && !s_req_ready[c])) begin
           bit want;
-          want = generating && client_outstanding[c] < 12 && chance(client_rate_pct[c]);
+          want = generating && client_outstanding[c] < 12 && chance(client_rate_pct[c]) &&
+              !(serial && open_total != 0);
           if (want) begin
             mel_rd_req_t made;
-            int serial;
-            if (make_request(c, made, serial)) begin
+            int made_serial;
+            if (make_request(c, made, made_serial)) begin
               req[c] <= made;
               req_valid[c] <= 1'b1;
-              drive_serial[c] = serial;
+              drive_serial[c] = made_serial;
+              open_total++;
             end else begin
               req_valid[c] <= 1'b0;
             end

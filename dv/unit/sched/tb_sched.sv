@@ -507,6 +507,10 @@ module tb_sched;
 
   // knobs
   int rate_ready = 100;
+  int stop_sub = -1;
+  int stop_phase = 0;
+  int stop_page = 0;
+  int stop_count = 0;
   int fill_lat = 40;
   int spill_lat = 30;
   int rec_lat = 10;
@@ -892,6 +896,13 @@ module tb_sched;
         page_copy[p] = 1;
         page_sub[p]  = s;
         page_head[p] = h;
+        if (s == stop_sub && stop_phase == 3)
+          fail("copy started after the migration's write error");
+        if (s == stop_sub && stop_phase == 0) begin
+          ctrl.quiesce <= 1'b1;
+          stop_page  = p;
+          stop_phase = 1;
+        end
       end else if (subs[s].is_cmd && !page_copy[p]) begin
         fail("z fill for a command ahead of its state fill");
       end
@@ -1013,11 +1024,25 @@ module tb_sched;
     rec_done_valid <= 1'b0;
     sbuf_spill_done_valid <= 1'b0;
     norm_spill_done_valid <= 1'b0;
+    // The write error of the first copy is held back and reaches the design in the
+    // cycle that quiesce ends, after that copy has left its page.
+    if (stop_phase == 1 && !page_used[stop_page]) begin
+      stop_phase = 2;
+      stop_count = 0;
+    end else if (stop_phase == 2 && ++stop_count == 12) begin
+      ctrl.quiesce <= 1'b0;
+      stop_phase = 3;
+    end
+
     foreach (events[i]) begin
       event_t e;
       bit taken;
       e = events[i];
       taken = 0;
+      if (e.kind == EvWriteB && stop_phase inside {1, 2} && entry_sub[e.a] == stop_sub) begin
+        keep.push_back(e);
+        continue;
+      end
       if (e.due <= cycle) begin
         unique case (e.kind)
           EvDescBeat:
@@ -1311,6 +1336,13 @@ module tb_sched;
       subs[s].cmd.new_areas = 1'b1;
       subs[s].cmd.area_a = 64'h50_0000_0000;
       subs[s].cmd.area_b = 64'h60_0000_0000;
+    end else if (test_name == "migrate_stop") begin
+      // a copy write fails while the next copy waits for quiesce to end
+      ref_ctx[8].head_count = 4;
+      sync_table();
+      stop_sub = add_migrate(8, 1);
+      subs[stop_sub].wr_err = 1;
+      void'(add_job(0, 8, 0, 0, 4, 2));
     end else if (test_name == "migrate_load") begin
       rate_ready = 95;
       fill_lat = 1200;

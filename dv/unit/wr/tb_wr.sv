@@ -559,7 +559,7 @@ module tb_wr;
         if (job_busy[j] !== (job_model[j] != 0))
           fail($sformatf("job_busy[%0d] %b with %0d bursts open", j, job_busy[j], job_model[j]));
       end
-      if (job_busy[31:Jobs] != '0) fail("job_busy past the build");
+      if (job_busy[31:Jobs] !== '0) fail("job_busy past the build");
       if (idle !== (open_bursts == 0))
         fail($sformatf("idle %b with %0d bursts open", idle, open_bursts));
       if (progress !== ((b_valid && b_ready) || (w_valid && w_ready)))
