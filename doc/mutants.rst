@@ -1,7 +1,7 @@
 Mutants
 =======
 
-The table is printed by ``dv/mutants/draw.py --rst`` from ``dv/mutants/mutants.tsv``. ``make mutants`` applies each row to a copy of the RTL and runs the named test, and a row counts as caught only when that test fails, a build error or a wall-clock time-out never does. Rows M02, M10 and M11 are proved equivalent by the eqy scripts in ``dv/mutants/eqy`` (M02 at 16 jobs only), and rows M07 and M22 are waived, with the reasons kept in ``dv/mutants/equivalent.tsv`` and ``dv/mutants/waivers.tsv``. The last run caught 25 rows, proved 3 and waived 2.
+The table is printed by ``dv/mutants/draw.py --rst`` from ``dv/mutants/mutants.tsv``. ``make mutants`` applies each row to a copy of the RTL and runs the named test. A row counts as caught only when that test fails, and a build error or a wall-clock time-out never counts. Rows M02, M10 and M11 are proved equivalent by the eqy scripts in ``dv/mutants/eqy`` (M02 at 16 jobs only), and rows M07 and M22 are waived, with the reasons kept in ``dv/mutants/equivalent.tsv`` and ``dv/mutants/waivers.tsv``. The last run caught 25 rows, proved 3 and waived 2.
 
 Every row below is a fault planted on purpose in a copy of the RTL, to show that the
 named test fails when that line is wrong. None of them is a change to the design.
