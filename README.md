@@ -74,11 +74,11 @@ in [doc/interface.rst](doc/interface.rst). The units are described in
 
 ## Using it
 
-`make test` runs the unit and top-level tests, which is what CI runs through
-`.ci/run` together with `make lint`, `make elab` and `make mutants`. Other
-targets are `make targets` (the performance measurements, about ten minutes),
-`make model` (the protocol models), `make formal`, `make coverage`,
-`make synth` and `make synth-unit TOP=module`. The tools behind each target,
+`make test` runs the unit and top-level tests. CI runs `.ci/run`, which calls
+`make lint`, `make elab`, `make mutants`, `make formal` and then `make test`.
+Other targets are `make targets` (the performance measurements, about ten
+minutes), `make model` (the protocol models), `make coverage`, `make synth`
+and `make synth-unit TOP=module`. The tools behind each target,
 and their versions, are listed in [tools/README.rst](tools/README.rst).
 
 ## Measured results
