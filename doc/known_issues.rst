@@ -70,3 +70,18 @@ release.
      - The context cache is proved to 12 cycles and the write engine to 11
        cycles, with two jobs. The FIFO is proved unbounded. mel_rd,
        mel_prof and mel_sched have no proofs yet.
+   * - Assertions that restate their logic
+     - Some mel_sched assertions (pass start and spill strobes against the
+       receivers' ready, one page grant per cycle, profile acquire on a
+       committed slot) check a condition that the logic beside them already
+       forces, so they can fail only after that logic changes.
+   * - INVALIDATE takes a pin
+     - INVALIDATE of one context pins its line while it runs, as the
+       consistency protocol page states. The ALL form takes no pin.
+   * - Burst split written twice
+     - mel_rd and mel_wr each carry their own 4 KiB burst split, which one
+       shared block could serve.
+   * - Coverage testbenches in Verilator
+     - The csr, err and prof unit testbenches print a failure after passing
+       when run in Verilator, because the code after ``$finish`` still runs
+       there.
