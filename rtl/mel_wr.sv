@@ -329,7 +329,7 @@ module mel_wr
     end
   end
 
-  assign w_take = wq_valid && wout_push_ready && |(data_valid & data_ready);
+  assign w_take = |(data_valid & data_ready);
   assign w_last = w_count == wq_head.len;
   assign wq_pop = w_take && w_last;
   assign w_beat = '{data: w_source.data, strb: w_source.strb, last: w_last};
