@@ -305,14 +305,16 @@ package mel_pkg;
     MEL_RD_CTXE  = 3'd1,
     MEL_RD_STATE = 3'd2,
     MEL_RD_ZNORM = 3'd3,
-    MEL_RD_TOKEN = 3'd4
+    MEL_RD_TOKEN = 3'd4,
+    MEL_RD_COPY  = 3'd5
   } mel_rd_dst_e;
 
-  localparam int unsigned MEL_RD_CLIENTS = 4;
+  localparam int unsigned MEL_RD_CLIENTS = 5;
   localparam int unsigned MEL_RDC_DESC = 0;
   localparam int unsigned MEL_RDC_CTXE = 1;
   localparam int unsigned MEL_RDC_FILL = 2;
   localparam int unsigned MEL_RDC_TOKEN = 3;
+  localparam int unsigned MEL_RDC_COPY = 4;
 
   typedef struct packed {
     logic [MEL_ADDR_W-1:0]   addr;
@@ -346,10 +348,11 @@ package mel_pkg;
     MEL_WR_ZSPILL = 3'd1,
     MEL_WR_OUT    = 3'd2,
     MEL_WR_TABLE  = 3'd3,
-    MEL_WR_REC    = 3'd4
+    MEL_WR_REC    = 3'd4,
+    MEL_WR_COPY   = 3'd5
   } mel_wr_src_e;
 
-  localparam int unsigned MEL_WR_CLIENTS = 5;
+  localparam int unsigned MEL_WR_CLIENTS = 6;
 
   typedef struct packed {
     logic [MEL_ADDR_W-1:0]  addr;

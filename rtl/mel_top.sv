@@ -98,10 +98,12 @@ module mel_top
 
   // write engine
   logic [MEL_WR_CLIENTS-1:0] wr_req_valid;
+  /* verilator lint_off UNUSEDSIGNAL */  // the copy client has no driver yet
   logic [MEL_WR_CLIENTS-1:0] wr_req_ready;
   mel_wr_req_t wr_req[MEL_WR_CLIENTS];
   logic [MEL_WR_CLIENTS-1:0] wr_data_valid;
   logic [MEL_WR_CLIENTS-1:0] wr_data_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   mel_wr_data_t wr_data[MEL_WR_CLIENTS];
   logic bevt_valid;
   mel_wr_bevt_t bevt;
@@ -614,6 +616,14 @@ module mel_top
       .spill_done_valid(norm_spill_done_valid),
       .spill_done_page (norm_spill_done_page)
   );
+
+  // copy clients, idle until the copy engine drives them
+  assign rd_req_valid[MEL_RDC_COPY]  = 1'b0;
+  assign rd_req[MEL_RDC_COPY]        = '0;
+  assign wr_req_valid[MEL_WR_COPY]   = 1'b0;
+  assign wr_req[MEL_WR_COPY]         = '0;
+  assign wr_data_valid[MEL_WR_COPY]  = 1'b0;
+  assign wr_data[MEL_WR_COPY]        = '0;
 
   // errors, records and watchdog
   mel_err #(

@@ -107,7 +107,9 @@ module mel_wr
   split_t split[Clients];
   burst_beats_t split_beats[Clients];
   logic [Clients-1:0] split_last;
+  /* verilator lint_off UNUSEDSIGNAL */  // the copy client has no grant yet
   logic [Clients-1:0] issue_want;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [Clients-1:0] issue_grant;
   logic [2:0] bulk_last;
   logic issue_fire;
