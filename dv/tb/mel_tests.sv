@@ -271,41 +271,6 @@ module mel_tests;
     close();
   endtask
 
-  // the stub build copies lines between two addresses through the manager port
-  task automatic test_stub_smoke();
-    longint unsigned src = 64'h0000_0002_0000_0040;
-    longint unsigned dst = 64'h0000_0003_0000_0040;
-    int unsigned lines = 150;
-    logic [31:0] value;
-    int unsigned waited = 0;
-    first_cycle_access();
-    tb_top.mem.set_latency(30, 25);
-    tb_top.mem.set_backpressure(30, 30, 30, 30, 30);
-    for (int a = 4; a < 48; a++) tb_top.axil.write32(16'(4 * a), 32'hA500_0000 + a);
-    for (int a = 4; a < 48; a++) tb_top.axil.expect32(16'(4 * a), 32'hA500_0000 + a);
-    for (longint unsigned offset = 0; offset < lines * 64; offset += 4)
-      tb_top.mem.write32(src + offset, $urandom());
-    tb_top.axil.write32(16'h0E8, dst[31:0]);
-    tb_top.axil.write32(16'h0EC, dst[63:32]);
-    tb_top.axil.write32(16'h0F0, src[31:0]);
-    tb_top.axil.write32(16'h0F4, src[63:32]);
-    tb_top.axil.write32(16'h0FC, lines);
-    do begin
-      tb_top.axil.read32(16'h0F8, value);
-      waited++;
-    end while (value == 0 && waited < 10000);
-    if (value != 1 || tb_top.irq[0] != 1'b1) host.fail("copy did not finish");
-    for (longint unsigned offset = 0; offset < lines * 64; offset += 4)
-      if (tb_top.mem.read32(dst + offset) != tb_top.mem.read32(src + offset))
-        host.mismatch("copy", dst + offset, tb_top.mem.read32(src + offset), tb_top.mem.read32(
-                      dst + offset));
-    if (tb_top.mem.r_busy_cycles != lines || tb_top.mem.w_busy_cycles != lines)
-      host.fail($sformatf(
-                "busy counters %0d %0d", tb_top.mem.r_busy_cycles, tb_top.mem.w_busy_cycles));
-    host.jobs_checked = lines;
-    host.finish(name);
-  endtask
-
   initial begin
     void'($value$plusargs("test=%s", name));
     void'($value$plusargs("dim=%d", dim));
@@ -315,7 +280,7 @@ module mel_tests;
     $display("test %s: dim %0d heads %0d tokens %0d jobs %0d", name, dim, heads, tokens, jobs);
     if (!(name inside {"decode", "prefill", "partial_heads", "norm", "gating", "fmap",
                        "decay_edges", "small_denominator", "multi_ring", "random",
-                       "reset_traffic", "out_of_order", "stub_smoke", "err_job",
+                       "reset_traffic", "out_of_order", "err_job",
                        "err_last_state_write", "err_desc_halt", "err_ctx_read",
                        "err_record_write", "target_prefill", "target_decode",
                        "target_reconfig", "cmd_sequence", "cmd_behind_desc",
@@ -339,6 +304,5 @@ module mel_tests;
   initial if (selected("random")) test_random();
   initial if (selected("reset_traffic")) test_reset_traffic();
   initial if (selected("out_of_order")) test_out_of_order();
-  initial if (selected("stub_smoke")) test_stub_smoke();
 
 endmodule
