@@ -9,3 +9,4 @@ dv/tb/mel_tests_err.sv
 dv/tb/mel_tests_target.sv
 dv/tb/mel_tests_cmd.sv
 dv/tb/tb_top.sv
+dv/tb/mel_tests_case.sv
