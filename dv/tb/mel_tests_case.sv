@@ -129,7 +129,7 @@ module mel_tests_case;
     host.contexts[ctx].area_b = host.alloc(AreaBytes, 4096);
   endtask
 
-  // the job admitted while a commit is pending, the two holders and the queued commit behind them
+  // queued commit behind a held bank
   task automatic test_commit_held_queued();
     job_t job;
     int unsigned holder[2];
@@ -157,7 +157,7 @@ module mel_tests_case;
     while (tb_top.mon.desc_fetched[0] < 2) @(posedge tb_top.clk);
     repeat (300) @(posedge tb_top.clk);
 
-    // version 1 becomes the old buffer held by both jobs
+    // version 1 becomes the old buffer
     host.profile_commit(0, host.param0(dim128, FmapRelu, GateScalar, 1'b1), Eps);
     expect_prof("commit with a free old buffer", 0, 2, 1'b0, 0, 2);
     host.profile_commit(0, host.param0(dim128, FmapElu1, GateVector, 1'b1), Eps);
@@ -203,7 +203,7 @@ module mel_tests_case;
     host.wait_tag(holder[0]);
     expect_version(holder[0], 1);
 
-    // the superseded parameters are never seen, the model holds the last commit as version 3
+    // later jobs on version 3
     for (int c = 0; c < 4; c++) begin
       job = host.make_job(c, 0, 0, 1, 3);
       host.submit(job, 0);
@@ -213,7 +213,7 @@ module mel_tests_case;
     tests.close();
   endtask
 
-  // RESET posted while the table read of a cold context is held back behind its queued jobs
+  // RESET against a cold fill
   task automatic test_reset_race_fill();
     job_t job;
     int unsigned aborted[2];
@@ -248,7 +248,7 @@ module mel_tests_case;
     foreach (aborted[j]) expect_after(reset_tag, aborted[j]);
     expect_after(later, reset_tag);
 
-    // the same race with the fill returning around the time the RESET is admitted
+    // fill returning near the RESET
     foreach (delays[i]) begin
       int c = 1 + i;
       int unsigned aborts = host.jobs_aborted;
@@ -267,7 +267,7 @@ module mel_tests_case;
     tests.close();
   endtask
 
-  // SLVERR on the last state line of head 31 while three other contexts keep running
+  // SLVERR on the last state write
   task automatic test_slverr_last_state_write();
     job_t job;
     job_t again;
@@ -300,7 +300,7 @@ module mel_tests_case;
                           entry[223:216]));
     host.clear_injected();
 
-    // the rerun starts from the old area, so its states and outputs match only if that area held
+    // rerun from the old area
     host.post_cmd(CmdResume, 0, 0);
     host.wait_done();
     again = job;
@@ -309,7 +309,7 @@ module mel_tests_case;
     tests.close();
   endtask
 
-  // decay inputs that give a of exactly 0 and exactly 1
+  // decays of exactly 0 and 1
   task automatic test_decay_edges();
     bit [15:0] edge_values[4] = '{16'hFF80, 16'h8000, 16'h0000, 16'hC348};
     job_t zero_jobs[$];
@@ -327,7 +327,7 @@ module mel_tests_case;
       int unsigned dim = d ? 128 : 64;
       int base = 4 * d;
 
-      // every edge value on the early tokens, a = 0 throughout the last one
+      // edge values, a = 0 last
       for (int s = 0; s < 2; s++) begin
         job_t job;
         host.ctx_create(base + s, heads, d, 0, '0);
@@ -345,7 +345,7 @@ module mel_tests_case;
         zero_jobs.push_back(job);
       end
 
-      // g of +0 and -0 under vector gating against the same job with no gating
+      // signed zero g beside no gating
       host.ctx_create(base + 2, heads, d, 0, '0);
       host.ctx_create(base + 3, heads, d, 0, '0, 1'b0);
       for (int h = 0; h < heads; h++) begin
@@ -376,7 +376,7 @@ module mel_tests_case;
       host.submit(one_jobs[1], 0);
       host.wait_done();
 
-      // a = 1 must match no gating bit for bit
+      // a = 1 against no gating
       for (int h = 0; h < heads; h++) begin
         longint unsigned gated = head_area(base + 2, h);
         longint unsigned plain = head_area(base + 3, h);
@@ -398,7 +398,7 @@ module mel_tests_case;
       end
     end
 
-    // a = 0 on the last token leaves S = phi(k) v^T and z = phi(k) of that token alone
+    // a = 0 on the last token
     foreach (zero_jobs[n]) begin
       job_t job = zero_jobs[n];
       int unsigned dim = host.contexts[job.ctx].dim128 ? 128 : 64;
@@ -426,7 +426,7 @@ module mel_tests_case;
     tests.close();
   endtask
 
-  // sums of q z at, below and just above -eps, and a zero epsilon
+  // denominators at and below epsilon
   task automatic test_small_denominator();
     tests.bring_up(1);
     for (int d = 0; d < 2; d++) begin
@@ -457,7 +457,7 @@ module mel_tests_case;
     tests.close();
   endtask
 
-  // output write spans of each job, to show jobs of both dimensions computing at once
+  // output write spans
   job_t spans_jobs[$];
   longint unsigned span_first[$];
   longint unsigned span_last[$];
@@ -495,7 +495,7 @@ module mel_tests_case;
     for (int n = 0; n < 2; n++) host.doorbell(n);
     host.wait_done();
 
-    // the largest count of jobs of each dimension writing outputs at one time
+    // jobs of each dimension at once
     foreach (spans_jobs[n]) begin
       int count[2] = '{0, 0};
       foreach (spans_jobs[m])
@@ -510,7 +510,7 @@ module mel_tests_case;
     tests.close();
   endtask
 
-  // table writes by ID, so that the acknowledgement of one can be told on the B channel
+  // table writes by ID
   longint unsigned aw_open[16][$];
   bit aim_armed = 1'b0;
   int unsigned aim_left = 0;
@@ -613,7 +613,7 @@ module mel_tests_case;
     end
     host.wait_done();
 
-    // one commit per job, so no job was applied twice or lost
+    // one commit per job
     for (int c = 0; c < 4; c++) begin
       int unsigned count = tb_top.mem.read32(entry_addr(c) + 32);
       int unsigned tag = tb_top.mem.read32(entry_addr(c) + 28);
@@ -630,7 +630,7 @@ module mel_tests_case;
     tests.close();
   endtask
 
-  // a failed job whose FAULTED table write also fails
+  // failed FAULTED write
   task automatic test_fault_write_error();
     job_t job;
     bit [511:0] old_entry;
@@ -642,7 +642,7 @@ module mel_tests_case;
     host.inject_read_error(host.contexts[0].area_a + HeadBytes + 5 * 64, 64, RespSlvErr);
     host.inject_write_error(entry_addr(0), 64, RespSlvErr);
 
-    // memory keeps the old entry, the model keeps the FAULTED entry the engine holds
+    // memory keeps the old entry while the model keeps the FAULTED one the engine holds
     tests.run_job(1, 0, 0, 2, 2, 1);
     job = host.make_job(0, 0, 0, 2, 4);
     job.skip_entry = 1'b1;
@@ -657,7 +657,7 @@ module mel_tests_case;
     host.submit(job, 0);
     host.wait_done();
 
-    // INVALIDATE rereads the old ACTIVE entry, and only the fault bit still blocks the context
+    // INVALIDATE rereads the old ACTIVE entry, so only the fault bit blocks the context
     host.post_cmd(CmdInvalidate, 0, 0);
     host.outstanding[host.last_tag()].expect_code = 0;
     host.wait_done();
@@ -682,7 +682,7 @@ module mel_tests_case;
     tests.close();
   endtask
 
-  // the prefill load of the target run at d = 64, printed only
+  // d = 64 prefill load
   task automatic test_prefill_d64();
     job_t batch[$];
     longint unsigned cycles;
@@ -705,7 +705,7 @@ module mel_tests_case;
     tests.close();
   endtask
 
-  // inputs drawn as in the NumPy accuracy check, decays in [0.9, 1)
+  // NumPy check inputs
   function automatic bit [15:0] bf16_of(input real x);
     bit [63:0] bits = $realtobits(x);
     int exponent = int'(bits[62:52]) - 1023 + 127;
