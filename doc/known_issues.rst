@@ -46,12 +46,9 @@ release.
      - mel_sched_jobs, mel_fmap, mel_ctx and mel_norm each hold 690 to 850
        lines of logic, past the 600 at which a unit is split.
    * - Tests not yet written
-     - top_reset_recovery (a reset aimed between a table write and its
-       record), top_migrate_starve (a migration under the full prefill
-       load at the top level), top_fault_write_error (a failed FAULTED
-       write at the top level), and the array busy figure of a d = 64
-       prefill. The first three cases are covered by the protocol model
-       and by unit tests of mel_sched and mel_ctx.
+     - top_migrate_starve (a migration under the full prefill load at the
+       top level). The case is covered by the protocol model and by unit
+       tests of mel_sched and mel_ctx.
    * - Migration page rule checked by assertion only
      - That a copy never takes the last free page while a head with tokens
        waits, except after four grants, is checked by assertions in

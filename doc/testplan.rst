@@ -42,11 +42,17 @@ does not fire. Errors are injected on the named transaction only.
        register access and a doorbell in the first cycle after each reset.
      - The table selects only fully written areas. No response of the
        earlier traffic is counted after reset.
-   * - top_reset_recovery (not yet written)
-     - A joint reset between the OKAY of a job's table write and its
-       record write. The testbench resubmits the jobs after each context's
-       last committed host tag.
-     - No token is applied twice, and the final states match the model.
+   * - top_reset_recovery
+     - Twelve jobs of four contexts on one ring. A joint reset is asserted
+       half a cycle after the OKAY of the third to sixth table write seen
+       on the B channel, before the job's record can be written. Records
+       are read from memory behind their acknowledgements, so no register
+       access is open at the reset. The testbench then resubmits the jobs
+       after each context's last committed host tag.
+     - The aimed job is committed in the table and has no record. Jobs up
+       to each committed tag and the resubmitted jobs match the model, and
+       each context ends with one commit per job and the host tag of its
+       last job, so no token is applied twice.
    * - profile_supersede
      - A commit, then two more commits to the same slot while a long job
        holds the old buffer.
@@ -93,11 +99,68 @@ does not fire. Errors are injected on the named transaction only.
        the error, then RESUME and a resubmission.
      - The third job completes with CTX_FAULTED, and after RESUME the
        resubmitted jobs commit with consecutive host tags.
-   * - top_fault_write_error (not yet written)
-     - A job whose state read gets SLVERR and whose FAULTED write gets
-       SLVERR, then INVALIDATE of the context and a later job.
-     - The later job completes with CTX_FAULTED and the table keeps the old
-       selects.
+   * - top_fault_write_error
+     - A job whose state read gets SLVERR and whose FAULTED table write
+       also gets SLVERR, beside traffic of another context. Then a job,
+       INVALIDATE of the context, two more jobs, RESUME and a last job.
+     - The failed job's record carries STATE_READ and the entry in memory
+       is unchanged. Every job before the RESUME completes with
+       CTX_FAULTED, including those after the INVALIDATE has reread the
+       ACTIVE entry. The RESUME writes the old entry back unchanged, and
+       the last job and the other context match the model.
+   * - top_commit_held_queued
+     - Two jobs of different lengths hold version 1 of slot 0. Three
+       commits follow: the first becomes current at once, the second waits
+       on the held buffer and the third supersedes it. A job is admitted
+       while the commit is pending.
+     - PROF_STATUS after each step (version, PENDING, superseded count and
+       old reference count). The holders report version 1, the admitted
+       job version 2 and later jobs version 3 with the third commit's
+       parameters. Version 3 is current within 32 cycles of the
+       acknowledgement of the last holder's record, bounded above by the
+       return of the first status read that shows it.
+   * - top_reset_race_fill
+     - Two jobs of a cold context are queued while its table read is held
+       back 2,000 cycles, and RESET with new areas is posted once the read
+       is issued. The race is repeated on four more contexts with the read
+       held 30 to 600 cycles.
+     - The queued jobs complete with ABORTED ahead of the RESET record,
+       the next job runs from FRESH heads in the new areas, and the monitor
+       sees no read and write of the entry outstanding together.
+   * - top_slverr_last_state_write_32
+     - SLVERR on the last state line of head 31 in the target area of a
+       32-head job at d = 128, while three contexts on the other ring keep
+       submitting. Then RESUME and the same job again.
+     - The record carries STATE_WRITE, the selects and FRESH bits in memory
+       are unchanged and the entry is FAULTED with the code. The other
+       contexts match the model, and the rerun matches it bit for bit,
+       which holds only if the old area is still current.
+   * - top_decay_edges
+     - At d = 64 and 128, vector and scalar gating with log-decays of -inf,
+       -0, +0 and -200, the last token with a = 0 throughout. A job with g
+       of +0 and -0 under vector gating beside the same job and start
+       state under a profile without gating.
+     - States, outputs and records match the model. After the last token
+       each state equals phi(k) v^T and z equals phi(k) of that token,
+       computed from the model's FP32 operations. The a = 1 job matches the
+       ungated job bit for bit.
+   * - top_small_denominator
+     - One-token jobs on fresh contexts with the identity map at d = 64 and
+       128: q = -k, q = 0, and q = -k and q = +k scaled by 2^-20, with
+       epsilon 1e-3, then q = 0 and q = -k with epsilon 0.
+     - Outputs, states and records, NONFINITE included, match the model.
+   * - top_interleave_d64_d128
+     - Four contexts of each head dimension on two rings, two jobs each of
+       24 to 52 tokens under four profiles, queued before the doorbells.
+     - States and outputs match the model, and output writes of at least
+       two jobs of each dimension are in progress at one time.
+   * - top_long_2048
+     - One 2,048-token job in each configuration of the NumPy accuracy
+       check (d = 64 vector gating normalized, d = 64 scalar gating
+       unnormalized, d = 128 vector gating normalized and rounded toward
+       zero), with inputs drawn the same way and decays in [0.9, 1).
+     - States, ``z`` and every output match the model bit for bit, so the
+       model's NumPy accuracy figure holds for the block.
    * - invalidate_evict (70 contexts)
      - Jobs of 70 different contexts fetched back to back, so that mel_ctx
        sees a miss in consecutive cycles and must evict.
@@ -123,6 +186,8 @@ Target runs
      - 64 contexts of 32 heads in one-token jobs.
      - R channel busy at least 80%, reported beside the W channel busy and
        the WREADY backpressure.
-   * - d = 64 prefill run (not yet written)
+   * - target_prefill_d64
      - The prefill load at d = 64.
-     - Array busy reported.
+     - Array busy is printed for information, because the 85% target is
+       set for d = 128 (97.12% measured). The sampled context matches the
+       model.

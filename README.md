@@ -86,9 +86,11 @@ and their versions, are listed in [tools/README.rst](tools/README.rst).
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Prefill array busy (8 contexts of 8 heads, 512 tokens, d = 128, 150-cycle latency) | at least 85% | 98.15% | `make targets` (target_prefill) |
+| Prefill array busy, the same load at d = 64 | none, for information | 97.12% | `make targets` (target_prefill_d64) |
 | Decode R channel busy (64 contexts of 32 heads, one-token jobs) | at least 80% | 99.85% (W 98.99%, no WREADY backpressure) | `make targets` (target_decode) |
 | Throughput loss of the prefill contexts with commits every 2,000 cycles and eight migrations posted during the load | at most 1% | 0.58% (the migrations finish 99,186 cycles after the load) | `make targets` (target_reconfig) |
 | Commit retirement after the old bank drains | within 32 cycles | 5 cycles | `make test` (profile_supersede) |
+| Commit retirement with a second commit queued behind the held bank | within 32 cycles | at most 10 cycles | `make test` (top_commit_held_queued) |
 | Outputs within 1 BF16 ulp of a float64 recurrence over 2,048 tokens, decays in [0.9, 1) | at least 99.9% | 99.995% to 100% | `make test` (model_numpy) |
 | Worst setup slack at 333 MHz, ASAP7 slow corner: mel_fp_mul, mel_fp_add, mel_fp_fma | 0 ps or more | +243.6, +279.4, +105.6 ps | `make synth-unit TOP=...` |
 | Worst setup slack at 333 MHz, ASAP7 slow corner: one array cell, one readout tree | 0 ps or more | +206.0, +143.3 ps | `make synth-unit TOP=...` |
