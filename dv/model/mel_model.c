@@ -34,7 +34,8 @@ enum {
   CODE_INPUT_READ = 0x13,
   CODE_STATE_WRITE = 0x14,
   CODE_OUTPUT_WRITE = 0x15,
-  CODE_TABLE_WRITE = 0x16
+  CODE_TABLE_WRITE = 0x16,
+  CODE_ABORTED = 0x18
 };
 
 enum { CTX_INVALID, CTX_ACTIVE, CTX_SUSPENDED, CTX_FAULTED };
@@ -699,7 +700,8 @@ static int migrate(uint32_t ctx, ctx_entry_t entry, uint64_t new_a, uint64_t new
   uint32_t head;
   uint64_t offset;
 
-  /* injected bus errors */
+  /* a failed copy writes nothing and leaves the context as it was, fault bit included,
+     because the old areas still hold its state */
   for (head = 0; head < MAX_HEADS; head++) {
     uint64_t source = entry.area[(entry.select >> head) & 1u];
 
@@ -707,20 +709,16 @@ static int migrate(uint32_t ctx, ctx_entry_t entry, uint64_t new_a, uint64_t new
       continue;
     if (touches_error(read_errors, read_error_count, source + HEAD_STATE_BYTES * head, state_bytes) ||
         touches_error(read_errors, read_error_count, source + NORM_OFFSET + NORM_BLOCK_BYTES * head,
-                      norm_bytes)) {
-      fault_context(ctx, entry, CODE_STATE_READ);
+                      norm_bytes))
       return CODE_STATE_READ;
-    }
   }
   for (head = 0; head < MAX_HEADS; head++) {
     if ((entry.fresh >> head) & 1u)
       continue;
     if (touches_error(write_errors, write_error_count, new_a + HEAD_STATE_BYTES * head, state_bytes) ||
         touches_error(write_errors, write_error_count, new_a + NORM_OFFSET + NORM_BLOCK_BYTES * head,
-                      norm_bytes)) {
-      fault_context(ctx, entry, CODE_STATE_WRITE);
+                      norm_bytes))
       return CODE_STATE_WRITE;
-    }
   }
 
   /* copy */
@@ -819,4 +817,17 @@ int mel_model_run_cmd(const uint32_t cmd[8], uint32_t record[4])
   record[1] = ((uint32_t)code & 0xFFu) |
               ((uint32_t)(opcode == CMD_INVALIDATE ? RECORD_FENCE : RECORD_COMMAND) << 12);
   return code;
+}
+
+/* a command aborted by a later RESET or DELETE before its commit point changes nothing */
+int mel_model_abort_cmd(const uint32_t cmd[8], uint32_t record[4])
+{
+  uint32_t opcode = cmd[7] & 0xFu;
+
+  record[0] = cmd[6];
+  record[1] = CODE_ABORTED |
+              ((uint32_t)(opcode == CMD_INVALIDATE ? RECORD_FENCE : RECORD_COMMAND) << 12);
+  record[2] = cmd[0] & 0xFFFFu;
+  record[3] = 0;
+  return CODE_ABORTED;
 }

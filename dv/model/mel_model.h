@@ -26,6 +26,7 @@ void mel_model_clear_errors(void);
 /* jobs and context commands */
 int mel_model_run_job(const uint32_t desc[16], int version, uint32_t record[4]);
 int mel_model_run_cmd(const uint32_t cmd[8], uint32_t record[4]);
+int mel_model_abort_cmd(const uint32_t cmd[8], uint32_t record[4]);
 
 /* fp32 operations */
 uint32_t mel_model_fp_mul(uint32_t a, uint32_t b);

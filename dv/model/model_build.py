@@ -70,6 +70,8 @@ def load_library():
     lib.mel_model_run_job.restype = ctypes.c_int
     lib.mel_model_run_cmd.argtypes = [ctypes.POINTER(u32), ctypes.POINTER(u32)]
     lib.mel_model_run_cmd.restype = ctypes.c_int
+    lib.mel_model_abort_cmd.argtypes = [ctypes.POINTER(u32), ctypes.POINTER(u32)]
+    lib.mel_model_abort_cmd.restype = ctypes.c_int
     return lib
 
 
@@ -84,4 +86,11 @@ def run_cmd(lib, cmd):
     cmd_words = (ctypes.c_uint32 * 8)(*cmd)
     record = (ctypes.c_uint32 * 4)()
     code = lib.mel_model_run_cmd(cmd_words, record)
+    return code, list(record)
+
+
+def abort_cmd(lib, cmd):
+    cmd_words = (ctypes.c_uint32 * 8)(*cmd)
+    record = (ctypes.c_uint32 * 4)()
+    code = lib.mel_model_abort_cmd(cmd_words, record)
     return code, list(record)

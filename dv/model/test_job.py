@@ -382,6 +382,36 @@ def main():
     run_and_compare(bench, "fresh head under read error", desc, elu, 1)
     lib.mel_model_clear_errors()
 
+    # a failed or aborted migration leaves the entry as it was, and the context runs on
+    entry = bench.entry(5)
+    raw_before = [bench.read32(CTX_BASE + 64 * 5 + 4 * i) for i in range(16)]
+    failed_a, failed_b = 0x38000000, 0x38400000
+    source = entry["area"][(entry["select"] >> 1) & 1]
+    cases = [
+        ("copy read", lib.mel_model_inject_read_error, source + HEAD_BYTES + 0x40, 0x12),
+        ("copy z read", lib.mel_model_inject_read_error, source + NORM_OFFSET + 512 + 0x40, 0x12),
+        ("copy write", lib.mel_model_inject_write_error, failed_a + HEAD_BYTES + 0x3FC0, 0x14),
+        ("copy z write", lib.mel_model_inject_write_error, failed_a + NORM_OFFSET + 512, 0x14),
+    ]
+    for label, inject, address, expected in cases:
+        for resp in (2, 3):
+            lib.mel_model_clear_errors()
+            inject(address, address + 64, resp)
+            code, record = bench.command(MIGRATE, 5, failed_a, failed_b, tag=0x60)
+            raw = [bench.read32(CTX_BASE + 64 * 5 + 4 * i) for i in range(16)]
+            check.equal(f"{label} {resp} code", code, expected)
+            check.equal(f"{label} {resp} record", record[1] & 0xFF, expected)
+            check.equal(f"{label} {resp} entry kept", raw == raw_before, True)
+            check.equal(f"{label} {resp} nothing copied",
+                        bench.read32(failed_a + HEAD_BYTES) | bench.read32(failed_a), 0)
+    lib.mel_model_clear_errors()
+    cmd = [5, failed_a, 0, failed_b, 0, 0, 0x61, MIGRATE]
+    code, record = model_build.abort_cmd(lib, cmd)
+    check.equal("aborted migrate record", record, [0x61, 0x18 | 1 << 12, 5, 0])
+    check.equal("aborted migrate entry kept",
+                [bench.read32(CTX_BASE + 64 * 5 + 4 * i) for i in range(16)] == raw_before, True)
+    run_and_compare(bench, "after failed migrations", good, elu, 1)
+
     # migrate moves every non-fresh head to the new area a
     entry = bench.entry(5)
     saved = {}
@@ -399,6 +429,18 @@ def main():
         copied = snapshot_head(bench, new_a, head, 64, 0)
         check.equal(f"migrate head {head}", copied == saved[head], True)
     run_and_compare(bench, "after migrate", good, elu, 1)
+
+    # an all-fresh context is migrated without a copy, an invalid one is refused
+    code, _ = bench.command(RESET, 12, config=2)
+    check.equal("reset for fresh migrate", code, 0)
+    lib.mel_model_inject_read_error(0, 1 << 40, 2)
+    code, _ = bench.command(MIGRATE, 12, 0x3C000000, 0x3C400000, tag=0x62)
+    lib.mel_model_clear_errors()
+    entry = bench.entry(12)
+    check.equal("fresh migrate code", code, 0)
+    check.equal("fresh migrate areas", entry["area"], (0x3C000000, 0x3C400000))
+    check.equal("fresh migrate fresh bits", entry["fresh"], 0xFFFFFFFF)
+    check.equal("invalid migrate", bench.command(MIGRATE, 13, 0x3C800000, 0x3CC00000)[0], 0x08)
 
     # delete, invalidate and unknown commands
     check.equal("delete", bench.command(DELETE, 5)[0], 0)
