@@ -528,7 +528,10 @@ module mel_host;
     end
     if (job.is_cmd) begin
       for (int i = 0; i < 8; i++) cmd[i] = job.words[i];
-      status = mel_model_run_cmd(cmd, expected);
+      if (code == CodeAborted && job.may_abort) begin
+        jobs_aborted++;
+        status = mel_model_abort_cmd(cmd, expected);
+      end else status = mel_model_run_cmd(cmd, expected);
     end else begin
       if (code == CodeAborted || code == CodeSqHalted || code == CodeDescRead) begin
         if (code == CodeAborted) jobs_aborted++;

@@ -49,6 +49,10 @@ package mel_model_dpi;
     input int unsigned cmd[8],
     output int unsigned record[4]
   );
+  import "DPI-C" function int mel_model_abort_cmd(
+    input int unsigned cmd[8],
+    output int unsigned record[4]
+  );
 
   // arithmetic
   import "DPI-C" function int unsigned mel_model_fp_mul(
