@@ -131,11 +131,14 @@ when the abort arrives is past the abort point: it completes with the
 outcome of that write.
 
 MIGRATE copies each non-FRESH head from ``area[select[h]]`` to the new area
-A, holding at most one page at a time. A copy never takes the last free
-page while a head with tokens waits for one, except that after it has been
-passed over for 4 page grants it takes the next page that is freed. Once
-every copy write has returned OKAY it writes the entry with the new areas
-and every select A.
+A through the copy buffer, so it takes no page. Once every copy read and
+copy write has returned OKAY it writes the entry with the new areas and
+every select A. A copy half that received a read error is not written out,
+and a failed copy completes with STATE_READ or STATE_WRITE without a table
+write, so the context stays on its old areas with its fault bit unchanged.
+A RESET or DELETE that arrives before the table write is issued aborts the
+MIGRATE, which then waits for its outstanding responses and completes with
+ABORTED. One that arrives later finds the MIGRATE past its commit point.
 
 Reset and recovery
 ------------------
@@ -167,8 +170,11 @@ Each has one boolean constant per fix at its top, true in the shipped
 model. Setting one to false reproduces the case the fix closes.
 
 The message model (``ctx_msg.m``) has two contexts, three job-table
-entries (two jobs and one command of any kind), one cache line, two table
-reads in flight and up to two injected AXI errors. Responses return in any
+entries (two jobs and up to two commands), one cache line, two table
+reads in flight and up to two injected AXI errors. The first command may
+be of any kind. A second one is posted only to race a MIGRATE, as a RESET
+or DELETE of its context behind it, or as the MIGRATE itself behind
+INVALIDATE with ALL. Responses return in any
 order, and a table read is served by memory and returned as two steps, so a
 write can land between them. The host submits, posts one command, commits
 the profile twice, restarts a halted ring and may assert one joint reset.
@@ -177,6 +183,7 @@ It checks these properties:
 * A context (in the table and in a VALID line) only selects an area whose
   last writes all returned OKAY, and every read of an area finds the state
   of the last commit.
+* No context selects an area filled from a failed copy read.
 * No two entries of one context hold pages or write its entry at once.
 * A job keeps one profile version while it holds its reference.
 * Every fetched descriptor gets exactly one record, and from every state a
@@ -207,8 +214,8 @@ Both models were cut to run in minutes, and they leave out:
 * the completion-ring write and its errors, the watchdog and a second
   submission ring,
 * host edits of the table in memory,
-* page allocation of jobs, since only the migration copy takes pages from a
-  load that always has a head waiting,
+* page allocation, and the copy buffer's share of the AXI channels, which
+  are timing rather than ordering properties,
 * errors, commands other than INVALIDATE and the ALL form in the cycle
   model, whose versions are counted modulo 2.
 
@@ -226,8 +233,8 @@ Runs on two threads:
      - Time
      - Result
    * - ctx_msg
-     - 1,609,986
-     - 51 s
+     - 1,736,200
+     - 149 s
      - no error, every cover point hit
    * - ctx_pipe
      - 154,554
@@ -254,9 +261,10 @@ With one fix switched off the models fail as follows:
      - S3
      - the FAULTED write lands, then the earlier refill data overwrites the
        line (stale line)
-   * - FIX_MIGRATE_BOUNDED_WAIT
-     - S4
-     - the copy waits for a page forever (liveness)
+   * - FIX_COPY_ERROR_CLEAN
+     - C3
+     - the copy half with a read error is written out and committed, and
+       the table selects the garbled area
    * - FIX_RING_HALT
      - S5
      - the next job of the ring commits with a host tag two past the table

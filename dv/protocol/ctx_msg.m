@@ -3,22 +3,20 @@ const
   FIX_ADMIT_ORDER: true;
   FIX_FILLING_NO_VICTIM: true;
   FIX_HOLD_WRITE_ON_FILL: true;
-  FIX_MIGRATE_BOUNDED_WAIT: true;
   FIX_RING_HALT: true;
   FIX_FILL_ERROR_CLEAN: true;
   FIX_FAULT_BIT: true;
+  FIX_COPY_ERROR_CLEAN: true;
 
   NCTX: 2;
   NSLOT: 3;
   NCACHE: 1;
   NFILL: 2;
   NPHYS: 3;
-  NPAGE: 2;
   MAXTAG: 4;
-  PASS_LIMIT: 4;
 
   JOBS: 2;
-  CMDS: 1;
+  CMDS: 2;
   ERRORS: 2;
   RESETS: 1;
   PROFILE_COMMITS: 2;
@@ -33,7 +31,6 @@ type
   Sel: 0..1;
   Bank: 0..1;
   Tag: 0..MAXTAG;
-  PageCount: 0..NPAGE;
 
   CtxState: enum {CS_INVALID, CS_ACTIVE, CS_SUSPENDED, CS_FAULTED};
 
@@ -50,10 +47,11 @@ type
   Area: record
     ok: boolean;
     tag: Tag;
+    garbled: boolean;
   end;
 
   SlotState: enum {
-    E_FREE, E_FETCH, E_LANDED, E_PINNED, E_PAGE, E_RUN, E_COMMIT,
+    E_FREE, E_FETCH, E_LANDED, E_PINNED, E_RUN, E_COMMIT,
     E_TABLE_WR, E_FAULT, E_FAULT_WR, E_CMD_WAIT, E_INV_WAIT, E_DONE, E_DROPPED
   };
   Kind: enum {K_JOB, K_CMD};
@@ -79,7 +77,7 @@ type
     stop: Stop;
     halted: boolean;
     failed: boolean;
-    page: boolean;
+    garbled: boolean;
   end;
 
   CacheLine: record
@@ -113,9 +111,8 @@ var
   prof_ver: array[Bank] of boolean;
   prof_refs: array[Bank] of SlotCount;
 
-  pages_free: PageCount;
-  load_pages: PageCount;
-  passed_over: 0..PASS_LIMIT;
+  copy_failed_seen: boolean;
+  migrate_aborted_seen: boolean;
 
   jobs_left: 0..JOBS;
   cmds_left: 0..CMDS;
@@ -129,6 +126,15 @@ var
 function phys(v: Entry; s: Sel): Phys;
 begin
   if s = 0 then return v.area_a; else return v.area_b; end;
+end;
+
+-- the host gives a MIGRATE an area that the entry does not name
+function spare(v: Entry): Phys;
+begin
+  for p: Phys do
+    if p != v.area_a & p != v.area_b then return p; end;
+  end;
+  error "no spare area";
 end;
 
 function retired(s: Slot): boolean;
@@ -171,13 +177,30 @@ begin
 end;
 
 -- order check on the host's view, which knows every context before its descriptor lands
+-- a second command only races a MIGRATE: RESET or DELETE behind it, or the MIGRATE itself
+-- behind INVALIDATE with ALL
+function second_cmd_ok(c: Ctx; k: Cmd): boolean;
+begin
+  for s: Slot do
+    if !retired(s) then
+      if slot[s].kind = K_CMD then
+        if slot[s].cmd = C_MIGRATE & slot[s].hctx = c & (k = C_RESET | k = C_DELETE) then
+          return true;
+        end;
+        if slot[s].cmd = C_INVALIDATE_ALL & k = C_MIGRATE then return true; end;
+      end;
+    end;
+  end;
+  return false;
+end;
+
 function host_order_ok(s: Slot; c: Ctx; aborting: boolean): boolean;
 begin
   for o: Slot do
     if o < s & !retired(o) then
       if slot[o].kind = K_JOB | slot[o].cmd != C_INVALIDATE_ALL then
         if slot[o].hctx = c then
-          if !(aborting & slot[o].kind = K_JOB & landed(o)) then return false; end;
+          if !(aborting & landed(o)) then return false; end;
         end;
       end;
     end;
@@ -255,7 +278,7 @@ end;
 
 function in_array(s: Slot): boolean;
 begin
-  return slot[s].st = E_PAGE | slot[s].st = E_RUN | slot[s].st = E_COMMIT | slot[s].st = E_TABLE_WR
+  return slot[s].st = E_RUN | slot[s].st = E_COMMIT | slot[s].st = E_TABLE_WR
        | slot[s].st = E_FAULT | slot[s].st = E_FAULT_WR;
 end;
 
@@ -332,6 +355,10 @@ begin
     elsif code != R_ABORTED then
       host_next[c] := host_done[c] + 1;
     end;
+  elsif code = R_FAILED & (slot[s].cmd = C_RESET | slot[s].cmd = C_DELETE) then
+    -- the host reads the entry to find the last committed tag
+    host_done[c] := table[c].tag;
+    host_next[c] := table[c].tag + 1;
   end;
 
   undefine slot[s];
@@ -345,7 +372,7 @@ begin
   for s: Slot do
     if !retired(s) & landed(s) then
       if slot[s].ctx = c & (slot[s].kind = K_JOB | slot[s].cmd != C_INVALIDATE_ALL) then
-        if slot[s].st = E_PINNED | slot[s].st = E_INV_WAIT | slot[s].st = E_CMD_WAIT | slot[s].st = E_PAGE then
+        if slot[s].st = E_PINNED | slot[s].st = E_INV_WAIT | slot[s].st = E_CMD_WAIT then
           retire(s, R_CTX_READ);
         elsif slot[s].st = E_COMMIT | slot[s].st = E_FAULT then
           retire(s, R_CTX_READ);
@@ -366,18 +393,9 @@ begin
   if FIX_FAULT_BIT then fault_bit[slot[s].ctx] := true; end;
 end;
 
-procedure release_page(s: Slot);
-begin
-  if !isundefined(slot[s].page) then
-    if slot[s].page then
-      slot[s].page := false;
-      pages_free := pages_free + 1;
-    end;
-  end;
-end;
-
 procedure stop_job(s: Slot);
 begin
+  if slot[s].stop = S_ABORT & slot[s].kind = K_CMD then migrate_aborted_seen := true; end;
   if slot[s].stop = S_ABORT then retire(s, R_ABORTED); else retire(s, R_CTX_READ); end;
 end;
 
@@ -405,6 +423,7 @@ begin
     table[c].junk := false;
     for p: Phys do
       area[c][p].ok := false;
+      area[c][p].garbled := false;
       undefine area[c][p].tag;
     end;
     fault_bit[c] := false;
@@ -440,10 +459,8 @@ begin
   prof_refs[0] := 0;
   prof_refs[1] := 0;
 
-  -- the prefill load holds every page while no copy runs
-  pages_free := 0;
-  load_pages := NPAGE;
-  passed_over := 0;
+  copy_failed_seen := false;
+  migrate_aborted_seen := false;
 
   jobs_left := JOBS;
   cmds_left := CMDS;
@@ -470,6 +487,7 @@ ruleset c: Ctx do
     slot[s].stop := S_NONE;
     slot[s].halted := false;
     slot[s].failed := false;
+    slot[s].garbled := false;
     slot[s].st := E_FETCH;
     slot[s].txn := T_DESC;
   end;
@@ -477,7 +495,7 @@ end;
 
 ruleset c: Ctx; k: Cmd do
   rule "host posts a command"
-    cmds_left > 0 & next_slot < NSLOT
+    cmds_left > 0 & next_slot < NSLOT & (cmds_left = CMDS | second_cmd_ok(c, k))
     & (k != C_RESUME | forall s: Slot do retired(s) | slot[s].hctx != c end)
     & ((k != C_RESET & k != C_DELETE) | host_next[c] < MAXTAG)
     & (k != C_INVALIDATE_ALL | c = 0)
@@ -494,6 +512,7 @@ ruleset c: Ctx; k: Cmd do
     slot[s].stop := S_NONE;
     slot[s].halted := false;
     slot[s].failed := false;
+    slot[s].garbled := false;
     slot[s].st := E_LANDED;
     slot[s].txn := T_NONE;
     if k = C_RESET | k = C_DELETE then
@@ -501,7 +520,6 @@ ruleset c: Ctx; k: Cmd do
       host_done[c] := host_next[c];
       host_next[c] := host_next[c] + 1;
     end;
-    if k = C_MIGRATE then slot[s].page := false; end;
   end;
 end;
 
@@ -556,9 +574,6 @@ ruleset lands: boolean do
     ring_halted := false;
     prof_refs[0] := 0;
     prof_refs[1] := 0;
-    pages_free := 0;
-    load_pages := NPAGE;
-    passed_over := 0;
   end;
 end;
 
@@ -736,15 +751,19 @@ ruleset s: Slot; err: boolean do
     if !err & !slot[s].snap.fresh then
       assert area[c][slot[s].src].ok "read of an area with a failed or missing write";
       assert area[c][slot[s].src].tag = slot[s].snap.tag "read of state older than the last commit";
+      assert !area[c][slot[s].src].garbled "read of an area filled from a failed copy read";
     end;
 
+    -- a copy half with a read error is not drained, so the copy issues no write
     if slot[s].stop != S_NONE then
-      release_page(s);
       stop_job(s);
-    elsif err then
-      release_page(s);
+    elsif err & slot[s].kind = K_CMD & FIX_COPY_ERROR_CLEAN then
+      copy_failed_seen := true;
+      retire(s, R_FAILED);
+    elsif err & slot[s].kind = K_JOB then
       enter_fault(s);
     else
+      slot[s].garbled := err;
       assert slot[s].dst != phys(table[c], table[c].sel) | table[c].fresh "write to the area the table selects";
       i := line_of(c);
       if cache[i].st = L_VALID then
@@ -752,7 +771,6 @@ ruleset s: Slot; err: boolean do
       end;
       area[c][slot[s].dst].ok := false;
       undefine area[c][slot[s].dst].tag;
-      release_page(s);
       slot[s].txn := T_WRITE;
     end;
   end;
@@ -768,6 +786,7 @@ ruleset s: Slot; err: boolean do
       errors_left := errors_left - 1;
     else
       area[c][slot[s].dst].ok := true;
+      area[c][slot[s].dst].garbled := slot[s].garbled;
       if slot[s].kind = K_JOB then
         area[c][slot[s].dst].tag := slot[s].tag;
       else
@@ -777,6 +796,9 @@ ruleset s: Slot; err: boolean do
 
     if slot[s].stop != S_NONE then
       stop_job(s);
+    elsif err & slot[s].kind = K_CMD then
+      copy_failed_seen := true;
+      retire(s, R_FAILED);
     elsif err then
       enter_fault(s);
     else
@@ -875,7 +897,7 @@ ruleset s: Slot do
     assert host_order_ok(s, c, true) "command acts ahead of an older entry of its context";
     for o: Slot do
       if o < s & !retired(o) & landed(o) then
-        if slot[o].kind = K_JOB & slot[o].ctx = c then
+        if (slot[o].kind = K_JOB | slot[o].cmd = C_MIGRATE) & slot[o].ctx = c then
           if slot[o].st != E_TABLE_WR & slot[o].st != E_FAULT_WR then
             slot[o].stop := S_ABORT;
           end;
@@ -903,8 +925,15 @@ ruleset s: Slot do
     issue_table_write(s, v, E_TABLE_WR);
   end;
 
+  rule "aborted MIGRATE that has not started completes"
+    slot[s].st = E_PINNED & slot[s].kind = K_CMD & slot[s].stop = S_ABORT
+  ==>
+  begin
+    stop_job(s);
+  end;
+
   rule "SUSPEND, RESUME or MIGRATE acts"
-    slot[s].st = E_PINNED & slot[s].kind = K_CMD
+    slot[s].st = E_PINNED & slot[s].kind = K_CMD & slot[s].stop = S_NONE
     & (slot[s].cmd = C_SUSPEND | slot[s].cmd = C_RESUME | slot[s].cmd = C_MIGRATE) & may_start(s)
     & older_of_ctx_retired(s, slot[s].ctx) & can_write(slot[s].ctx)
   ==>
@@ -922,15 +951,15 @@ ruleset s: Slot do
       issue_table_write(s, v, E_TABLE_WR);
     elsif v.fresh | v.st = CS_INVALID then
       v.area_b := phys(v, 1 - v.sel);
-      v.area_a := NPHYS - 1;
+      v.area_a := spare(v);
       v.sel := 0;
       issue_table_write(s, v, E_TABLE_WR);
     else
       slot[s].snap := v;
       slot[s].src := phys(v, v.sel);
-      slot[s].dst := NPHYS - 1;
-      slot[s].st := E_PAGE;
-      slot[s].txn := T_NONE;
+      slot[s].dst := spare(v);
+      slot[s].st := E_RUN;
+      slot[s].txn := T_READ;
     end;
   end;
 
@@ -986,45 +1015,6 @@ ruleset s: Slot do
   end;
 end;
 
--- migration pages against a prefill load that always has a head waiting
-
-rule "load frees a page"
-  load_pages > 0 & pages_free = 0 & exists s: Slot do slot[s].st = E_PAGE end
-==>
-begin
-  load_pages := load_pages - 1;
-  pages_free := pages_free + 1;
-end;
-
-rule "load takes a page"
-  pages_free > 0
-  & !(FIX_MIGRATE_BOUNDED_WAIT & passed_over = PASS_LIMIT & exists s: Slot do slot[s].st = E_PAGE end)
-  & (pages_free = 1 | !exists s: Slot do slot[s].st = E_PAGE end)
-==>
-begin
-  pages_free := pages_free - 1;
-  load_pages := load_pages + 1;
-  if exists s: Slot do slot[s].st = E_PAGE end then
-    if passed_over < PASS_LIMIT then passed_over := passed_over + 1; end;
-  else
-    passed_over := 0;
-  end;
-end;
-
-ruleset s: Slot do
-  rule "copy takes a page"
-    slot[s].st = E_PAGE & pages_free > 0
-    & (pages_free > 1 | (FIX_MIGRATE_BOUNDED_WAIT & passed_over = PASS_LIMIT))
-  ==>
-  begin
-    pages_free := pages_free - 1;
-    passed_over := 0;
-    slot[s].page := true;
-    slot[s].st := E_RUN;
-    slot[s].txn := T_READ;
-  end;
-end;
-
 -- toggles so that a finished run is not taken for a deadlock
 rule "idle"
   quiet()
@@ -1043,6 +1033,11 @@ invariant "a context selects only an area whose every write returned OK"
   & forall i: CacheIdx do
     cache[i].st != L_VALID | cache[i].val.st = CS_INVALID | cache[i].val.fresh | cache[i].val.junk
     | area[cache[i].ctx][phys(cache[i].val, cache[i].val.sel)].ok
+  end;
+
+invariant "a context selects no area filled from a failed copy read"
+  forall c: Ctx do
+    table[c].st = CS_INVALID | table[c].fresh | !area[c][phys(table[c], table[c].sel)].garbled
   end;
 
 invariant "no two entries of one context in the array"
@@ -1072,10 +1067,13 @@ liveness "every entry completes"
   quiet();
 
 cover "a job commits" exists c: Ctx do table[c].tag > 0 & !table[c].fresh end;
-cover "a migration commits" exists c: Ctx do table[c].area_a = NPHYS - 1 end;
+cover "a migration commits" exists c: Ctx do table[c].area_a != 0 end;
 cover "a started job is aborted" exists s: Slot do in_array(s) & slot[s].stop = S_ABORT end;
 cover "a running job outlives a failed fill" exists s: Slot do in_array(s) & slot[s].stop = S_READ_ERROR end;
 cover "a commit waits for a refill" exists s: Slot do slot[s].st = E_COMMIT & cache[0].st = L_FILLING end;
-cover "a copy is passed over" passed_over = PASS_LIMIT;
+cover "a failed copy completes" copy_failed_seen;
+cover "a migration is aborted" migrate_aborted_seen;
+cover "a migration commit waits for a refill"
+  exists s: Slot do slot[s].st = E_COMMIT & slot[s].kind = K_CMD & cache[0].st = L_FILLING end;
 cover "the cache keeps a FAULTED state the table lacks"
   exists i: CacheIdx do cache[i].st = L_VALID & cache[i].val.st = CS_FAULTED & table[cache[i].ctx].st != CS_FAULTED end;
