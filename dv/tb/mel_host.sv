@@ -286,6 +286,7 @@ module mel_host;
                                 input bit [31:0] eps);
     profile_t profile;
     bit [31:0] status;
+    bit [31:0] earlier;
     int unsigned version;
     profile.param0 = param0_value;
     profile.eps = eps;
@@ -298,10 +299,16 @@ module mel_host;
       reg_write(RegProfTableIndex, 0);
       for (int i = 0; i < TableWords; i++) reg_write(RegProfTableData, profile.table_words[i]);
     end
+    reg_read(RegProfStatus + 16'(4 * slot), earlier);
     reg_write(RegProfCommit, slot);
     last_commit_cycle = cycle;
     reg_read(RegProfStatus + 16'(4 * slot), status);
-    if (status[23:20] != prof_superseded[slot] && prof_pending[slot] != 0) begin
+
+    // the superseded count saturates at 15, so past that a supersede is told by the
+    // pending commit seen before and its version after
+    if ((status[23:20] != prof_superseded[slot] && prof_pending[slot] != 0) ||
+        (status[23:20] == 4'hF && earlier[16] &&
+         (status[16] ? status[15:0] == earlier[15:0] : status[15:0] == prof_version[slot]))) begin
       version = prof_pending[slot];
       prof_superseded[slot] = status[23:20];
     end else begin
