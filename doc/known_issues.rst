@@ -47,11 +47,16 @@ release.
        lines of logic, past the 600 at which a unit is split.
    * - Tests not yet written
      - top_reset_recovery (a reset aimed between a table write and its
-       record), top_migrate_starve (a migration under the full prefill
-       load at the top level), top_fault_write_error (a failed FAULTED
-       write at the top level), and the array busy figure of a d = 64
-       prefill. The first three cases are covered by the protocol model
-       and by unit tests of mel_sched and mel_ctx.
+       record), top_fault_write_error (a failed FAULTED write at the top
+       level), and the array busy figure of a d = 64 prefill. The first two
+       cases are covered by the protocol model and by unit tests of
+       mel_sched and mel_ctx.
+   * - Migration tests ahead of the copy buffer
+     - mig_read_error, mig_read_error_d128 and mig_write_error_h32 fail
+       because a failed copy still faults the context and writes the table.
+       mig_reset_fill, mig_delete_fill and mig_reset_commit fail because a
+       RESET or DELETE does not yet abort an older MIGRATE. They are listed
+       in ``dv/tests/known_failures.list`` until the copy buffer lands.
    * - Migration page rule checked by assertion only
      - That a copy never takes the last free page while a head with tokens
        waits, except after four grants, is checked by assertions in

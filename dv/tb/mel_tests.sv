@@ -319,6 +319,9 @@ module mel_tests;
                        "err_last_state_write", "err_desc_halt", "err_ctx_read",
                        "err_record_write", "target_prefill", "target_decode",
                        "target_reconfig", "cmd_sequence", "cmd_behind_desc",
+                       "mig_read_error", "mig_write_error", "mig_reset_fill",
+                       "mig_reset_commit", "mig_reset_copy", "mig_two",
+                       "mig_behind_invalidate_all", "mig_starve",
                        "invalidate_younger", "invalidate_evict", "invalidate_all_commit",
                        "profile_supersede", "irq"})) begin
       $display("TEST FAILED");

@@ -1,0 +1,540 @@
+module mel_tests_mig;
+
+  /* verilator lint_off WIDTHEXPAND */  // testbench arithmetic mixes 32- and 64-bit counters
+  /* verilator lint_off WIDTHTRUNC */  // byte and field slices of 64-bit addresses are intended
+  /* verilator lint_off BLKSEQ */  // behavioural bookkeeping is blocking, outputs use nonblocking
+  /* verilator lint_off PROCASSINIT */  // testbench variables start from declared values
+  /* verilator lint_off UNUSEDSIGNAL */  // monitors take whole channels and use part of them
+  import mel_model_dpi::*;
+  import mel_tb_pkg::*;
+
+  localparam bit [31:0] Eps = 32'h3586_37BD;
+  localparam int FmapElu1 = 2;
+  localparam int GateScalar = 1;
+  localparam int GateVector = 2;
+  localparam bit [3:0] CmdReset = 4'd1;
+  localparam bit [3:0] CmdDelete = 4'd2;
+  localparam bit [3:0] CmdMigrate = 4'd5;
+  localparam bit [3:0] CmdInvalidate = 4'd6;
+  localparam bit [7:0] CodeOk = 8'h00;
+  localparam bit [7:0] CodeAborted = 8'h18;
+  localparam bit [1:0] RespSlvErr = 2'b10;
+  localparam longint unsigned HeadBytes = 65536;
+  localparam longint unsigned NormOffset = 32 * 65536;
+  localparam longint unsigned AreaBytes = NormOffset + 32 * 512;
+  localparam bit [15:0] RegCmd = 16'h300;
+  localparam bit [15:0] RegCmdPost = 16'h31C;
+
+  string command = "reset";
+  bit [1:0] resp = RespSlvErr;
+  int unsigned iterations = 16;
+
+  initial begin
+    int unsigned value;
+    void'($value$plusargs("cmd=%s", command));
+    void'($value$plusargs("iterations=%d", iterations));
+    if ($value$plusargs("resp=%d", value)) resp = 2'(value);
+  end
+
+  function automatic bit selected(input string test);
+    return tests.selected(test);
+  endfunction
+
+  function automatic bit [31:0] param();
+    return host.param0(tests.is128(), FmapElu1, GateScalar, 1'b1);
+  endfunction
+
+  function automatic bit [31:0] unused_heads(input int heads);
+    return heads >= 32 ? '0 : 32'hFFFF_FFFF << heads;
+  endfunction
+
+  function automatic int unsigned head_lines();
+    return (tests.dim * tests.dim * 4 + tests.dim * 4) / 64;
+  endfunction
+
+  // copy writes into one destination range and the table write of one entry, from the ports
+  typedef struct {
+    longint unsigned addr;
+    int unsigned     beats;
+  } burst_t;
+
+  burst_t open_writes[16][$];
+  longint unsigned watch_lo = 0;
+  longint unsigned watch_hi = 0;
+  longint unsigned watch_entry = '1;
+  int unsigned copy_lines_issued = 0;
+  int unsigned copy_lines_ok = 0;
+  int unsigned copy_lines_failed = 0;
+  longint unsigned last_copy_ok = 0;
+  int unsigned table_writes = 0;
+  longint unsigned table_aw_cycle = 0;
+  longint unsigned table_b_cycle = 0;
+
+  always @(posedge tb_top.clk or negedge tb_top.rst_n) begin
+    if (!tb_top.rst_n) begin
+      for (int id = 0; id < 16; id++) open_writes[id].delete();
+    end else begin
+      if (tb_top.m_axi_awvalid && tb_top.m_axi_awready) begin
+        burst_t burst;
+        burst.addr  = tb_top.m_axi_awaddr;
+        burst.beats = tb_top.m_axi_awlen + 1;
+        open_writes[tb_top.m_axi_awid].push_back(burst);
+        if (burst.addr >= watch_lo && burst.addr < watch_hi) copy_lines_issued += burst.beats;
+        if (burst.addr == watch_entry) begin
+          table_writes++;
+          table_aw_cycle = tb_top.cycle;
+        end
+      end
+      if (tb_top.m_axi_bvalid && tb_top.m_axi_bready && open_writes[tb_top.m_axi_bid].size() != 0)
+      begin
+        burst_t burst;
+        burst = open_writes[tb_top.m_axi_bid].pop_front();
+        if (burst.addr >= watch_lo && burst.addr < watch_hi) begin
+          if (tb_top.m_axi_bresp == 2'b00) begin
+            copy_lines_ok += burst.beats;
+            last_copy_ok = tb_top.cycle;
+          end else copy_lines_failed += burst.beats;
+        end
+        if (burst.addr == watch_entry) table_b_cycle = tb_top.cycle;
+      end
+    end
+  end
+
+  function automatic void watch(input int ctx, input longint unsigned new_area);
+    watch_lo = new_area;
+    watch_hi = new_area + AreaBytes;
+    watch_entry = host.table_base + 64 * ctx;
+    copy_lines_issued = 0;
+    copy_lines_ok = 0;
+    copy_lines_failed = 0;
+    table_writes = 0;
+    table_aw_cycle = 0;
+    table_b_cycle = 0;
+  endfunction
+
+  // selected areas in device memory against the model's last committed state
+  function automatic void compare_area(input string what, input longint unsigned seen_addr,
+                                       input longint unsigned model_addr,
+                                       input longint unsigned bytes);
+    for (longint unsigned offset = 0; offset < bytes; offset += 4) begin
+      bit [31:0] seen = tb_top.mem.read32(seen_addr + offset);
+      bit [31:0] expected = mel_model_mem_read32(model_addr + offset);
+      host.words_compared++;
+      if (seen != expected) host.mismatch(what, seen_addr + offset, expected, seen);
+    end
+  endfunction
+
+  function automatic void check_ctx(input int ctx, input string what);
+    longint unsigned entry = host.table_base + 64 * ctx;
+    bit [511:0] seen = tb_top.mem.read_line(entry);
+    bit [511:0] expected;
+    int unsigned dim;
+    for (int w = 0; w < 16; w++) expected[32*w+:32] = mel_model_mem_read32(entry + 4 * w);
+    if (seen != expected)
+      host.fail($sformatf("%s: ctx %0d table entry\n  seen     %h\n  expected %h", what, ctx,
+                          seen, expected));
+    dim = expected[208] ? 128 : 64;
+    for (int h = 0; h < expected[205:200] && h < 32; h++) begin
+      longint unsigned seen_area = seen[128+h] ? seen[127:64] : seen[63:0];
+      longint unsigned model_area = expected[128+h] ? expected[127:64] : expected[63:0];
+      if (expected[160+h]) continue;
+      compare_area($sformatf("%s ctx %0d head %0d state", what, ctx, h), seen_area + h * HeadBytes,
+                   model_area + h * HeadBytes, dim * dim * 4);
+      compare_area($sformatf("%s ctx %0d head %0d z", what, ctx, h),
+                   seen_area + NormOffset + h * 512, model_area + NormOffset + h * 512, dim * 4);
+    end
+  endfunction
+
+  task automatic expect_code(input int unsigned tag, input bit [7:0] code);
+    host.outstanding[tag].expect_code = code;
+  endtask
+
+  // new areas for the context, then the MIGRATE
+  task automatic migrate(input int ctx, input int cq, output longint unsigned new_area,
+                         input bit watched = 1'b1);
+    host.contexts[ctx].area_a = host.alloc(AreaBytes, 4096);
+    host.contexts[ctx].area_b = host.alloc(AreaBytes, 4096);
+    new_area = host.contexts[ctx].area_a;
+    if (watched) watch(ctx, new_area);
+    host.post_cmd(CmdMigrate, ctx, cq);
+  endtask
+
+  // a command whose registers are written ahead, so that only CMD_POST is timed
+  task automatic stage_cmd(input bit [3:0] op, input int ctx, input bit [5:0] heads,
+                           output job_t job);
+    job.is_cmd = 1'b1;
+    foreach (job.words[i]) job.words[i] = 0;
+    job.tag = host.next_tag++;
+    job.ctx = ctx;
+    job.ring = 0;
+    job.slot = 0;
+    job.may_abort = 1'b0;
+    job.expect_code = -1;
+    job.skip_entry = 1'b0;
+    job.unchecked = 1'b0;
+    job.words[0] = ctx;
+    job.words[1] = host.contexts[ctx].area_a[31:0];
+    job.words[2] = host.contexts[ctx].area_a[63:32];
+    job.words[3] = host.contexts[ctx].area_b[31:0];
+    job.words[4] = host.contexts[ctx].area_b[63:32];
+    job.words[5] = {22'd0, 1'b0, tests.is128(), 2'd0, heads};
+    job.words[6] = job.tag;
+    job.words[7] = {26'd0, 2'd0, op};
+    for (int i = 0; i < 7; i++) host.reg_write(RegCmd + 16'(4 * i), job.words[i]);
+  endtask
+
+  task automatic post_staged(input job_t job);
+    logic [1:0] answer;
+    job.submitted = tb_top.cycle;
+    if (job.words[7][3:0] inside {CmdReset, CmdDelete})
+      foreach (host.outstanding[tag])
+      if (host.outstanding[tag].ctx == job.ctx) host.outstanding[tag].may_abort = 1'b1;
+    host.outstanding[job.tag] = job;
+    tb_top.axil.write32_resp(RegCmdPost, job.words[7], answer);
+    if (answer != 2'b00) host.fail($sformatf("CMD_POST of tag %0d answered %0d", job.tag, answer));
+  endtask
+
+  // code of a command record still held in completion ring 0
+  function automatic bit [7:0] code_of(input int unsigned tag);
+    for (int i = 0; i < (1 << host.ring_log2[0]); i++) begin
+      longint unsigned slot = host.cq_base[0] + 16 * i;
+      bit [31:0] word = tb_top.mem.read32(slot + 4);
+      if (tb_top.mem.read32(slot) == tag && word[13:12] != 0) return word[7:0];
+    end
+    host.fail($sformatf("no record of tag %0d in the completion ring", tag));
+    return 8'hFF;
+  endfunction
+
+  function automatic longint unsigned area_a_of(input int ctx);
+    bit [511:0] entry = host.entry_line(ctx);
+    return entry[63:0];
+  endfunction
+
+  // copy read error on head 5, then the context runs on and migrates again
+  task automatic test_read_error();
+    longint unsigned source;
+    longint unsigned new_area;
+    tests.bring_up(1);
+    host.profile_commit(0, param(), Eps);
+    host.ctx_create(0, 8, tests.is128(), 0, unused_heads(8));
+    tests.run_job(0, 0, 0, 4, 2);
+    host.wait_done();
+
+    source = host.contexts[0].area_a + 5 * HeadBytes;
+    host.inject_read_error(source + 64 * 37, 64, resp);
+    migrate(0, 0, new_area);
+    host.wait_done();
+    host.clear_injected();
+    $display("mig_read_error: %0d copy lines written OKAY, %0d failed, %0d table writes",
+             copy_lines_ok, copy_lines_failed, table_writes);
+    if (table_writes != 0) host.fail("a MIGRATE with a copy read error wrote the table entry");
+    check_ctx(0, "after the failed copy");
+
+    tests.run_job(0, 0, 0, 8, 2);
+    host.wait_done();
+    check_ctx(0, "after a job on the old areas");
+    migrate(0, 0, new_area);
+    host.wait_done();
+    check_ctx(0, "after the second MIGRATE");
+    tests.run_job(0, 0, 0, 8, 1);
+    tests.close();
+  endtask
+
+  // the last copy writes of a 32-head context fail; which one is last depends on the order
+  // within a head, so both the last state line and the z block of head 31 answer SLVERR
+  task automatic test_write_error();
+    longint unsigned new_area;
+    int unsigned dim = tests.dim;
+    tests.bring_up(1);
+    host.profile_commit(0, param(), Eps);
+    host.ctx_create(0, 32, tests.is128(), 0, '0);
+    tests.run_job(0, 0, 0, 16, 1);
+    host.wait_done();
+
+    host.contexts[0].area_a = host.alloc(AreaBytes, 4096);
+    host.contexts[0].area_b = host.alloc(AreaBytes, 4096);
+    new_area = host.contexts[0].area_a;
+    host.inject_write_error(new_area + 31 * HeadBytes + dim * dim * 4 - 64, 64, resp);
+    host.inject_write_error(new_area + NormOffset + 31 * 512, dim * 4, resp);
+    watch(0, new_area);
+    host.post_cmd(CmdMigrate, 0, 0);
+    host.wait_done();
+    host.clear_injected();
+    $display("mig_write_error: %0d copy lines issued, %0d OKAY, %0d failed, %0d table writes",
+             copy_lines_issued, copy_lines_ok, copy_lines_failed, table_writes);
+    if (copy_lines_failed == 0) host.fail("no copy write met the injected error");
+    if (table_writes != 0) host.fail("a MIGRATE with a copy write error wrote the table entry");
+    check_ctx(0, "after the failed copy");
+
+    tests.run_job(0, 0, 0, 32, 1);
+    host.wait_done();
+    check_ctx(0, "after a job on the old areas");
+    tests.close();
+  endtask
+
+  // RESET or DELETE posted behind a MIGRATE whose table fill is held, so it must abort it
+  task automatic test_reset_fill();
+    longint unsigned new_area;
+    int unsigned migrate_tag;
+    int unsigned reset_tag;
+    tests.bring_up(1);
+    host.profile_commit(0, param(), Eps);
+    host.ctx_create(0, 4, tests.is128(), 0, unused_heads(4));
+    host.ctx_create(1, 2, tests.is128(), 0, unused_heads(2));
+    tests.run_job(1, 0, 0, 2, 1);
+    tb_top.mem.add_read_delay(host.table_base, host.table_base + 64, 2000);
+    migrate(0, 0, new_area);
+    migrate_tag = host.last_tag();
+    if (command == "delete") host.post_cmd(CmdDelete, 0, 0);
+    else host.post_cmd(CmdReset, 0, 0, 4, tests.is128());
+    reset_tag = host.last_tag();
+    expect_code(migrate_tag, CodeAborted);
+    tests.run_job(1, 0, 0, 2, 1);
+    host.wait_done();
+    tb_top.mem.clear_errors();
+    if (host.order_of(reset_tag) < host.order_of(migrate_tag))
+      host.fail("the RESET completed ahead of the MIGRATE it aborted");
+    check_ctx(0, {"after the ", command});
+    tests.run_job(0, 0, 0, 4, 2);
+    host.wait_done();
+    check_ctx(0, "after a later job");
+    tests.close();
+  endtask
+
+  // RESET posted twice in mid-copy, with the read of head 1 held, then at stepped offsets
+  // from the last copy OKAY; record and table must agree
+  task automatic test_reset_commit();
+    int unsigned aborted = 0;
+    int unsigned committed = 0;
+    int unsigned total = 2 * head_lines();
+    tests.bring_up(1);
+    tb_top.mem.set_latency(60, 0);
+    host.profile_commit(0, param(), Eps);
+    for (int n = 0; n < iterations; n++) begin
+      int ctx = n + 1;
+      bit early = n < 2;
+      longint unsigned new_area;
+      longint unsigned posted;
+      int unsigned lines_at_post;
+      int unsigned migrate_tag;
+      job_t reset;
+      host.ctx_create(ctx, 2, tests.is128(), 0, unused_heads(2));
+      tests.run_job(ctx, 0, 0, 1, 1);
+      host.wait_done();
+      if (early)
+        tb_top.mem.add_read_delay(host.contexts[ctx].area_a + HeadBytes,
+                                  host.contexts[ctx].area_a + 2 * HeadBytes, 3000);
+      migrate(ctx, 0, new_area);
+      migrate_tag = host.last_tag();
+      stage_cmd(CmdReset, ctx, 2, reset);
+      if (early) begin
+        while (n == 0 && copy_lines_ok < total / 2 && host.outstanding.exists(migrate_tag))
+          @(posedge tb_top.clk);
+      end else begin
+        while (copy_lines_ok < total && host.outstanding.exists(migrate_tag))
+          @(posedge tb_top.clk);
+        repeat (6 * (n - 2)) @(posedge tb_top.clk);
+      end
+      posted = tb_top.cycle;
+      lines_at_post = copy_lines_ok;
+      post_staged(reset);
+      host.wait_done();
+      tb_top.mem.clear_errors();
+      if (code_of(migrate_tag) == CodeAborted) aborted++;
+      else committed++;
+      if (early)
+        $display("mig_reset_commit: RESET posted with %0d of %0d copy lines written, MIGRATE completed with %h",
+                 lines_at_post, total, code_of(migrate_tag));
+      else
+        $display(
+            "mig_reset_commit: RESET posted %0d cycles after the last copy OKAY, table write issued at %0d and answered at %0d, MIGRATE completed with %h",
+            posted - last_copy_ok, table_writes ? longint'(table_aw_cycle - last_copy_ok) : -1,
+            table_writes ? longint'(table_b_cycle - last_copy_ok) : -1, code_of(migrate_tag));
+      if (early && code_of(migrate_tag) != CodeAborted)
+        host.fail($sformatf("ctx %0d MIGRATE was not aborted by a RESET posted in mid-copy", ctx));
+      if (table_writes > 0 && table_aw_cycle < posted && code_of(migrate_tag) == CodeAborted)
+        host.fail($sformatf("ctx %0d MIGRATE reports ABORTED though its table write issued first",
+                            ctx));
+      check_ctx(ctx, "after the RESET");
+    end
+    $display("mig_reset_commit: %0d MIGRATEs aborted, %0d committed", aborted, committed);
+    if (committed == 0) host.fail("no RESET arrived after the commit point");
+    tests.close();
+  endtask
+
+  // joint reset while the copy is half done, then an access in the first cycle after it
+  task automatic test_reset_copy();
+    job_t resubmit[$];
+    longint unsigned new_area;
+    bit [511:0] old_entry;
+    tests.bring_up(1);
+    host.profile_commit(0, param(), Eps);
+    host.ctx_create(0, 8, tests.is128(), 0, unused_heads(8));
+    tests.run_job(0, 0, 0, 8, 1);
+    host.wait_done();
+    old_entry = host.entry_line(0);
+    migrate(0, 0, new_area);
+    while (copy_lines_ok < 4 * head_lines() && tb_top.cycle < 2_000_000) @(posedge tb_top.clk);
+    host.stop_polling();
+    $display("mig_reset_copy: reset with %0d of %0d copy lines written", copy_lines_ok,
+             8 * head_lines());
+    if (copy_lines_ok < 4 * head_lines()) host.fail("the copy never got half way");
+
+    tests.first_cycle_access();
+    if (host.entry_line(0) != old_entry) host.fail("the table entry changed by a reset in mid-copy");
+    host.recover(resubmit);
+    check_ctx(0, "after the reset");
+    for (int s = 0; s < 8; s++) begin
+      host.prof_version[s] = 0;
+      host.prof_current[s] = 0;
+      host.prof_pending[s] = 0;
+      host.prof_superseded[s] = 0;
+    end
+    host.init();
+    host.ring_setup(0, 6, 8'd1);
+    host.profile_commit(0, param(), Eps);
+    host.start_polling();
+    tests.run_job(0, 0, 0, 8, 1);
+    host.wait_done();
+    migrate(0, 0, new_area);
+    host.wait_done();
+    check_ctx(0, "after a MIGRATE that completed");
+    tests.run_job(0, 0, 0, 8, 1);
+    tests.close();
+  endtask
+
+  // two MIGRATEs in flight at once beside jobs of a third context
+  task automatic test_two();
+    longint unsigned new_area[2];
+    tests.bring_up(1);
+    tb_top.mem.set_latency(80, 40);
+    host.profile_commit(0, param(), Eps);
+    for (int c = 0; c < 3; c++) host.ctx_create(c, 8, tests.is128(), 0, unused_heads(8));
+    tests.run_job(0, 0, 0, 4, 1);
+    tests.run_job(1, 0, 4, 4, 1);
+    host.wait_done();
+    migrate(0, 0, new_area[0], 1'b0);
+    migrate(1, 0, new_area[1], 1'b0);
+    for (int j = 0; j < 3; j++) tests.run_job(2, 0, 0, 8, 2);
+    host.wait_done();
+    for (int c = 0; c < 2; c++) begin
+      if (area_a_of(c) != new_area[c])
+        host.fail($sformatf("ctx %0d does not name its new area A", c));
+      check_ctx(c, "after two MIGRATEs");
+    end
+    for (int c = 0; c < 2; c++) tests.run_job(c, 0, 0, 8, 2);
+    host.wait_done();
+    for (int c = 0; c < 2; c++) check_ctx(c, "after jobs on the new areas");
+    tests.close();
+  endtask
+
+  // MIGRATE behind INVALIDATE with ALL while the refill of its entry is held
+  task automatic test_behind_invalidate_all();
+    int unsigned delays[3] = '{600, 1800, 5000};
+    tests.bring_up(1);
+    host.profile_commit(0, param(), Eps);
+    host.ctx_create(0, 2, tests.is128(), 0, unused_heads(2));
+    foreach (delays[n]) begin
+      longint unsigned new_area;
+      int unsigned migrate_tag;
+      tests.run_job(0, 0, 0, 2, 1);
+      host.wait_done();
+      tb_top.mem.add_read_delay(host.table_base, host.table_base + 64, delays[n]);
+      host.post_cmd(CmdInvalidate, 0, 0, 0, 0, 0, 1);
+      migrate(0, 0, new_area);
+      migrate_tag = host.last_tag();
+      host.wait_done();
+      tb_top.mem.clear_errors();
+      $display(
+          "mig_behind_invalidate_all: refill held %0d cycles, table write issued %0d cycles after the last copy OKAY",
+          delays[n], table_writes ? longint'(table_aw_cycle - last_copy_ok) : -1);
+      if (area_a_of(0) != new_area)
+        host.fail($sformatf("table names %h after the MIGRATE to %h", area_a_of(0), new_area));
+      check_ctx(0, "after the MIGRATE");
+
+      // a job reads its entry from the cache, so it would carry the old areas back
+      tests.run_job(0, 0, 0, 2, 1);
+      host.wait_done();
+      check_ctx(0, "after a job behind the MIGRATE");
+    end
+    tests.close();
+  endtask
+
+  // the prefill load of the prefill target with a migration posted early in it
+  task automatic test_starve();
+    job_t batch[$];
+    longint unsigned new_area;
+    longint unsigned migrate_posted;
+    longint unsigned migrate_done = 0;
+    longint unsigned load_done;
+    int unsigned migrate_tag;
+    int last_load_order = -1;
+    int unsigned contexts = 8;
+    int unsigned heads = 8;
+    int unsigned token_count = 512;
+    int unsigned latency = 150;
+    void'($value$plusargs("contexts=%d", contexts));
+    void'($value$plusargs("tokens=%d", token_count));
+    tests.bring_up(1, 5);
+    tb_top.mem.set_latency(latency, latency / 3);
+    host.profile_commit(0, host.param0(tests.is128(), FmapElu1, GateVector, 1'b1), Eps);
+    host.ctx_create(contexts, heads, tests.is128(), 0, unused_heads(heads));
+    for (int c = 0; c < contexts; c++) begin
+      job_t job;
+      host.ctx_create(c, heads, tests.is128(), 0, unused_heads(heads), c == 0);
+      if (c == 0) job = host.make_job(c, 0, 0, heads, token_count);
+      else begin
+        longint unsigned output_base = host.alloc(longint'(heads) * token_count * 2 * tests.dim,
+                                                  4096);
+        job = batch[0];
+        job.words[0] = {13'd0, 3'd0, 16'(c)};
+        job.words[12] = output_base[31:0];
+        job.words[13] = output_base[63:32];
+        job.ctx = c;
+        job.unchecked = 1'b1;
+      end
+      batch.push_back(job);
+    end
+    foreach (batch[i]) host.queue_job(batch[i], 0);
+    host.doorbell(0);
+    repeat (20_000) @(posedge tb_top.clk);
+    migrate_posted = tb_top.cycle;
+    migrate(contexts, 0, new_area);
+    migrate_tag = host.last_tag();
+    fork
+      begin
+        while (host.outstanding.exists(migrate_tag)) @(posedge tb_top.clk);
+        migrate_done = tb_top.cycle;
+      end
+      begin
+        bit pending;
+        do begin
+          @(posedge tb_top.clk);
+          pending = 1'b0;
+          foreach (batch[i]) if (host.outstanding.exists(batch[i].tag)) pending = 1'b1;
+        end while (pending);
+        load_done = tb_top.cycle;
+      end
+    join
+    $display(
+        "mig_starve: MIGRATE of %0d heads posted at cycle %0d, its record taken at %0d, the load's last record at %0d",
+        heads, migrate_posted, migrate_done, load_done);
+    foreach (batch[i])
+    if (host.order_of(batch[i].tag) > last_load_order) last_load_order = host.order_of(batch[i].tag);
+    if (host.order_of(migrate_tag) > last_load_order)
+      host.fail("the MIGRATE completed after the last record of the prefill load");
+    host.wait_done();
+    check_ctx(contexts, "after the MIGRATE");
+    tests.close();
+  endtask
+
+  initial if (selected("mig_read_error")) test_read_error();
+  initial if (selected("mig_write_error")) test_write_error();
+  initial if (selected("mig_reset_fill")) test_reset_fill();
+  initial if (selected("mig_reset_commit")) test_reset_commit();
+  initial if (selected("mig_reset_copy")) test_reset_copy();
+  initial if (selected("mig_two")) test_two();
+  initial if (selected("mig_behind_invalidate_all")) test_behind_invalidate_all();
+  initial if (selected("mig_starve")) test_starve();
+
+endmodule
