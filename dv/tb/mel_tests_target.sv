@@ -160,74 +160,267 @@ module mel_tests_target;
     tests.close();
   endtask
 
-  // commits to slot 1 every 2,000 cycles and migrations of idle contexts during the load
-  task automatic disturb(input int migrate_first, ref bit running, output int unsigned late);
-    int unsigned commits = 0;
-    int unsigned moved = 0;
-    bit [31:0] status;
-    late = 0;
+  // reconfiguration run: contexts 0 to 7 carry the prefill load on slot 0, context 0 in two
+  // jobs; idle contexts follow them, and two decode contexts hold slot 1
+  localparam int DecodeContexts = 2;
+  localparam int unsigned DecodeGap = 16000;
+  localparam int unsigned SplitTokens = 64;
+
+  bit decode_tag[int unsigned];
+  longint unsigned ring1_acks[$];
+  longint unsigned commit_posted[int unsigned];
+  int unsigned currents[$];
+  longint unsigned current_seen[$];
+  bit watch_status = 1'b0;
+  bit running = 1'b0;
+  bit posting = 1'b0;
+  bit [15:0] read_addr = '0;
+  longint unsigned read_issued = 0;
+
+  // record acknowledgements of ring 1, and PROF_STATUS samples of slot 1 timed by their AR
+  always @(posedge tb_top.clk) begin
+    if (tb_top.m_axi_bvalid && tb_top.m_axi_bready && tb_top.m_axi_bid == 1)
+      ring1_acks.push_back(tb_top.cycle);
+    if (tb_top.s_axil_arvalid && tb_top.s_axil_arready) begin
+      read_addr   = tb_top.s_axil_araddr;
+      read_issued = tb_top.cycle;
+    end
+    if (watch_status && tb_top.s_axil_rvalid && tb_top.s_axil_rready &&
+        read_addr == RegProfStatus + 4 && tb_top.s_axil_rdata[15:0] != currents[$]) begin
+      currents.push_back(tb_top.s_axil_rdata[15:0]);
+      current_seen.push_back(read_issued);
+    end
+  end
+
+  // the CMD registers take one command at a time
+  task automatic post_migrate(input int ctx, output int unsigned tag);
+    while (posting) @(posedge tb_top.clk);
+    posting = 1'b1;
+    host.migrate(ctx, 0);
+    tag = host.last_tag();
+    posting = 1'b0;
+  endtask
+
+  task automatic reconfig_load(input int unsigned first_idle, output job_t batch[$],
+                               output job_t second);
+    job_t job;
+    job_t shared;
+    job = host.make_job(0, 0, 0, heads, SplitTokens);
+    batch.push_back(job);
+    second = host.make_job(0, 0, 0, heads, tokens - SplitTokens);
+    shared = host.make_job(1, 0, 0, heads, tokens);
+    shared.unchecked = 1'b1;
+    batch.push_back(shared);
+    for (int ctx = 2; ctx < first_idle; ctx++) begin
+      longint unsigned output_base = host.alloc(longint'(heads) * tokens * 2 * tests.dim, 4096);
+      job = shared;
+      job.words[0] = {13'd0, 3'd0, 16'(ctx)};
+      job.words[12] = output_base[31:0];
+      job.words[13] = output_base[63:32];
+      job.ctx = ctx;
+      batch.push_back(job);
+    end
+  endtask
+
+  // the second job of context 0 is queued once its first descriptor is fetched, so that a
+  // MIGRATE can be posted between them
+  task automatic run_reconfig_load(input job_t batch[$], input job_t second, input bit migrate,
+                                   output longint unsigned cycles, output int unsigned tags[$],
+                                   output int unsigned migrate_tag);
+    longint unsigned start;
+    int unsigned fetched = tb_top.mon.desc_fetched[0];
+    bit pending;
+    foreach (batch[i]) host.queue_job(batch[i], 0);
+    start = tb_top.cycle;
+    host.doorbell(0);
+    while (tb_top.mon.desc_fetched[0] == fetched) @(posedge tb_top.clk);
+    migrate_tag = 0;
+    if (migrate) post_migrate(0, migrate_tag);
+    host.submit(second, 0);
+    foreach (batch[i]) tags.push_back(batch[i].tag);
+    tags.push_back(second.tag);
+    do begin
+      @(posedge tb_top.clk);
+      pending = 1'b0;
+      foreach (tags[i]) if (host.outstanding.exists(tags[i])) pending = 1'b1;
+    end while (pending && tb_top.cycle - start < 50_000_000);
+    cycles = tb_top.cycle - start;
+  endtask
+
+  task automatic decode_stream(input int ctx);
     while (running) begin
+      job_t job = host.make_job(ctx, 1, 0, 1, 1);
+      host.submit(job, 1);
+      decode_tag[job.tag] = 1'b1;
+      while (host.outstanding.exists(job.tag)) @(posedge tb_top.clk);
+      repeat (DecodeGap) @(posedge tb_top.clk);
+    end
+  endtask
+
+  task automatic commit_stream(output int unsigned commits,
+                               output int unsigned waited, output int unsigned superseded);
+    commits = 0;
+    waited = 0;
+    superseded = 0;
+    while (running) begin
+      int unsigned newest = host.prof_version[1];
       longint unsigned posted;
-      host.profile_commit(1, host.param0(
-                          tests.is128(), commits % 2 ? FmapRelu : FmapElu1, GateScalar, 1'b1), Eps);
+      host.profile_commit(1, host.param0(1'b0, commits % 2 ? FmapRelu : FmapElu1, GateScalar,
+                                         1'b1), Eps);
       posted = host.last_commit_cycle;
+      commit_posted[host.prof_version[1]] = posted;
       commits++;
-
-      // no job holds slot 1, so the status read that samples 32 cycles after the commit must
-      // show it current
-      while (tb_top.cycle < posted + CommitRoleCycles - 2) @(negedge tb_top.clk);
-      host.reg_read(RegProfStatus + 4, status);
-      if (status[16] || status[15:0] != host.prof_version[1]) begin
-        late++;
-        $display("reconfiguration: commit %0d to slot 1 still pending: %h", commits, status);
-      end
-
-      if (moved < migrations && commits % 8 == 4) begin
-        host.migrate(migrate_first + moved, 1);
-        moved++;
-      end
+      if (host.prof_version[1] == newest) superseded++;
+      else if (host.prof_pending[1] != 0) waited++;
       while (running && tb_top.cycle < posted + CommitPeriod) @(posedge tb_top.clk);
     end
-    $display("reconfiguration: %0d commits, %0d migrations posted", commits, moved);
+  endtask
+
+  task automatic poll_status();
+    bit [31:0] status;
+    do begin
+      @(negedge tb_top.clk);
+      tb_top.axil.read32(RegProfStatus + 4, status, 1'b1);
+    end while (running || status[16] || host.outstanding.size() != 0);
+  endtask
+
+  // a commit retires once the bank that was old when it became current has drained, and
+  // never before its own posting
+  task automatic commit_latency(output longint worst, output int unsigned measured);
+    longint unsigned drained[int unsigned];
+    int unsigned decode_done = 0;
+    int unsigned late_shown = 0;
+    worst = 0;
+    measured = 0;
+    foreach (host.completion_order[i]) begin
+      int unsigned tag = host.completion_order[i];
+      int unsigned version;
+      if (!decode_tag.exists(tag)) continue;
+      if (decode_done >= ring1_acks.size()) begin
+        host.fail("fewer record acknowledgements than records on ring 1");
+        return;
+      end
+      version = host.record_version[tag];
+      if (!drained.exists(version) || drained[version] < ring1_acks[decode_done])
+        drained[version] = ring1_acks[decode_done];
+      decode_done++;
+    end
+    for (int k = 2; k < currents.size(); k++) begin
+      int unsigned version = currents[k];
+      longint unsigned ready = commit_posted.exists(version) ? commit_posted[version] : 0;
+      longint latency;
+      if (drained.exists(currents[k-2]) && drained[currents[k-2]] > ready)
+        ready = drained[currents[k-2]];
+      latency = longint'(current_seen[k]) - longint'(ready);
+      measured++;
+      if (latency < 0)
+        host.fail($sformatf("version %0d became current %0d cycles before version %0d drained",
+                            version, -latency, currents[k-2]));
+      if (latency > CommitRoleCycles && late_shown < 10) begin
+        late_shown++;
+        $display(
+            "reconfiguration: version %0d posted at %0d, version %0d drained at %0d, first seen current at %0d",
+            version, commit_posted.exists(version) ? commit_posted[version] : 0, currents[k-2],
+            drained.exists(currents[k-2]) ? drained[currents[k-2]] : 0, current_seen[k]);
+      end
+      if (latency > worst) worst = latency;
+    end
   endtask
 
   task automatic test_reconfig();
     job_t batch[$];
+    job_t second;
+    int unsigned load_tags[$];
+    int unsigned migrate_tags[$];
+    int unsigned first_idle = contexts;
+    int unsigned first_decode = contexts + migrations;
     longint unsigned quiet_cycles;
     longint unsigned busy_cycles;
-    longint unsigned load_end;
-    int unsigned late;
-    bit running;
+    longint unsigned start;
+    int unsigned commits;
+    int unsigned waited;
+    int unsigned superseded;
+    int unsigned measured;
+    int unsigned late_migrations = 0;
+    int last_load_order = -1;
+    int unsigned prefill_migrate;
+    longint worst;
     real loss;
     tests.bring_up(2, 6);
     tb_top.mem.set_latency(latency, latency / 3);
     host.profile_commit(0, host.param0(tests.is128(), FmapElu1, GateVector, 1'b1), Eps);
-    host.profile_commit(1, host.param0(tests.is128(), FmapElu1, GateScalar, 1'b1), Eps);
-    for (int c = 0; c < migrations; c++)
-      host.ctx_create(contexts + c, heads, tests.is128(), 1, unused_heads(), 1'b0);
+    host.profile_commit(1, host.param0(1'b0, FmapElu1, GateScalar, 1'b1), Eps);
+    for (int c = 0; c < contexts; c++)
+      host.ctx_create(c, heads, tests.is128(), 0, unused_heads(), c == 0);
+    for (int c = first_idle; c < first_decode; c++)
+      host.ctx_create(c, heads, tests.is128(), 0, unused_heads());
+    for (int c = first_decode; c < first_decode + DecodeContexts; c++)
+      host.ctx_create(c, 1, 1'b0, 1, 32'hFFFF_FFFE);
 
-    build_load(0, contexts, 0, batch);
-    run_load(batch, 0, quiet_cycles);
+    reconfig_load(first_idle, batch, second);
+    run_reconfig_load(batch, second, 1'b0, quiet_cycles, load_tags, prefill_migrate);
+    host.wait_done();
 
     batch.delete();
-    sampled = 0;
-    build_load(0, contexts, 0, batch);
+    load_tags.delete();
+    reconfig_load(first_idle, batch, second);
+    currents = '{0, host.prof_current[1]};
+    current_seen = '{0, 0};
+    watch_status = 1'b1;
     running = 1'b1;
+    start = tb_top.cycle;
     fork
-      disturb(contexts, running, late);
+      commit_stream(commits, waited, superseded);
+      poll_status();
+      for (int c = first_decode; c < first_decode + DecodeContexts; c++)
+        fork
+          automatic int ctx = c;
+          decode_stream(ctx);
+        join_none
+      for (int m = 0; m < migrations; m++) begin
+        int unsigned tag;
+        while (tb_top.cycle < start + quiet_cycles * (m + 1) / (migrations + 2))
+          @(posedge tb_top.clk);
+        post_migrate(first_idle + m, tag);
+        migrate_tags.push_back(tag);
+      end
       begin
-        run_load(batch, 0, busy_cycles);
+        run_reconfig_load(batch, second, 1'b1, busy_cycles, load_tags, prefill_migrate);
         running = 1'b0;
       end
     join
-    load_end = tb_top.cycle;
     host.wait_done();
-    $display("reconfiguration: migrations done %0d cycles after the load", tb_top.cycle - load_end);
+    watch_status = 1'b0;
+
+    // ordering and state of the migrations
+    foreach (load_tags[i])
+    if (host.order_of(load_tags[i]) > last_load_order) last_load_order = host.order_of(load_tags[i]);
+    migrate_tags.push_back(prefill_migrate);
+    foreach (migrate_tags[i])
+    if (host.order_of(migrate_tags[i]) > last_load_order) begin
+      late_migrations++;
+      $display("reconfiguration: MIGRATE tag %0d completed after the last record of the load",
+               migrate_tags[i]);
+    end
+    for (int c = 0; c <= first_idle + migrations - 1; c++)
+    if (c == 0 || c >= first_idle) tests_mig.check_ctx(c, "after the reconfiguration load");
+
+    commit_latency(worst, measured);
     loss = 100.0 * (real'(busy_cycles) - real'(quiet_cycles)) / real'(quiet_cycles);
-    $display("reconfiguration: load alone %0d cycles, with commits and migrations %0d cycles",
+    $display("reconfiguration: load alone %0d cycles, with commits, decode jobs and migrations %0d cycles",
              quiet_cycles, busy_cycles);
+    $display("reconfiguration: %0d commits to slot 1, %0d waited for a drain, %0d superseded a pending one",
+             commits, waited, superseded);
+    $display("reconfiguration: %0d role changes measured, the worst %0d cycles after its old bank drained",
+             measured, worst);
+    $display("reconfiguration: %0d migrations posted during the load, %0d completed after its last record",
+             migrate_tags.size(), late_migrations);
+    if (waited == 0 || superseded == 0)
+      host.fail("no commit waited for a drain or none was queued behind a pending one");
+    if (measured == 0) host.fail("no commit retirement was measured");
     report("reconfig_throughput_loss", loss, ReconfigLoss, 1'b0);
-    report("reconfig_late_commits", late, 0, 1'b0);
+    report("reconfig_commit_retire_cycles", worst, CommitRoleCycles, 1'b0);
+    report("reconfig_late_migrations", late_migrations, 0, 1'b0);
     tests.close();
   endtask
 
