@@ -3,8 +3,8 @@ Design review
 
 The architecture was reviewed against the requirements before design work
 started. Rows R1 to R10 are the first review, S1 to S6 the second review of
-the consistency protocol, and M1, M2 and P1 were found by the protocol
-models. The tests are specified in the test plan. The model runs are
+the consistency protocol, M1, M2 and P1 were found by the protocol
+models, and C1 to C3 come from the review of the migration copy buffer. The tests are specified in the test plan. The model runs are
 described in the consistency protocol page.
 
 .. list-table::
@@ -69,7 +69,7 @@ described in the consistency protocol page.
        bursts in flight are capped, the prefetch covers the backlog, and a
        copy holds one page and never the last free page while a head with
        tokens waits.
-     - target_reconfig in ``make targets`` (0.58% loss); the migrations of that run finish only after the load (known issue)
+     - target_reconfig in ``make targets``, top_migrate_starve
    * - R8
      - The write channel must carry about 79% in decode, so any gap between
        bursts loses the decode target.
@@ -116,9 +116,8 @@ described in the consistency protocol page.
        a head waiting.
      - medium
      - After being passed over for 4 page grants the copy takes the next
-       freed page.
-     - sched_migrate_load (unit), target_reconfig in ``make targets``, ctx_msg run;
-       the top-level test top_migrate_starve is not yet written
+       freed page. The copy buffer later removed the page from the copy.
+     - top_migrate_starve, target_reconfig in ``make targets``
    * - S5
      - After a descriptor read error, the context's next job on that ring
        commits without the tokens of the failed job.
@@ -160,3 +159,35 @@ described in the consistency protocol page.
        and refuses a lookup in a cycle in which an update is accepted or a
        fill lands on its line, so no line is allocated twice.
      - ctx_pin_race (unit), ctx_pipe run
+   * - C1
+     - INVALIDATE with ALL refills context C while a MIGRATE of C, admitted
+       after it, issues its table write with the new areas. The write's
+       OKAY puts the new areas in the line, the refill data then restores
+       the old ones, and the next job of C writes them back to the table.
+     - high
+     - No table write is issued for an entry while a read of it is
+       outstanding. The write waits for the refill and is built from the
+       refilled entry.
+     - mig_behind_invalidate_all, ctx_msg run
+   * - C2
+     - A RESET that keeps the areas arrives between the issue of a
+       MIGRATE's table write and its response. The MIGRATE reports ABORTED
+       while the table names the new areas, so the host frees areas that
+       the context still uses.
+     - medium
+     - The issue of the table write is the commit point. An abort that
+       arrives later is not applied, and the MIGRATE completes with the
+       outcome of its write before the RESET reads the entry.
+     - mig_reset_commit, mig_reset_fill, mig_delete_fill
+   * - C3
+     - A copy read of head 5 returns SLVERR, the half is drained to the new
+       area with OKAY and the entry is committed with head 5 selecting
+       garbage. Every write returned OKAY, so the select check alone
+       passes.
+     - medium
+     - A migration writes the table only after every copy read and copy
+       write returned OKAY, and a half with a read error is not drained. A
+       failed MIGRATE completes with STATE_READ or STATE_WRITE and leaves
+       the context on its old areas, with its state and fault bit
+       unchanged.
+     - mig_read_error, mig_read_error_d128, mig_write_error_h32, ctx_msg run

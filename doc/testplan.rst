@@ -72,11 +72,55 @@ does not fire. Errors are injected on the named transaction only.
        B's table write, and in a second run B fails with a state read error.
      - B's commit (or FAULTED state) is in the table and the line, and the
        next job of B sees it.
-   * - top_migrate_starve (not yet written)
-     - MIGRATE of one context under the prefill load of the other seven,
-       with every page busy.
-     - The copy takes a page after at most 4 grants to the load, and the
-       migration record is written.
+   * - top_migrate_starve
+     - The prefill load (8 contexts of 8 heads, 512-token jobs, d = 128,
+       latency 150) with a MIGRATE of an idle 8-head context posted
+       20,000 cycles into it.
+     - The MIGRATE record precedes the last record of the load, and the
+       new areas hold the model's state.
+   * - mig_read_error, mig_read_error_d128
+     - A context of 8 heads split between areas A and B, and SLVERR (DECERR
+       at d = 128) on one copy read of head 5. Then a job, a second MIGRATE
+       without errors and another job.
+     - The MIGRATE completes with STATE_READ, no table write is issued, the
+       entry is unchanged and unfaulted, and the selected areas match the
+       model's last committed state. The later job and MIGRATE match the
+       model.
+   * - mig_write_error_h32
+     - A 32-head context at d = 128, with SLVERR on the last state line and
+       the z block of head 31 in the new area, which hold the last copy
+       write.
+     - STATE_WRITE, no table write, the entry and the selected areas as in
+       the model, and a later 32-head job matches the model.
+   * - mig_reset_fill, mig_delete_fill
+     - MIGRATE of a context that is not cached, with its table read held
+       for 2,000 cycles, and RESET (DELETE) of the context posted behind it.
+     - The MIGRATE completes with ABORTED ahead of the RESET, and the entry
+       and a later job match the model.
+   * - mig_reset_commit
+     - Sixteen migrations of 2-head contexts under a 60-cycle write
+       response. RESET is posted twice in mid-copy, with the source read
+       of head 1 held for 3,000 cycles, then 0 to 78 cycles after the last
+       copy OKAY.
+     - A RESET in mid-copy aborts the MIGRATE. A MIGRATE whose table write
+       issued before the RESET was posted is never ABORTED, and record and
+       table agree through the model.
+   * - mig_reset_copy
+     - A joint reset with half of an 8-head copy written, then a register
+       access in the first cycle after the reset, recovery and a complete
+       MIGRATE.
+     - The table entry in memory is unchanged by the reset and names the old
+       areas, whose state matches the model.
+   * - mig_two
+     - Two MIGRATEs in flight at once beside jobs of a third context, then
+       jobs of both migrated contexts.
+     - Both tables name their new areas, and states match the model.
+   * - mig_behind_invalidate_all
+     - INVALIDATE with ALL and then MIGRATE of one context, with the refill
+       read of its entry held 600, 1,800 and 5,000 cycles, each followed by
+       a job.
+     - The table names the new areas after the MIGRATE and after the job,
+       so the line did not fall back to the old ones.
    * - desc_error_halt
      - Three jobs of one context on one ring, with DECERR on the first
        descriptor. The ring is then restarted and the jobs resubmitted.
@@ -115,10 +159,18 @@ Target runs
      - Load
      - Checks
    * - target_reconfig
-     - The prefill load with a profile commit every 2,000 cycles and
-       context migrations.
-     - Contexts on unchanged profiles lose at most 1% against the same
-       load without commits and migrations, and every migration completes.
+     - The prefill load, with context 0 split into jobs of 64 and 448
+       tokens. During the second run, a profile commit every 2,000 cycles
+       to slot 1, which two d = 64 decode contexts hold with a one-token job
+       each, 16,000 cycles apart, a MIGRATE of context 0 between its two jobs and
+       eight MIGRATEs of idle 8-head contexts.
+     - The prefill contexts lose at most 1% against the first run, which
+       has none of these. Every commit becomes current within 32 cycles of
+       the last record acknowledgement of a job on its old bank (or of its
+       own posting), timed by the AR of the PROF_STATUS read that first
+       shows it. At least one commit waits for a drain and one supersedes a
+       pending one. Every MIGRATE completes before the last record of the
+       load, and the migrated areas match the model.
    * - target_decode
      - 64 contexts of 32 heads in one-token jobs.
      - R channel busy at least 80%, reported beside the W channel busy and
