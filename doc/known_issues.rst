@@ -45,10 +45,12 @@ release.
    * - Units above the size guide
      - mel_sched_jobs, mel_fmap, mel_ctx and mel_norm each hold 690 to 850
        lines of logic, past the 600 at which a unit is split.
-   * - Tests not yet written
-     - top_migrate_starve (a migration under the full prefill load at the
-       top level). The case is covered by the protocol model and by unit
-       tests of mel_sched and mel_ctx.
+   * - Migration tests ahead of the copy buffer
+     - mig_read_error, mig_read_error_d128 and mig_write_error_h32 fail
+       because a failed copy still faults the context and writes the table.
+       mig_reset_fill, mig_delete_fill and mig_reset_commit fail because a
+       RESET or DELETE does not yet abort an older MIGRATE. They are listed
+       in ``dv/tests/known_failures.list`` until the copy buffer lands.
    * - Migration page rule checked by assertion only
      - That a copy never takes the last free page while a head with tokens
        waits, except after four grants, is checked by assertions in
