@@ -191,6 +191,7 @@ module mel_host;
     reg_write(RegCtxBaseLo, table_base[31:0]);
     reg_write(RegCtxBaseHi, table_base[63:32]);
     mel_model_set_ctx_table_base(table_base);
+    mel_model_set_num_contexts(int'(num_ctx));
     tb_top.mon.set_table(table_base, num_ctx);
     for (int slot = 0; slot < NumSlots; slot++) begin
       reg_read(RegProfStatus + 16'(4 * slot), value);

@@ -15,6 +15,7 @@ package mel_model_dpi;
 
   // mirrored configuration
   import "DPI-C" function void mel_model_set_ctx_table_base(input longint unsigned base);
+  import "DPI-C" function void mel_model_set_num_contexts(input int count);
   import "DPI-C" function void mel_model_profile_set(
     input int slot,
     input int version,
