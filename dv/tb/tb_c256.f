@@ -1,0 +1,2 @@
+-f rtl/mel_c256.f
+-f dv/tb/tb_sources.f
