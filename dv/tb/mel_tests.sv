@@ -320,7 +320,8 @@ module mel_tests;
                        "err_record_write", "target_prefill", "target_decode",
                        "target_reconfig", "cmd_sequence", "cmd_behind_desc",
                        "invalidate_younger", "invalidate_evict", "invalidate_all_commit",
-                       "profile_supersede", "irq"})) begin
+                       "profile_supersede", "irq",
+                       "stress"})) begin
       $display("TEST FAILED");
       $fatal(1, "unknown test '%s'", name);
     end

@@ -8,4 +8,6 @@ dv/tb/mel_tests.sv
 dv/tb/mel_tests_err.sv
 dv/tb/mel_tests_target.sv
 dv/tb/mel_tests_cmd.sv
+dv/tb/mel_scoreboard.sv
+dv/tb/mel_tests_stress.sv
 dv/tb/tb_top.sv

@@ -234,6 +234,8 @@ module tb_top;
 
   mel_tests_cmd tests_cmd ();
 
+  mel_tests_stress tests_stress ();
+
   // rising edges since the last reset release, and the first AXI4-Lite transfer
   int unsigned edges_since_reset = 0;
   int unsigned first_axil_edge = 0;

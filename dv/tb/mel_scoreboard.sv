@@ -1,0 +1,574 @@
+module mel_scoreboard;
+
+  /* verilator lint_off WIDTHEXPAND */  // testbench arithmetic mixes 32- and 64-bit counters
+  /* verilator lint_off WIDTHTRUNC */  // byte and field slices of 64-bit addresses are intended
+  /* verilator lint_off BLKSEQ */  // behavioural bookkeeping is blocking, outputs use nonblocking
+  /* verilator lint_off PROCASSINIT */  // testbench variables start from declared values
+  /* verilator lint_off UNUSEDSIGNAL */  // monitors take whole channels and use part of them
+  import mel_model_dpi::*;
+  import mel_tb_pkg::*;
+
+  localparam int unsigned NumRings = 4;
+  localparam int unsigned NumSlots = 8;
+  localparam longint unsigned HeadBytes = 65536;
+  localparam longint unsigned NormOffset = 32 * 65536;
+  localparam longint unsigned HashPrime = 64'h0000_0100_0000_01B3;
+  localparam longint unsigned HashSeed = 64'hCBF2_9CE4_8422_2325;
+  localparam bit [7:0] CodeDescRead = 8'h10;
+  localparam bit [7:0] CodeCtxRead = 8'h11;
+  localparam bit [7:0] CodeCtxFaulted = 8'h0A;
+  localparam bit [7:0] CodeTableWrite = 8'h16;
+  localparam bit [7:0] CodeAborted = 8'h18;
+  localparam bit [7:0] CodeSqHalted = 8'h19;
+  localparam bit [3:0] CmdReset = 4'd1;
+  localparam bit [3:0] CmdMigrate = 4'd5;
+  localparam bit [3:0] CmdInvalidate = 4'd6;
+  localparam bit [1:0] CtxInvalid = 2'd0;
+  localparam bit [1:0] CtxFaulted = 2'd3;
+  localparam bit [31:0] PositionMask = ~32'h0FFF_0E00;
+  localparam bit [15:0] RegCqBase = 16'h200;
+  localparam bit [15:0] CqTail = 16'h0C;
+  localparam bit [15:0] CqHead = 16'h10;
+
+  typedef struct {
+    int              ctx;
+    int unsigned     tag;
+    bit [31:0]       fresh;
+    int unsigned     heads;
+    bit              dim128;
+    longint unsigned hash[32];
+  } image_t;
+
+  typedef int unsigned floor_t[NumSlots];
+
+  bit active = 1'b0;
+
+  // images of the selected areas, by context and committed host tag
+  image_t latest[int];
+  image_t expected[longint unsigned];
+  image_t pending[$];
+
+  // outcomes the test arranged
+  bit ctx_read_armed[int];
+  bit entry_stale[int];
+  int unsigned desc_armed[int];
+  bit ring_halted[NumRings];
+
+  // profile versions known current when each descriptor was fetched
+  floor_t fetch_floor[int unsigned];
+
+  // results
+  int unsigned records = 0;
+  int unsigned model_runs = 0;
+  int unsigned table_writes = 0;
+  int unsigned images_checked = 0;
+  int unsigned heads_checked = 0;
+  int unsigned versions_checked = 0;
+  int unsigned aborted = 0;
+  int unsigned halted = 0;
+  int unsigned lost = 0;
+  int unsigned pass_starts = 0;
+  int unsigned pass_dones = 0;
+  int unsigned passes_unmatched = 0;
+  int unsigned ctx_overlaps = 0;
+  int unsigned code_count[int unsigned];
+
+  bit polling = 1'b0;
+  bit hold_refresh = 1'b0;
+  bit trace = 1'b0;
+
+  initial trace = $test$plusargs("trace");
+  bit poll_stop = 1'b0;
+
+  function automatic longint unsigned key(input int ctx, input int unsigned tag);
+    return {32'(ctx), 32'(tag)};
+  endfunction
+
+  function automatic longint unsigned mix(input longint unsigned hash, input bit [31:0] word);
+    return (hash ^ 64'(word)) * HashPrime;
+  endfunction
+
+  // head state and z, from device memory or from the model's shadow
+  function automatic longint unsigned area_hash(input bit shadow, input longint unsigned area,
+                                                input int head, input bit dim128);
+    int unsigned dim = dim128 ? 128 : 64;
+    longint unsigned regions[2] = '{area + head * HeadBytes, area + NormOffset + head * 512};
+    longint unsigned sizes[2] = '{dim * dim * 4, dim * 4};
+    longint unsigned hash = HashSeed;
+    for (int r = 0; r < 2; r++)
+      for (longint unsigned offset = 0; offset < sizes[r]; offset += 64) begin
+        bit [511:0] line;
+        if (shadow) for (int w = 0; w < 16; w++) line[32*w+:32] = mel_model_mem_read32(regions[r] + offset + 4 * w);
+        else line = tb_top.mem.read_line(regions[r] + offset);
+        for (int w = 0; w < 16; w++) hash = mix(hash, line[32*w+:32]);
+      end
+    return hash;
+  endfunction
+
+  function automatic bit [511:0] shadow_entry(input int ctx);
+    bit [511:0] line;
+    for (int w = 0; w < 16; w++)
+      line[32*w+:32] = mel_model_mem_read32(host.table_base + 64 * ctx + 4 * w);
+    return line;
+  endfunction
+
+  function automatic bit in_use(input image_t image, input int head);
+    return head < image.heads && !image.fresh[head];
+  endfunction
+
+  // heads outside refresh keep the hash of the previous image, since their areas did not change
+  function automatic image_t image_of(input int ctx, input bit [511:0] entry, input bit shadow,
+                                      input bit [31:0] refresh, input image_t previous);
+    image_t image;
+    image.ctx = ctx;
+    image.tag = entry[255:224];
+    image.fresh = entry[191:160];
+    image.heads = entry[205:200];
+    image.dim128 = entry[208];
+    for (int h = 0; h < 32; h++) begin
+      longint unsigned area = entry[128+h] ? entry[127:64] : entry[63:0];
+      if (!in_use(image, h)) image.hash[h] = 0;
+      else if (!refresh[h] && previous.dim128 == image.dim128) image.hash[h] = previous.hash[h];
+      else image.hash[h] = area_hash(shadow, area, h, image.dim128);
+    end
+    return image;
+  endfunction
+
+  function automatic void compare_image(input image_t seen, input image_t want);
+    bit [31:0] mask = (seen.heads >= 32) ? '1 : (32'd1 << seen.heads) - 1;
+    string where = $sformatf("ctx %0d host tag %0d", seen.ctx, seen.tag);
+    images_checked++;
+    if (seen.heads != want.heads || seen.dim128 != want.dim128 ||
+        (seen.fresh & mask) != (want.fresh & mask)) begin
+      host.fail($sformatf("%s: table entry has %0d heads dim128 %0d fresh %h, model %0d %0d %h",
+                          where, seen.heads, seen.dim128, seen.fresh & mask, want.heads,
+                          want.dim128, want.fresh & mask));
+      return;
+    end
+    for (int h = 0; h < 32; h++)
+      if (in_use(seen, h)) begin
+        heads_checked++;
+        if (seen.hash[h] != want.hash[h])
+          host.fail($sformatf("%s: head %0d selected area differs from the model's committed state",
+                              where, h));
+      end
+  endfunction
+
+  // the model has just taken a step for ctx
+  function automatic void step(input int ctx, input bit [31:0] refresh);
+    image_t image;
+    image_t previous;
+    longint unsigned k;
+    if (ctx < 0 || ctx >= int'(host.num_ctx)) return;
+    if (latest.exists(ctx)) previous = latest[ctx];
+    else refresh = '1;
+    image = image_of(ctx, shadow_entry(ctx), 1'b1, refresh, previous);
+    latest[ctx] = image;
+    k = key(ctx, image.tag);
+    expected[k] = image;
+    for (int i = pending.size() - 1; i >= 0; i--)
+      if (key(pending[i].ctx, pending[i].tag) == k) begin
+        compare_image(pending[i], image);
+        pending.delete(i);
+      end
+  endfunction
+
+  function automatic void table_written(input longint unsigned addr);
+    int ctx = int'((addr - host.table_base) / 64);
+    bit [511:0] entry = tb_top.mem.read_line(addr);
+    image_t image;
+    image_t none;
+    table_writes++;
+    if (entry[193:192] == CtxInvalid) return;
+    image = image_of(ctx, entry, 1'b0, '1, none);
+    if (expected.exists(key(ctx, image.tag))) compare_image(image, expected[key(ctx, image.tag)]);
+    else pending.push_back(image);
+  endfunction
+
+  // table writes, by their acknowledgement
+  longint unsigned aw_addr[16][$];
+  int unsigned aw_len[16][$];
+
+  always @(posedge tb_top.clk) begin
+    if (!tb_top.rst_n) begin
+      for (int id = 0; id < 16; id++) begin
+        aw_addr[id].delete();
+        aw_len[id].delete();
+      end
+    end else if (active) begin
+      if (tb_top.m_axi_awvalid && tb_top.m_axi_awready) begin
+        aw_addr[tb_top.m_axi_awid].push_back(tb_top.m_axi_awaddr);
+        aw_len[tb_top.m_axi_awid].push_back(tb_top.m_axi_awlen);
+      end
+      if (tb_top.m_axi_bvalid && tb_top.m_axi_bready && aw_addr[tb_top.m_axi_bid].size() != 0) begin
+        longint unsigned addr = aw_addr[tb_top.m_axi_bid].pop_front();
+        int unsigned len = aw_len[tb_top.m_axi_bid].pop_front();
+        if (tb_top.m_axi_bresp == 2'b00)
+          for (int unsigned beat = 0; beat <= len; beat++)
+            if (addr + 64 * beat >= host.table_base &&
+                addr + 64 * beat < host.table_base + 64 * longint'(host.num_ctx))
+              table_written(addr + 64 * beat);
+      end
+    end
+  end
+
+  // descriptor fetches take the versions the host has seen current so far
+  always @(posedge tb_top.clk) begin
+    if (!tb_top.rst_n) fetch_floor.delete();
+    else if (active && tb_top.m_axi_arvalid && tb_top.m_axi_arready)
+      for (int n = 0; n < NumRings; n++) begin
+        longint unsigned size = 64 << host.ring_log2[n];
+        for (int unsigned beat = 0; beat <= tb_top.m_axi_arlen; beat++) begin
+          longint unsigned addr = tb_top.m_axi_araddr + 64 * beat;
+          if (host.ring_on[n] && addr >= host.sq_base[n] && addr < host.sq_base[n] + size) begin
+            floor_t floor;
+            for (int s = 0; s < NumSlots; s++) floor[s] = host.prof_current[s];
+            fetch_floor[n*65536+int'((addr-host.sq_base[n])/64)] = floor;
+          end
+        end
+      end
+  end
+
+  // jobs of one context in the array, told apart by the output row each pass writes
+  int unsigned page_tags[int][$];
+  int unsigned in_flight[int unsigned];
+  bit closed[int unsigned];
+  int unsigned ctx_entered[int][$];
+  bit overlap_seen = 1'b0;
+
+  function automatic int unsigned owner_of(input longint unsigned addr, output int ctx);
+    foreach (host.outstanding[tag]) begin
+      job_t job = host.outstanding[tag];
+      longint unsigned base;
+      longint unsigned bytes;
+      if (job.is_cmd) continue;
+      base  = host.job_addr(job, 12);
+      bytes = longint'(job.words[1][13:8]) * job.words[14];
+      if (addr >= base && addr < base + bytes) begin
+        ctx = job.ctx;
+        return tag;
+      end
+    end
+    ctx = -1;
+    return 0;
+  endfunction
+
+  function automatic void pass_entered(input int page, input longint unsigned addr);
+    int ctx;
+    int unsigned tag = owner_of(addr, ctx);
+    pass_starts++;
+    if (ctx < 0) begin
+      passes_unmatched++;
+      if (passes_unmatched <= 5) host.fail($sformatf("pass to %h matches no job in flight", addr));
+      return;
+    end
+    if (closed.exists(tag)) begin
+      ctx_overlaps++;
+      host.fail($sformatf("ctx %0d tag %0d entered the array after a younger job of its context",
+                          ctx, tag));
+    end
+    if (!ctx_entered.exists(ctx)) ctx_entered[ctx] = {};
+    for (int i = 0; i < ctx_entered[ctx].size(); i++) begin
+      int unsigned other = ctx_entered[ctx][i];
+      if (other == tag) continue;
+      if (in_flight.exists(other) && in_flight[other] != 0) begin
+        ctx_overlaps++;
+        host.fail($sformatf("ctx %0d tags %0d and %0d are in the array at once", ctx, other, tag));
+      end
+      closed[other] = 1'b1;
+    end
+    ctx_entered[ctx].delete();
+    ctx_entered[ctx].push_back(tag);
+    page_tags[page].push_back(tag);
+    in_flight[tag] = in_flight.exists(tag) ? in_flight[tag] + 1 : 1;
+  endfunction
+
+  function automatic void pass_left(input int page);
+    int unsigned tag;
+    pass_dones++;
+    if (page_tags[page].size() == 0) return;
+    tag = page_tags[page].pop_front();
+    if (in_flight.exists(tag) && in_flight[tag] != 0) in_flight[tag]--;
+  endfunction
+
+  always @(posedge tb_top.clk) begin
+    if (!tb_top.rst_n) begin
+      page_tags.delete();
+      in_flight.delete();
+      ctx_entered.delete();
+      overlap_seen <= 1'b0;
+    end else if (active) begin
+      if (tb_top.dut.pass_done_valid) pass_left(int'(tb_top.dut.pass_done_page));
+      if (tb_top.dut.pass_start) pass_entered(int'(tb_top.dut.pass.page), tb_top.dut.pass.out_addr);
+      overlap_seen <= ctx_overlaps != 0;
+    end
+  end
+
+  one_job_per_context :
+  assert property (@(posedge tb_top.clk) disable iff (!tb_top.rst_n) !overlap_seen);
+
+  // records
+  function automatic bit others_in_flight(input int ctx);
+    foreach (host.outstanding[tag]) if (host.outstanding[tag].ctx == ctx) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic void check_fields(input job_t job, input bit [31:0] record[4],
+                                       input int unsigned expected_words[4]);
+    for (int i = 0; i < 4; i++) begin
+      bit [31:0] mask = (i == 1) ? PositionMask : '1;
+      if ((record[i] & mask) != (expected_words[i] & mask))
+        host.mismatch($sformatf("%s %0d record word %0d", job.is_cmd ? "cmd" : "job", job.tag, i),
+                      host.cq_base[job.ring], expected_words[i], record[i]);
+    end
+  endfunction
+
+  function automatic bit [31:0] head_mask(input job_t job);
+    bit [31:0] mask = '0;
+    for (int h = job.words[1][4:0]; h < job.words[1][4:0] + job.words[1][13:8] && h < 32; h++)
+      mask[h] = 1'b1;
+    return mask;
+  endfunction
+
+  // the model runs the job on the version in its record, so a job that mixed versions mismatches
+  function automatic void run_job(input job_t job, input bit [31:0] record[4], input bit lost_record);
+    int unsigned desc[16];
+    int unsigned want[4];
+    int unsigned version = lost_record ? host.prof_current[job.slot] : record[3][15:0];
+    int unsigned key_index = job.ring * 65536 + job.index;
+    int unsigned floor = job.version_lo;
+    int status;
+    if (!lost_record && version != 0) begin
+      versions_checked++;
+      if (fetch_floor.exists(key_index) && fetch_floor[key_index][job.slot] > floor)
+        floor = fetch_floor[key_index][job.slot];
+      if (version < floor || version > host.prof_version[job.slot])
+        host.fail($sformatf("job %0d ran on slot %0d version %0d, current at admission was %0d to %0d",
+                            job.tag, job.slot, version, floor, host.prof_version[job.slot]));
+    end
+    for (int i = 0; i < 16; i++) desc[i] = job.words[i];
+    status = mel_model_run_job(desc, int'(version), want);
+    model_runs++;
+    if (!lost_record) check_fields(job, record, want);
+    if (!entry_stale.exists(job.ctx)) entry_stale[job.ctx] = 1'b0;
+    if (status == 0) entry_stale[job.ctx] = 1'b0;
+    if (status == CodeTableWrite) entry_stale[job.ctx] = 1'b1;
+    host.compare_state = !others_in_flight(job.ctx) && !entry_stale[job.ctx];
+    job.skip_entry = entry_stale[job.ctx];
+    if (job.ctx < int'(host.num_ctx)) host.compare_heads(job, status == 0);
+    step(job.ctx, status == 0 ? head_mask(job) : '0);
+  endfunction
+
+  function automatic void run_cmd(input job_t job, input bit [31:0] record[4]);
+    int unsigned cmd[8];
+    int unsigned want[4];
+    bit [3:0] op = job.words[7][3:0];
+    bit all = job.words[7][8];
+    int status;
+    if (record[1][7:0] == CodeAborted && op == CmdMigrate && job.may_abort) begin
+      aborted++;
+      return;
+    end
+    for (int i = 0; i < 8; i++) cmd[i] = job.words[i];
+    status = mel_model_run_cmd(cmd, want);
+    model_runs++;
+    check_fields(job, record, want);
+    if (all || job.ctx >= int'(host.num_ctx)) return;
+    if (!entry_stale.exists(job.ctx)) entry_stale[job.ctx] = 1'b0;
+    if (status == 0 && op != CmdInvalidate) entry_stale[job.ctx] = 1'b0;
+    if (status == CodeTableWrite) entry_stale[job.ctx] = 1'b1;
+    if (!others_in_flight(job.ctx) && !entry_stale[job.ctx])
+      host.compare($sformatf("cmd %0d table entry", job.tag), host.table_base + 64 * job.ctx, 64);
+    step(job.ctx, op == CmdReset ? '1 : '0);
+  endfunction
+
+  function automatic void check_job(input job_t job, input bit [31:0] record[4]);
+    bit [7:0] code = record[1][7:0];
+    if (code == CodeDescRead) begin
+      if (!desc_armed.exists(job.ring) || desc_armed[job.ring] != job.index)
+        host.fail($sformatf("tag %0d DESC_READ without an error on ring %0d index %0d", job.tag,
+                            job.ring, job.index));
+      if (record[0] != 0 || record[2] != 0 || record[3] != 0)
+        host.fail($sformatf("tag %0d DESC_READ record carries fields", job.tag));
+      ring_halted[job.ring] = 1'b1;
+      return;
+    end
+    if (record[0] != job.tag) host.fail($sformatf("tag %0d record names tag %0d", job.tag, record[0]));
+    if (code == CodeSqHalted) begin
+      halted++;
+      if (!ring_halted[job.ring])
+        host.fail($sformatf("tag %0d SQ_HALTED while ring %0d is not halted", job.tag, job.ring));
+      return;
+    end
+    if (code == CodeAborted) begin
+      aborted++;
+      if (!job.may_abort)
+        host.fail($sformatf("tag %0d ABORTED with no reset or delete of ctx %0d", job.tag, job.ctx));
+      return;
+    end
+    if (ctx_read_armed.exists(job.ctx) && (code == CodeCtxRead || code == CodeCtxFaulted)) begin
+      bit [31:0] word = mel_model_mem_read32(host.table_base + 64 * job.ctx + 24);
+      if (record[2][15:0] != 16'(job.ctx))
+        host.fail($sformatf("tag %0d record names ctx %0d", job.tag, record[2][15:0]));
+      mel_model_mem_write32(host.table_base + 64 * job.ctx + 24, {code, word[23:2], CtxFaulted});
+      entry_stale[job.ctx] = 1'b1;
+      return;
+    end
+    run_job(job, record, 1'b0);
+  endfunction
+
+  function automatic void drop_ctx_job(input int ctx, input int unsigned tag);
+    for (int i = 0; i < host.ctx_jobs[ctx].size(); i++)
+      if (host.ctx_jobs[ctx][i] == tag) begin
+        host.ctx_jobs[ctx].delete(i);
+        return;
+      end
+  endfunction
+
+  function automatic void take_record(input int ring, input bit [31:0] record[4]);
+    int unsigned size = 1 << host.ring_log2[ring];
+    bit phase = ((host.cq_count[ring] / size) % 2) == 0;
+    bit [1:0] kind = record[1][13:12];
+    int unsigned tag = record[0];
+    int sq = record[1][11:10];
+    int unsigned sq_index = record[1][27:16];
+    job_t job;
+    records++;
+    if (trace)
+      $display("%0d record ring %0d: %h %h %h %h", host.cycle, ring, record[0], record[1], record[2],
+               record[3]);
+    code_count[record[1][7:0]] = code_count.exists(record[1][7:0]) ? code_count[record[1][7:0]] + 1 : 1;
+    if (record[1][9] != phase)
+      host.fail($sformatf("ring %0d record %0d has phase %0d", ring, host.cq_count[ring], record[1][9]));
+    if (kind == 0 && record[1][7:0] == CodeDescRead)
+      foreach (host.outstanding[t])
+        if (!host.outstanding[t].is_cmd && host.outstanding[t].ring == sq &&
+            host.outstanding[t].index == sq_index)
+          tag = t;
+    if (!host.outstanding.exists(tag)) begin
+      host.fail($sformatf("ring %0d record %0d matches no outstanding entry: %h %h %h %h", ring,
+                          host.cq_count[ring], record[0], record[1], record[2], record[3]));
+      return;
+    end
+    job = host.outstanding[tag];
+    host.outstanding.delete(tag);
+    if (job.is_cmd != (kind != 0)) host.fail($sformatf("tag %0d record kind %0d", tag, kind));
+    if (job.ring != ring) host.fail($sformatf("tag %0d record in ring %0d, not %0d", tag, ring, job.ring));
+    if (job.is_cmd) begin
+      if (sq != 0 || sq_index != 0)
+        host.fail($sformatf("command tag %0d record names ring %0d index %0d", tag, sq, sq_index));
+      run_cmd(job, record);
+      return;
+    end
+    if (sq != job.ring || sq_index != job.index)
+      host.fail($sformatf("tag %0d record names ring %0d index %0d, submitted at %0d index %0d", tag,
+                          sq, sq_index, job.ring, job.index));
+    if (!tb_top.mon.claim_descriptor(job.ring, job.index))
+      host.fail($sformatf("tag %0d record without a descriptor fetch", tag));
+    if (record[1][7:0] != CodeDescRead &&
+        (host.ctx_jobs[job.ctx].size() == 0 || host.ctx_jobs[job.ctx][0] != tag))
+      host.fail($sformatf("ctx %0d completed tag %0d (code %h) ahead of tag %0d", job.ctx, tag,
+                          record[1][7:0], host.ctx_jobs[job.ctx].size() ? host.ctx_jobs[job.ctx][0] : 0));
+    drop_ctx_job(job.ctx, tag);
+    check_job(job, record);
+  endfunction
+
+  task automatic poll_once();
+    bit [31:0] tail;
+    bit [31:0] record[4];
+    for (int n = 0; n < NumRings; n++) begin
+      int unsigned size;
+      if (!host.ring_on[n]) continue;
+      size = 1 << host.ring_log2[n];
+      host.reg_read(RegCqBase + 16'(32 * n) + CqTail, tail);
+      if (tail[11:0] == host.cq_count[n] % size) continue;
+      while (host.cq_count[n] % size != tail[11:0]) begin
+        longint unsigned slot = host.cq_base[n] + 16 * (host.cq_count[n] % size);
+        for (int i = 0; i < 4; i++) record[i] = tb_top.mem.read32(slot + 4 * i);
+        take_record(n, record);
+        host.cq_count[n]++;
+      end
+      host.reg_write(RegCqBase + 16'(32 * n) + CqHead, host.cq_count[n] % size);
+    end
+  endtask
+
+  task automatic start_polling();
+    poll_stop = 1'b0;
+    polling   = 1'b1;
+    fork
+      begin
+        int unsigned round = 0;
+        while (!poll_stop) begin
+          poll_once();
+          if (++round % 8 == 0 && !hold_refresh) for (int s = 0; s < NumSlots; s++) if (host.slot_used[s]) host.refresh_profile(s);
+          repeat (4) @(posedge tb_top.clk);
+        end
+        polling = 1'b0;
+      end
+    join_none
+  endtask
+
+  task automatic stop_polling();
+    poll_stop = 1'b1;
+    while (polling) @(posedge tb_top.clk);
+  endtask
+
+  // a job whose record was dropped, or that committed before a joint reset, still ran
+  function automatic void settle(input int unsigned tag);
+    job_t job = host.outstanding[tag];
+    bit [31:0] none[4] = '{0, 0, 0, 0};
+    run_job(job, none, 1'b1);
+    lost++;
+    void'(tb_top.mon.claim_descriptor(job.ring, job.index));
+    host.outstanding.delete(tag);
+    drop_ctx_job(job.ctx, tag);
+  endfunction
+
+  // after a joint reset the entry's host tag says how far each context got
+  function automatic void recover(output job_t resubmit[$]);
+    int unsigned committed[int];
+    foreach (host.ctx_jobs[ctx])
+      if (ctx < int'(host.num_ctx)) committed[ctx] = tb_top.mem.read32(host.table_base + 64 * ctx + 28);
+    foreach (host.ctx_jobs[ctx]) begin
+      int unsigned tags[$] = host.ctx_jobs[ctx];
+      bit done = !committed.exists(ctx) || committed[ctx] == 0 || !host.outstanding.exists(committed[ctx]);
+      foreach (tags[i]) begin
+        if (!done) begin
+          bit last = tags[i] == committed[ctx];
+          settle(tags[i]);
+          done = last;
+        end else resubmit.push_back(host.outstanding[tags[i]]);
+      end
+    end
+    host.outstanding.delete();
+    host.ctx_jobs.delete();
+  endfunction
+
+  // every context's table entry and selected areas against the model
+  function automatic void final_compare();
+    foreach (latest[ctx]) begin
+      bit [511:0] entry = tb_top.mem.read_line(host.table_base + 64 * ctx);
+      image_t none;
+      image_t seen;
+      if (entry_stale.exists(ctx) && entry_stale[ctx]) continue;
+      host.compare($sformatf("ctx %0d final table entry", ctx), host.table_base + 64 * ctx, 64);
+      if (entry[193:192] == CtxInvalid) continue;
+      seen = image_of(ctx, entry, 1'b0, '1, none);
+      compare_image(seen, latest[ctx]);
+    end
+    foreach (pending[i])
+      host.fail($sformatf("table write of ctx %0d with host tag %0d was never matched by the model",
+                          pending[i].ctx, pending[i].tag));
+  endfunction
+
+  function automatic void report(input string name);
+    $display("%s: %0d records, %0d model runs, %0d lost records settled, %0d aborted, %0d halted",
+             name, records, model_runs, lost, aborted, halted);
+    $display("%s: %0d table writes, %0d images and %0d heads checked, %0d versions checked", name,
+             table_writes, images_checked, heads_checked, versions_checked);
+    $display("%s: %0d passes started, %0d done, %0d context overlaps", name, pass_starts,
+             pass_dones, ctx_overlaps);
+    foreach (code_count[code]) $display("%s: code %02h in %0d records", name, code, code_count[code]);
+  endfunction
+
+endmodule
