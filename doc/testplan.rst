@@ -104,6 +104,118 @@ does not fire. Errors are injected on the named transaction only.
      - No context holds two lines (assertion in mel_ctx), and every job
        matches the model.
 
+Random stress
+-------------
+
+The stress test runs the engine in epochs on a working set of 24 contexts,
+of head dimension 64 and 128 in turn, whose jobs and command records go to
+the four rings. Each epoch submits jobs of 1 to 4,096 tokens (most of them
+a single token, a few of more than 256) over partial head ranges, on seven
+profile slots that together cover every feature map (the quadratic one
+with a loaded table), gating mode, normalizer setting and rounding. A few
+jobs carry a reserved bit, a zero head count, a token count of 4,097, an
+unaligned base, a context past the build's count, a slot never committed,
+a slot of the other dimension or a head range past the context. One draw
+in five is a context command, which covers all six opcodes and INVALIDATE
+with ALL. While the epoch runs, slots are committed again with new
+parameters, often twice in a row so that the second commit supersedes the
+first, and the ring weights change. The memory model draws new latency
+and backpressure for each epoch and reorders responses across IDs.
+
+Before each epoch, every context left INVALID, SUSPENDED or FAULTED is
+brought back with RESET or RESUME. An epoch then arms bus errors, five of
+the ten kinds below in turn, so every kind is armed in each run of three
+epochs. The error job is the first job of its context in the epoch, and
+SLVERR or DECERR is drawn at random. Every third epoch has no errors, no
+commands and no commits, and ends in a joint reset in mid-traffic. After
+it the testbench reads each context's table entry, applies the jobs up to
+its host tag to the model and resubmits the rest.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 40 35
+
+   * - Error
+     - Injected on
+     - Expected outcome
+   * - state read, z read
+     - one line of a non-FRESH head's selected state or z
+     - STATE_READ
+   * - input read
+     - one line of the job's q, k or v
+     - INPUT_READ
+   * - state write, z write
+     - one line of the other area of one head
+     - STATE_WRITE
+   * - output write
+     - one line of the job's o
+     - OUTPUT_WRITE
+   * - table write
+     - the context's entry
+     - TABLE_WRITE, then CTX_FAULTED for later jobs until RESET
+   * - context entry read
+     - the entry of a context not used since reset
+     - CTX_READ or CTX_FAULTED for its two jobs
+   * - descriptor read
+     - the last descriptor of one ring in the epoch
+     - DESC_READ, the ring halts until RESTART
+   * - record write
+     - the second or third next record of one ring
+     - the ring faults, and its dropped records plus the failed one equal
+       the jobs that lost their record, which are applied to the model
+
+The scoreboard checks the four invariants at the ports:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Invariant
+     - Check
+   * - Selected areas
+     - On every OKAY table-entry write, the state and z of each head the
+       entry selects is hashed and compared with the model's state after
+       the job named by the entry's host tag, and again for every context
+       at the end. The AXI monitor also fails any entry that selects a line
+       with a failed or missing write.
+   * - One job of a context in the array
+     - Each pass start (``pass_start`` and ``pass`` at the top) is matched
+       to its job by the output address. A pass of a job while another job
+       of its context has a pass in flight, or after a younger job of its
+       context has entered, fails the assertion one_job_per_context.
+   * - One profile version
+     - The version in a record must not be older than the version the host
+       had read as current before the descriptor fetch, nor newer than the
+       last commit. The model runs the job on that version, so a job that
+       used two versions mismatches.
+   * - One record per entry
+     - Every record matches one outstanding descriptor or command and one
+       descriptor fetch, and at the end no fetch and no entry is left over.
+
+The runs in ``make test`` (stress_1 to stress_3) take three epochs of 16
+draws with at most 512 tokens. The runs in ``make targets``
+(stress_long_1 to stress_long_3) take nine epochs of 40 draws with up to
+4,096 tokens.
+
+Builds
+------
+
+Every build in ``rtl/`` runs a subset of the top-level tests in ``make
+test``. The shipped build (4,096 contexts, 8 pages, 16 jobs) runs all of
+them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Build
+     - Tests
+   * - mel_p4, mel_p16, mel_c256, mel_j4, mel_j32
+     - decode, prefill, cmd_sequence, state_write_error, reset_traffic and
+       stress, each named with the build as a prefix (p4_decode). The
+       stress run on these builds has two epochs, one with five error kinds
+       and one with a joint reset.
+
 Target runs
 -----------
 
