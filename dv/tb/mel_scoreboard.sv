@@ -29,6 +29,7 @@ module mel_scoreboard;
   localparam bit [15:0] RegCqBase = 16'h200;
   localparam bit [15:0] CqTail = 16'h0C;
   localparam bit [15:0] CqHead = 16'h10;
+  localparam bit [15:0] RegProfStatus = 16'h440;
 
   typedef struct {
     int              ctx;
@@ -75,6 +76,7 @@ module mel_scoreboard;
 
   bit polling = 1'b0;
   bit hold_refresh = 1'b0;
+  int unsigned commit_sequence = 0;
   bit trace = 1'b0;
 
   initial trace = $test$plusargs("trace");
@@ -396,8 +398,13 @@ module mel_scoreboard;
     if (record[0] != job.tag) host.fail($sformatf("tag %0d record names tag %0d", job.tag, record[0]));
     if (code == CodeSqHalted) begin
       halted++;
-      if (!ring_halted[job.ring])
-        host.fail($sformatf("tag %0d SQ_HALTED while ring %0d is not halted", job.tag, job.ring));
+      if (!desc_armed.exists(job.ring) ||
+          ((job.index - desc_armed[job.ring]) % (1 << host.ring_log2[job.ring])) == 0 ||
+          ((job.index - desc_armed[job.ring]) % (1 << host.ring_log2[job.ring])) >=
+          (1 << (host.ring_log2[job.ring] - 1)))
+        host.fail($sformatf("tag %0d at ring %0d index %0d SQ_HALTED, but the failed descriptor is at %0d",
+                            job.tag, job.ring, job.index,
+                            desc_armed.exists(job.ring) ? int'(desc_armed[job.ring]) : -1));
       return;
     end
     if (code == CodeAborted) begin
@@ -465,7 +472,9 @@ module mel_scoreboard;
                           sq, sq_index, job.ring, job.index));
     if (!tb_top.mon.claim_descriptor(job.ring, job.index))
       host.fail($sformatf("tag %0d record without a descriptor fetch", tag));
-    if (record[1][7:0] != CodeDescRead &&
+    // a job that fails admission, or is dropped behind a failed descriptor, never runs and may
+    // complete ahead of older jobs of its context
+    if (!(record[1][7:0] inside {[8'h01 : 8'h06], CodeDescRead, CodeSqHalted}) &&
         (host.ctx_jobs[job.ctx].size() == 0 || host.ctx_jobs[job.ctx][0] != tag))
       host.fail($sformatf("ctx %0d completed tag %0d (code %h) ahead of tag %0d", job.ctx, tag,
                           record[1][7:0], host.ctx_jobs[job.ctx].size() ? host.ctx_jobs[job.ctx][0] : 0));
@@ -492,6 +501,20 @@ module mel_scoreboard;
     end
   endtask
 
+  // a commit may become current before profile_commit has counted it, so a read that overlaps
+  // a commit is discarded
+  task automatic refresh(input int slot);
+    bit [31:0] status;
+    int unsigned started = commit_sequence;
+    if (hold_refresh) return;
+    host.reg_read(RegProfStatus + 16'(4 * slot), status);
+    if (hold_refresh || commit_sequence != started) return;
+    if (status[15:0] > host.prof_version[slot])
+      host.fail($sformatf("slot %0d reports version %0d, only %0d committed", slot, status[15:0],
+                          host.prof_version[slot]));
+    else if (status[15:0] > host.prof_current[slot]) host.prof_current[slot] = status[15:0];
+  endtask
+
   task automatic start_polling();
     poll_stop = 1'b0;
     polling   = 1'b1;
@@ -500,7 +523,7 @@ module mel_scoreboard;
         int unsigned round = 0;
         while (!poll_stop) begin
           poll_once();
-          if (++round % 8 == 0 && !hold_refresh) for (int s = 0; s < NumSlots; s++) if (host.slot_used[s]) host.refresh_profile(s);
+          if (++round % 8 == 0) for (int s = 0; s < NumSlots; s++) if (host.slot_used[s]) refresh(s);
           repeat (4) @(posedge tb_top.clk);
         end
         polling = 1'b0;

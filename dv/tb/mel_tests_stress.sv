@@ -94,7 +94,9 @@ module mel_tests_stress;
     bit [31:0] param = host.param0(slot % 2 == 1, $urandom_range(3), $urandom_range(2),
                                    $urandom_range(1), $urandom_range(1));
     board.hold_refresh = 1'b1;
+    board.commit_sequence++;
     host.profile_commit(slot, param, EpsValues[$urandom_range(3)]);
+    board.commit_sequence++;
     board.hold_refresh = 1'b0;
     commits++;
   endtask
