@@ -288,7 +288,8 @@ module mel_tests;
                        "mig_reset_commit", "mig_reset_copy", "mig_two",
                        "mig_behind_invalidate_all", "mig_starve",
                        "invalidate_younger", "invalidate_evict", "invalidate_all_commit",
-                       "profile_supersede", "irq", "case"})) begin
+                       "profile_supersede", "irq", "case",
+                       "stress"})) begin
       $display("TEST FAILED");
       $fatal(1, "unknown test '%s'", name);
     end

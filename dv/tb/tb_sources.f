@@ -9,5 +9,7 @@ dv/tb/mel_tests_err.sv
 dv/tb/mel_tests_target.sv
 dv/tb/mel_tests_cmd.sv
 dv/tb/mel_tests_mig.sv
+dv/tb/mel_scoreboard.sv
+dv/tb/mel_tests_stress.sv
 dv/tb/tb_top.sv
 dv/tb/mel_tests_case.sv
