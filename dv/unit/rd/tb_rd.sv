@@ -280,7 +280,7 @@ module tb_rd;
     ar_stall_pct = 30;
     r_gap_pct = 20;
     max_latency = 120;
-    client_rate_pct = '{20, 20, 10, 30};
+    client_rate_pct = '{20, 20, 10, 30, 0};
     if (mode == "throughput") begin
       run_cycles = 6000;
       inject_errors = 1'b0;
@@ -289,7 +289,7 @@ module tb_rd;
       ar_stall_pct = 0;
       r_gap_pct = 0;
       max_latency = 8;
-      client_rate_pct = '{100, 100, 100, 100};
+      client_rate_pct = '{100, 100, 100, 100, 0};
     end else if (mode == "priority") begin
       run_cycles = 20000;
       inject_errors = 1'b0;
@@ -298,7 +298,7 @@ module tb_rd;
       ar_stall_pct = 0;
       r_gap_pct = 0;
       max_latency = 150;
-      client_rate_pct = '{0, 0, 100, 5};
+      client_rate_pct = '{0, 0, 100, 5, 0};
     end else if (mode == "serial") begin
       // each request completes before the next, so every one after the first
       // 32 reuses a freed request index
@@ -309,7 +309,7 @@ module tb_rd;
       ar_stall_pct = 0;
       r_gap_pct = 0;
       max_latency = 8;
-      client_rate_pct = '{50, 50, 50, 50};
+      client_rate_pct = '{50, 50, 50, 50, 0};
     end
     serial = mode == "serial";
     ctrl   = '0;
@@ -408,7 +408,7 @@ module tb_rd;
         mem_burst_t burst;
         stat_ar++;
         if (ctrl.quiesce || fatal) quiesce_ar_count++;
-        c = int'(s_ar.addr[41:40]);
+        c = int'(s_ar.addr[42:40]);
         len = int'(s_ar.len) + 1;
         to_boundary = 64 - int'(s_ar.addr[11:6]);
         if (s_ar.addr[5:0] != 0) fail("ar unaligned");

@@ -287,7 +287,7 @@ module tb_wr;
     w_stall_pct = 25;
     data_gap_pct = 20;
     max_latency = 80;
-    client_rate_pct = '{3, 5, 10, 5, 10};
+    client_rate_pct = '{3, 5, 10, 5, 10, 0};
     if (mode == "throughput") begin
       run_cycles = 12000;
       inject_errors = 1'b0;
@@ -297,7 +297,7 @@ module tb_wr;
       w_stall_pct = 0;
       data_gap_pct = 0;
       max_latency = 20;
-      client_rate_pct = '{100, 100, 100, 30, 30};
+      client_rate_pct = '{100, 100, 100, 30, 30, 0};
     end
     ctrl = '0;
     fatal = 1'b0;
