@@ -14,7 +14,7 @@ module mel_rd
     input  mel_ctrl_t                      ctrl,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                           fatal,
-    // clients: descriptor, context entry, fill, token input
+    // clients: descriptor, context entry, fill, token input, copy
     input  logic      [MEL_RD_CLIENTS-1:0] req_valid,
     output logic      [MEL_RD_CLIENTS-1:0] req_ready,
     input  rd_req_t                        req       [MEL_RD_CLIENTS],
@@ -41,6 +41,7 @@ module mel_rd
   localparam int unsigned Ids = MEL_AXI_IDS;
   localparam int unsigned Pages = CFG.num_pages;
   localparam logic [3:0] FillCap = 4'd8;
+  localparam logic [2:0] CopyTurn = 3'd7;
   localparam int unsigned ArDepth = 2;
   localparam int unsigned BurstW = $clog2(Bursts);
   localparam int unsigned RequestW = $clog2(Requests);
@@ -58,11 +59,8 @@ module mel_rd
   typedef logic [CountW-1:0] count_t;
   typedef logic [LenW-1:0] len_t;
   typedef logic [LenW:0] burst_beats_t;
-  typedef logic [MEL_ADDR_W-1:LineW] line_addr_t;
 
   typedef struct packed {
-    line_addr_t              addr;
-    logic [MEL_BEATS_W-1:0]  remaining;
     logic [MEL_DSTOFF_W-1:0] offset;
     request_idx_t            request;
     mel_rd_dst_e             dst;
@@ -76,7 +74,7 @@ module mel_rd
     logic [MEL_DSTOFF_W-1:0] offset;
     len_t                    len;
     len_t                    count;
-    logic                    fill;
+    logic                    capped;
   } burst_t;
 
   typedef struct packed {
@@ -191,6 +189,7 @@ module mel_rd
   // split state per client
   logic [Clients-1:0] active;
   split_t split[Clients];
+  logic [MEL_ADDR_W-1:0] split_addr[Clients];
   burst_beats_t split_beats[Clients];
   logic [Clients-1:0] split_last;
   logic [Clients-1:0] issue_want;
@@ -198,33 +197,51 @@ module mel_rd
   logic issue_fire;
   logic issue_room;
   logic ar_push_ready;
-  logic [3:0] fill_inflight;
+  logic [3:0] capped_inflight;
+  logic [2:0] copy_passed;
+  logic copy_due;
   logic ctrl_rr;
   logic [MEL_AXI_ID_W-1:0] next_id;
   axi_a_t ar_entry;
   burst_t burst_entry;
-  /* verilator lint_off UNUSEDSIGNAL */  // the remaining count stays with the client
   split_t issue_split;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [MEL_ADDR_W-1:0] issue_addr;
   burst_beats_t issue_beats;
+  logic [Clients-1:0] accept_grant;
 
   for (genvar c = 0; c < Clients; c++) begin : g_split
-    burst_beats_t to_boundary;
-    assign to_boundary = burst_beats_t'(MEL_MAX_BURST) - burst_beats_t'(split[c].addr[PageBitsW-1:LineW]);
-    assign split_last[c] = split[c].remaining <= MEL_BEATS_W'(to_boundary);
-    assign split_beats[c] = split_last[c] ? burst_beats_t'(split[c].remaining) : to_boundary;
+    mel_burst_split #(
+        .LenW(LenW)
+    ) u_split (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .load      (accept_grant[c]),
+        .load_addr (req[c].addr),
+        .load_beats(req[c].beats),
+        .step      (issue_grant[c]),
+        .active    (active[c]),
+        .addr      (split_addr[c]),
+        .beats     (split_beats[c]),
+        .last      (split_last[c])
+    );
   end
 
-  // burst issue priority: token, then descriptor and context, then fill
+  // burst issue priority: token, then descriptor and context, then fill, then copy
+  // after seven bursts have passed a waiting copy, the copy alone may issue, even if that
+  // holds the others until a capped burst returns, so that it gets one burst in eight
   assign issue_room = live && !stop && ar_push_ready && burst_available;
+  assign copy_due   = active[MEL_RDC_COPY] && copy_passed == CopyTurn;
 
   always_comb begin
     issue_want = active & {Clients{issue_room}};
-    if (fill_inflight >= FillCap) begin
+    if (capped_inflight >= FillCap) begin
       issue_want[MEL_RDC_FILL] = 1'b0;
+      issue_want[MEL_RDC_COPY] = 1'b0;
     end
     issue_grant = '0;
-    if (issue_want[MEL_RDC_TOKEN]) begin
+    if (copy_due) begin
+      issue_grant[MEL_RDC_COPY] = issue_want[MEL_RDC_COPY];
+    end else if (issue_want[MEL_RDC_TOKEN]) begin
       issue_grant[MEL_RDC_TOKEN] = 1'b1;
     end else if (issue_want[MEL_RDC_DESC] && issue_want[MEL_RDC_CTXE]) begin
       issue_grant[ctrl_rr?MEL_RDC_DESC : MEL_RDC_CTXE] = 1'b1;
@@ -234,6 +251,8 @@ module mel_rd
       issue_grant[MEL_RDC_CTXE] = 1'b1;
     end else if (issue_want[MEL_RDC_FILL]) begin
       issue_grant[MEL_RDC_FILL] = 1'b1;
+    end else if (issue_want[MEL_RDC_COPY]) begin
+      issue_grant[MEL_RDC_COPY] = 1'b1;
     end
   end
 
@@ -242,20 +261,18 @@ module mel_rd
 
   always_comb begin
     issue_split = '0;
+    issue_addr  = '0;
     issue_beats = '0;
     for (int unsigned c = 0; c < Clients; c++) begin
       if (issue_grant[c]) begin
         issue_split = split[c];
+        issue_addr  = split_addr[c];
         issue_beats = split_beats[c];
       end
     end
   end
 
-  assign ar_entry = '{
-          id: next_id,
-          addr: {issue_split.addr, LineW'(0)},
-          len: 8'(issue_beats - 1'b1)
-      };
+  assign ar_entry = '{id: next_id, addr: issue_addr, len: 8'(issue_beats - 1'b1)};
 
   assign burst_entry = '{
           request: issue_split.request,
@@ -264,7 +281,7 @@ module mel_rd
           offset: issue_split.offset,
           len: len_t'(issue_beats - 1'b1),
           count: '0,
-          fill: issue_grant[MEL_RDC_FILL]
+          capped: issue_grant[MEL_RDC_FILL] || issue_grant[MEL_RDC_COPY]
       };
 
   /* verilator lint_off PINCONNECTEMPTY */  // occupancy is not needed
@@ -287,7 +304,6 @@ module mel_rd
   // request acceptance, one per cycle
   logic [Clients-1:0] slot_open;
   logic [Clients-1:0] accept_want;
-  logic [Clients-1:0] accept_grant;
   logic [Clients-1:0] accept_last;
   logic accept_fire;
   /* verilator lint_off UNUSEDSIGNAL */  // address and length go to the split state directly
@@ -312,23 +328,21 @@ module mel_rd
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active <= '0;
       accept_last <= Clients'(1);
       ctrl_rr <= 1'b0;
+      copy_passed <= '0;
       next_id <= FirstId;
     end else begin
-      for (int unsigned c = 0; c < Clients; c++) begin
-        if (accept_grant[c]) begin
-          active[c] <= 1'b1;
-        end else if (issue_grant[c] && split_last[c]) begin
-          active[c] <= 1'b0;
-        end
-      end
       if (accept_fire) begin
         accept_last <= accept_grant;
       end
       if (issue_grant[MEL_RDC_DESC] || issue_grant[MEL_RDC_CTXE]) begin
         ctrl_rr <= issue_grant[MEL_RDC_CTXE];
+      end
+      if (issue_grant[MEL_RDC_COPY]) begin
+        copy_passed <= '0;
+      end else if (issue_fire && active[MEL_RDC_COPY]) begin
+        copy_passed <= copy_passed + 1'b1;
       end
       if (issue_fire) begin
         next_id <= (next_id == LastId) ? FirstId : next_id + 1'b1;
@@ -336,20 +350,14 @@ module mel_rd
     end
   end
 
-  // bursts after the first of a request start on a 4 KiB boundary, so the next address
-  // is the page increment and does not wait on the burst length
   always_ff @(posedge clk) begin
     for (int unsigned c = 0; c < Clients; c++) begin
       if (accept_grant[c]) begin
-        split[c].addr <= req[c].addr[MEL_ADDR_W-1:LineW];
-        split[c].remaining <= req[c].beats;
         split[c].offset <= req[c].dst_off;
         split[c].request <= request_alloc_idx;
         split[c].dst <= req[c].dst;
         split[c].dst_idx <= req[c].dst_idx;
       end else if (issue_grant[c]) begin
-        split[c].addr <= {split[c].addr[MEL_ADDR_W-1:PageBitsW] + 1'b1, (PageBitsW - LineW)'(0)};
-        split[c].remaining <= split[c].remaining - MEL_BEATS_W'(split_beats[c]);
         split[c].offset <= split[c].offset + MEL_DSTOFF_W'(split_beats[c]);
       end
     end
@@ -359,6 +367,8 @@ module mel_rd
   request_t request_table[Requests];
 
   // r stage
+  logic r_take;
+  axi_r_t r_beat;
   logic r_fire;
   logic r_pop;
   burst_idx_t r_burst;
@@ -370,14 +380,31 @@ module mel_rd
   burst_t burst_table[Bursts];
   count_t bursts_inflight;
 
-  assign r_ready = live;
-  assign r_fire = r_valid && r_ready;
-  assign r_burst = id_head[r.id];
+  assign r_ready  = live;
+  assign r_take   = r_valid && r_ready;
+  assign progress = r_take;
+
+  // the beat is registered before its id looks up the burst, which keeps the two chained
+  // table reads off the input port
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_fire <= 1'b0;
+    end else begin
+      r_fire <= r_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_take) begin
+      r_beat <= r;
+    end
+  end
+
+  assign r_burst = id_head[r_beat.id];
   assign r_entry = burst_table[r_burst];
-  assign r_pop = r_fire && r.last;
+  assign r_pop = r_fire && r_beat.last;
   assign burst_free = r_pop;
   assign burst_free_idx = r_burst;
-  assign progress = r_fire;
 
   // per-id burst order, kept as linked lists through the burst table
   logic [Ids-1:0] id_push;
@@ -386,7 +413,7 @@ module mel_rd
   always_comb begin
     for (int unsigned i = 0; i < Ids; i++) begin
       id_push[i] = issue_fire && (next_id == MEL_AXI_ID_W'(i));
-      id_pop[i]  = r_pop && (r.id == MEL_AXI_ID_W'(i));
+      id_pop[i]  = r_pop && (r_beat.id == MEL_AXI_ID_W'(i));
     end
   end
 
@@ -422,7 +449,7 @@ module mel_rd
     if (issue_fire) begin
       burst_table[burst_alloc_idx] <= burst_entry;
     end
-    if (r_fire && !r.last) begin
+    if (r_fire && !r_beat.last) begin
       burst_table[r_burst].count <= r_entry.count + 1'b1;
     end
   end
@@ -430,14 +457,11 @@ module mel_rd
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bursts_inflight <= '0;
-      fill_inflight   <= '0;
+      capped_inflight <= '0;
     end else begin
       bursts_inflight <= bursts_inflight + count_t'(issue_fire) - count_t'(r_pop);
-      fill_inflight <= fill_inflight + $bits(
-          fill_inflight
-      )'(issue_grant[MEL_RDC_FILL]) - $bits(
-          fill_inflight
-      )'(r_pop && r_entry.fill);
+      capped_inflight <= capped_inflight + 4'(burst_entry.capped && issue_fire)
+          - 4'(r_pop && r_entry.capped);
     end
   end
 
@@ -462,11 +486,11 @@ module mel_rd
       beat.dst <= r_entry.dst;
       beat.dst_idx <= r_entry.dst_idx;
       beat.dst_off <= r_entry.offset + MEL_DSTOFF_W'(r_entry.count);
-      beat.err <= r.resp[1];
-      beat.data <= r.data;
+      beat.err <= r_beat.resp[1];
+      beat.data <= r_beat.data;
       tally_request <= r_entry.request;
-      tally_bad <= r.resp[1];
-      tally_resp <= r.resp;
+      tally_bad <= r_beat.resp[1];
+      tally_resp <= r_beat.resp;
     end
   end
 
@@ -617,7 +641,7 @@ module mel_rd
 
   a_burst_cap :
   assert property (@(posedge clk) disable iff (!rst_n) bursts_inflight <= count_t'(Bursts)
-      && fill_inflight <= FillCap)
+      && capped_inflight <= FillCap)
   else $error("mel_rd: too many bursts in flight");
 
   a_burst_alloc :
@@ -629,13 +653,13 @@ module mel_rd
   else $error("mel_rd: request entry %0d allocated twice", request_alloc_idx);
 
   a_r_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) r_fire |-> id_count[r.id] != '0
+  assert property (@(posedge clk) disable iff (!rst_n) r_fire |-> id_count[r_beat.id] != '0
       && burst_used[r_burst])
-  else $error("mel_rd: r beat on id %0d with no burst", r.id);
+  else $error("mel_rd: r beat on id %0d with no burst", r_beat.id);
 
   a_r_last :
-  assert property (@(posedge clk) disable iff (!rst_n) r_fire |-> r.last == (r_entry.count == r_entry.len))
-  else $error("mel_rd: rlast out of place on id %0d", r.id);
+  assert property (@(posedge clk) disable iff (!rst_n) r_fire |-> r_beat.last == (r_entry.count == r_entry.len))
+  else $error("mel_rd: rlast out of place on id %0d", r_beat.id);
 
   a_tally :
   assert property (@(posedge clk) disable iff (!rst_n) tally_valid |-> request_used[tally_request]
@@ -661,6 +685,16 @@ module mel_rd
   a_quiesce :
   assert property (@(posedge clk) disable iff (!rst_n) stop |-> !issue_fire && !accept_fire)
   else $error("mel_rd: issue while stopped");
+
+  a_copy_turn :
+  assert property (@(posedge clk) disable iff (!rst_n) copy_due |-> !issue_fire || issue_grant[MEL_RDC_COPY])
+  else $error("mel_rd: burst issued past a copy that was due");
+
+  a_copy_request :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid[MEL_RDC_COPY] |-> req[MEL_RDC_COPY].dst == MEL_RD_COPY
+      && req[MEL_RDC_COPY].beats <= MEL_BEATS_W'(MEL_MAX_BURST)
+      && 32'(req[MEL_RDC_COPY].addr[PageBitsW-1:LineW]) + 32'(req[MEL_RDC_COPY].beats) <= MEL_MAX_BURST)
+  else $error("mel_rd: copy request longer than one burst");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -31,6 +31,7 @@ rtl/mel_sched_copy.sv
 rtl/mel_sched_jobs.sv
 rtl/mel_sched_pages.sv
 rtl/mel_sched.sv
+rtl/mel_burst_split.sv
 rtl/mel_rd.sv
 rtl/mel_wr.sv
 rtl/mel_err.sv

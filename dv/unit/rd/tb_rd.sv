@@ -7,6 +7,8 @@ module tb_rd;
   localparam int unsigned FillCap = 8;
   localparam int unsigned ArQueue = 2;
   localparam int unsigned TokenIssueBound = 4;
+  localparam int unsigned CopyTurn = 8;
+  localparam int unsigned CopyHalves = 2;
   localparam int unsigned StallLimit = 20000;
   localparam int unsigned Pages = mel_pkg::MEL_CFG_DEFAULT.num_pages;
 
@@ -165,7 +167,9 @@ module tb_rd;
   int fill_bursts = 0;
   logic [3:0] r_id_driven;
   bit r_fire_q = 1'b0;
+  bit r_fire_q2 = 1'b0;
   mel_beat_t r_data_q;
+  mel_beat_t r_data_q2;
   bit kick = 1'b0;
   bit kick_held = 1'b0;
   int quiesce_ar_count = 0;
@@ -179,6 +183,12 @@ module tb_rd;
   int stat_window_cycles = 0;
   int stat_window_ar = 0;
   int stat_token_worst = 0;
+  int stat_copy_ar = 0;
+  int stat_copy_window_ar = 0;
+  int stat_copy_run = 0;
+  int stat_copy_worst_run = 0;
+  int stat_copy_done = 0;
+  int stat_copy_bad = 0;
 
   function automatic void fail(string text);
     errors++;
@@ -200,6 +210,8 @@ module tb_rd;
     axi_bursts = 0;
     fill_bursts = 0;
     r_fire_q = 1'b0;
+    r_fire_q2 = 1'b0;
+    stat_copy_run = 0;
   endfunction
 
   // build a request and reserve its destination slots
@@ -227,20 +239,27 @@ module tb_rd;
         beats = (mode == "priority" || chance(40)) ? 256 + rand_below(769) : 1 + rand_below(70);
         idx   = rand_below(Pages);
       end
-      default: begin
+      MEL_RDC_TOKEN: begin
         dst   = MEL_RD_TOKEN;
         beats = chance(70) ? 1 + rand_below(8) : 1 + rand_below(130);
         idx   = rand_below(Pages);
       end
+      default: begin
+        dst   = MEL_RD_COPY;
+        beats = chance(70) ? 64 : 1 + rand_below(64);
+        idx   = rand_below(CopyHalves);
+      end
     endcase
     if (mode == "throughput") beats = 1;
     if (mode == "serial") beats = 1 + rand_below(4);
-    offset = rand_below(1024 - beats + 1);
+    // a copy read is one burst into its half of the copy buffer
+    offset = (dst == MEL_RD_COPY) ? rand_below(64 - beats + 1) : rand_below(1024 - beats + 1);
     for (int b = 0; b < beats; b++) begin
       if (slot_map.exists(slot_key(dst, idx, offset + b))) return 1'b0;
     end
     page = 64'(rand_below(1 << 20));
     line = chance(50) ? 64 - rand_below(8) - 1 : rand_below(64);
+    if (dst == MEL_RD_COPY) line = rand_below(64 - beats + 1);
     rec.serial = next_serial++;
     rec.client = c;
     rec.addr = (64'(c) << 40) | (page << 12) | (64'(line) << 6);
@@ -280,7 +299,7 @@ module tb_rd;
     ar_stall_pct = 30;
     r_gap_pct = 20;
     max_latency = 120;
-    client_rate_pct = '{20, 20, 10, 30, 0};
+    client_rate_pct = '{20, 20, 10, 30, 10};
     if (mode == "throughput") begin
       run_cycles = 6000;
       inject_errors = 1'b0;
@@ -309,7 +328,18 @@ module tb_rd;
       ar_stall_pct = 0;
       r_gap_pct = 0;
       max_latency = 8;
-      client_rate_pct = '{50, 50, 50, 50, 0};
+      client_rate_pct = '{50, 50, 50, 50, 50};
+    end else if (mode == "copy") begin
+      // token and fill requests wait on every cycle, so only the one-in-eight rule lets a
+      // copy burst through
+      run_cycles = 30000;
+      inject_errors = 1'b1;
+      do_resets = 1'b0;
+      do_quiesce = 1'b0;
+      ar_stall_pct = 0;
+      r_gap_pct = 0;
+      max_latency = 60;
+      client_rate_pct = '{20, 20, 100, 100, 100};
     end
     serial = mode == "serial";
     ctrl   = '0;
@@ -374,8 +404,8 @@ module tb_rd;
         end
         if (!(req_valid[c] && !s_req_ready[c])) begin
           bit want;
-          want = generating && client_outstanding[c] < 12 && chance(client_rate_pct[c]) &&
-              !(serial && open_total != 0);
+          want = generating && client_outstanding[c] < ((c == MEL_RDC_COPY) ? CopyHalves : 12) &&
+              chance(client_rate_pct[c]) && !(serial && open_total != 0);
           if (want) begin
             mel_rd_req_t made;
             int made_serial;
@@ -414,6 +444,22 @@ module tb_rd;
         if (s_ar.addr[5:0] != 0) fail("ar unaligned");
         if (len > to_boundary) fail($sformatf("ar %h len %0d crosses 4 KiB", s_ar.addr, len));
         if (s_ar.id < 4) fail($sformatf("ar on record id %0d", s_ar.id));
+        if (ar_order[MEL_RDC_COPY].size() != 0) begin
+          stat_copy_window_ar++;
+          if (c == MEL_RDC_COPY) begin
+            stat_copy_ar++;
+            stat_copy_run = 0;
+          end else begin
+            stat_copy_run++;
+            if (stat_copy_run > stat_copy_worst_run) stat_copy_worst_run = stat_copy_run;
+            // seven grants may pass a waiting copy, and the ar queue and the acceptance
+            // cycle hold up to three more that were granted before it waited
+            if (stat_copy_run > CopyTurn - 1 + ArQueue + 1)
+              fail($sformatf("%0d bursts passed a waiting copy", stat_copy_run));
+          end
+        end else begin
+          stat_copy_run = 0;
+        end
         if (c >= Clients || ar_order[c].size() == 0) begin
           fail($sformatf("ar %h matches no request", s_ar.addr));
         end else begin
@@ -447,9 +493,10 @@ module tb_rd;
         burst.client = c;
         id_queue[s_ar.id].push_back(burst);
         axi_bursts++;
-        if (c == MEL_RDC_FILL) fill_bursts++;
+        if (c == MEL_RDC_FILL || c == MEL_RDC_COPY) fill_bursts++;
         if (axi_bursts > MaxBursts) fail($sformatf("%0d read bursts outstanding", axi_bursts));
-        if (fill_bursts > FillCap) fail($sformatf("%0d fill bursts outstanding", fill_bursts));
+        if (fill_bursts > FillCap)
+          fail($sformatf("%0d fill and copy bursts outstanding", fill_bursts));
       end
       if (!(ctrl.quiesce || fatal)) quiesce_ar_count = 0;
       if (quiesce_ar_count > ArQueue) fail("ar issued while stopped");
@@ -466,15 +513,17 @@ module tb_rd;
       bit fired;
       fired = r_valid && s_r_ready;
       if (s_r_ready !== 1'b1 && since_reset > 0) fail("s_r_ready low outside reset");
-      if (s_beat_valid !== r_fire_q) fail("beat bus not one cycle after r");
-      if (s_beat_valid && s_beat.data !== r_data_q) fail("beat data differs from r");
+      if (s_beat_valid !== r_fire_q2) fail("beat bus not two cycles after r");
+      if (s_beat_valid && s_beat.data !== r_data_q2) fail("beat data differs from r");
+      r_fire_q2 = r_fire_q;
+      r_data_q2 = r_data_q;
       r_fire_q = fired;
       r_data_q = r.data;
       if (fired) begin
         last_activity = cycle;
         id_queue[r_id_driven][0].beat++;
         if (r.last) begin
-          if (id_queue[r_id_driven][0].client == MEL_RDC_FILL) fill_bursts--;
+          if (id_queue[r_id_driven][0].client inside {MEL_RDC_FILL, MEL_RDC_COPY}) fill_bursts--;
           void'(id_queue[r_id_driven].pop_front());
           axi_bursts--;
         end
@@ -529,6 +578,9 @@ module tb_rd;
             fail($sformatf("beat data wrong for address %h", addr));
           if (s_beat.err !== resp[1])
             fail($sformatf("beat err %b for address %h", s_beat.err, addr));
+          if (s_beat.dst == MEL_RD_COPY
+              && int'(s_beat.dst_off) != requests[serial].dst_off + requests[serial].received)
+            fail($sformatf("copy beat %0d out of order", s_beat.dst_off));
           if (resp[1] && !requests[serial].bad) begin
             requests[serial].bad  = 1'b1;
             requests[serial].resp = resp;
@@ -559,6 +611,10 @@ module tb_rd;
             fail($sformatf("done err %b, expected %b", s_done.err, rec.bad));
           if (rec.bad && s_done.resp !== rec.resp) fail("done resp is not the first bad one");
           if (is_page_dst(rec.dst)) page_model[rec.dst_idx]--;
+          if (rec.dst == MEL_RD_COPY) begin
+            stat_copy_done++;
+            if (rec.bad) stat_copy_bad++;
+          end
           client_outstanding[rec.client]--;
           for (int b = 0; b < rec.beats; b++) begin
             slot_map.delete(slot_key(rec.dst, rec.dst_idx, rec.dst_off + b));
@@ -641,10 +697,16 @@ module tb_rd;
     if (mode == "throughput" && stat_window_ar * 100 < stat_window_cycles * 95)
       fail($sformatf("ar issued on %0d of %0d cycles", stat_window_ar, stat_window_cycles));
     if (stat_requests < 100) fail($sformatf("only %0d requests completed", stat_requests));
+    if (mode == "copy" && (stat_copy_done < 50 || stat_copy_bad == 0))
+      fail($sformatf("%0d copy reads completed, %0d with errors", stat_copy_done, stat_copy_bad));
     $display(
         "rd %s seed %0d: %0d requests, %0d beats, %0d bad, %0d ar, %0d resets, ar rate %0d/%0d, worst token wait %0d",
         mode, seed, stat_requests, stat_beats, stat_bad, stat_ar, stat_resets, stat_window_ar,
         stat_window_cycles, stat_token_worst);
+    $display(
+        "rd %s seed %0d: copy %0d of %0d ar while a copy waited, worst run %0d, %0d copies done, %0d bad",
+        mode, seed, stat_copy_ar, stat_copy_window_ar, stat_copy_worst_run, stat_copy_done,
+        stat_copy_bad);
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
