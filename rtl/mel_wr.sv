@@ -15,7 +15,7 @@ module mel_wr
     input  mel_ctrl_t                      ctrl,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                           fatal,
-    // clients: spill, z spill, output, table entry, record
+    // clients: spill, z spill, output, table entry, record, copy
     input  logic      [MEL_WR_CLIENTS-1:0] req_valid,
     output logic      [MEL_WR_CLIENTS-1:0] req_ready,
     input  wr_req_t                        req            [MEL_WR_CLIENTS],
@@ -55,6 +55,7 @@ module mel_wr
   localparam int unsigned JobCountW = 8;
   localparam int unsigned OutstandingW = $clog2(Ids * IdDepth + 1);
   localparam int unsigned JobIdxW = $clog2(Jobs);
+  localparam logic [2:0] CopyTurn = 3'd7;
 
   // ids 0 to 3 carry the completion records of each ring
   localparam logic [MEL_AXI_ID_W-1:0] FirstId = MEL_AXI_ID_W'(MEL_NUM_CQ);
@@ -62,14 +63,11 @@ module mel_wr
 
   typedef logic [LenW-1:0] len_t;
   typedef logic [LenW:0] burst_beats_t;
-  typedef logic [MEL_ADDR_W-1:LineW] line_addr_t;
   typedef logic [JobCountW-1:0] job_count_t;
 
   typedef struct packed {
-    line_addr_t             addr;
-    logic [MEL_BEATS_W-1:0] remaining;
-    logic [MEL_JOB_W-1:0]   job;
-    logic [1:0]             cq;
+    logic [MEL_JOB_W-1:0] job;
+    logic [1:0]           cq;
   } split_t;
 
   typedef struct packed {
@@ -105,36 +103,52 @@ module mel_wr
   // split state per client
   logic [Clients-1:0] active;
   split_t split[Clients];
+  logic [MEL_ADDR_W-1:0] split_addr[Clients];
   burst_beats_t split_beats[Clients];
   logic [Clients-1:0] split_last;
-  /* verilator lint_off UNUSEDSIGNAL */  // the copy client has no grant yet
   logic [Clients-1:0] issue_want;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [Clients-1:0] issue_grant;
   logic [2:0] bulk_last;
+  logic [2:0] copy_passed;
+  logic copy_due;
   logic issue_fire;
   logic aw_push_ready;
   logic [Ids-1:0] id_push_ready;
   logic [MEL_AXI_ID_W-1:0] next_id;
   logic [MEL_AXI_ID_W-1:0] issue_id;
-  /* verilator lint_off UNUSEDSIGNAL */  // the remaining count stays with the client
   split_t issue_split;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [MEL_ADDR_W-1:0] issue_addr;
   burst_beats_t issue_beats;
   mel_wr_src_e issue_src;
+  logic [Clients-1:0] accept_grant;
 
   for (genvar c = 0; c < Clients; c++) begin : g_split
-    burst_beats_t to_boundary;
     logic [MEL_AXI_ID_W-1:0] target_id;
 
-    assign to_boundary = burst_beats_t'(MEL_MAX_BURST) - burst_beats_t'(split[c].addr[PageBitsW-1:LineW]);
-    assign split_last[c] = split[c].remaining <= MEL_BEATS_W'(to_boundary);
-    assign split_beats[c] = split_last[c] ? burst_beats_t'(split[c].remaining) : to_boundary;
+    mel_burst_split #(
+        .LenW(LenW)
+    ) u_split (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .load      (accept_grant[c]),
+        .load_addr (req[c].addr),
+        .load_beats(req[c].beats),
+        .step      (issue_grant[c]),
+        .active    (active[c]),
+        .addr      (split_addr[c]),
+        .beats     (split_beats[c]),
+        .last      (split_last[c])
+    );
+
     assign target_id = (c == MEL_WR_REC) ? MEL_AXI_ID_W'(split[c].cq) : next_id;
     assign issue_want[c] = live && active[c] && aw_push_ready && id_push_ready[target_id];
   end
 
-  // records and table writes first, then round-robin among the bulk writers
+  // records and table writes first, then round-robin among the bulk writers, then copy
+  // after seven bursts have passed a waiting copy, the copy alone may issue, so that it
+  // gets one burst in eight
+  assign copy_due = active[MEL_WR_COPY] && copy_passed == CopyTurn;
+
   always_comb begin
     logic [2:0] bulk;
     logic [2:0] above;
@@ -145,14 +159,18 @@ module mel_wr
     masked = bulk & above;
     pick = (masked != '0) ? (masked & (~masked + 3'd1)) : (bulk & (~bulk + 3'd1));
     issue_grant = '0;
-    if (issue_want[MEL_WR_REC]) begin
+    if (copy_due) begin
+      issue_grant[MEL_WR_COPY] = issue_want[MEL_WR_COPY];
+    end else if (issue_want[MEL_WR_REC]) begin
       issue_grant[MEL_WR_REC] = 1'b1;
     end else if (issue_want[MEL_WR_TABLE]) begin
       issue_grant[MEL_WR_TABLE] = 1'b1;
-    end else begin
+    end else if (bulk != '0) begin
       issue_grant[MEL_WR_SPILL]  = pick[0];
       issue_grant[MEL_WR_ZSPILL] = pick[1];
       issue_grant[MEL_WR_OUT]    = pick[2];
+    end else begin
+      issue_grant[MEL_WR_COPY] = issue_want[MEL_WR_COPY];
     end
   end
 
@@ -160,11 +178,13 @@ module mel_wr
 
   always_comb begin
     issue_split = '0;
+    issue_addr  = '0;
     issue_beats = '0;
     issue_src   = MEL_WR_SPILL;
     for (int unsigned c = 0; c < Clients; c++) begin
       if (issue_grant[c]) begin
         issue_split = split[c];
+        issue_addr  = split_addr[c];
         issue_beats = split_beats[c];
         issue_src   = mel_wr_src_e'(c);
       end
@@ -176,15 +196,14 @@ module mel_wr
   // request acceptance, one per cycle
   logic [Clients-1:0] slot_open;
   logic [Clients-1:0] accept_want;
-  logic [Clients-1:0] accept_grant;
   logic [Clients-1:0] accept_last;
   logic [Clients-1:0] accept_above;
   logic [Clients-1:0] accept_masked;
   logic accept_fire;
-  /* verilator lint_off UNUSEDSIGNAL */  // the record ring is taken from the split state
-  wr_req_t accept_req;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [4:0] accept_bursts;
+  logic [4:0] client_bursts[Clients];
+  logic counted_valid;
+  logic [MEL_JOB_W-1:0] counted_job;
+  logic [4:0] counted_bursts;
 
   assign slot_open = ~active | (issue_grant & split_last);
   assign accept_want = req_valid & slot_open & {Clients{live && !stop}};
@@ -195,42 +214,52 @@ module mel_wr
   assign accept_fire = |accept_grant;
   assign req_ready = accept_grant;
 
-  always_comb begin
-    accept_req = '0;
+  // bursts of a request: 4 KiB pages touched
+  for (genvar c = 0; c < Clients; c++) begin : g_bursts
+    /* verilator lint_off UNUSEDSIGNAL */  // only the page number of the last beat counts
+    logic [MEL_BEATS_W:0] last_beat;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign last_beat = (MEL_BEATS_W + 1)'(req[c].addr[PageBitsW-1:LineW]) +
+        (MEL_BEATS_W + 1)'(req[c].beats) - 1'b1;
+    assign client_bursts[c] = 5'(last_beat[MEL_BEATS_W:PageBitsW-LineW]) + 5'd1;
+  end
+
+  // the bursts of a request reach its job count one cycle after acceptance, to keep the
+  // adders off the grant path, and job_busy covers the request in that cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counted_valid <= 1'b0;
+    end else begin
+      counted_valid <= accept_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
     for (int unsigned c = 0; c < Clients; c++) begin
       if (accept_grant[c]) begin
-        accept_req = req[c];
+        counted_job <= req[c].job;
+        counted_bursts <= client_bursts[c];
       end
     end
   end
 
-  // bursts of a request: 4 KiB pages touched
-  /* verilator lint_off UNUSEDSIGNAL */  // only the page number of the last beat counts
-  logic [MEL_BEATS_W:0] accept_end;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign accept_end = (MEL_BEATS_W + 1)'(accept_req.addr[PageBitsW-1:LineW]) +
-      (MEL_BEATS_W + 1)'(accept_req.beats) - 1'b1;
-  assign accept_bursts = 5'(accept_end[MEL_BEATS_W:PageBitsW-LineW]) + 5'd1;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active <= '0;
       accept_last <= Clients'(1);
       bulk_last <= 3'd1;
+      copy_passed <= '0;
       next_id <= FirstId;
     end else begin
-      for (int unsigned c = 0; c < Clients; c++) begin
-        if (accept_grant[c]) begin
-          active[c] <= 1'b1;
-        end else if (issue_grant[c] && split_last[c]) begin
-          active[c] <= 1'b0;
-        end
-      end
       if (accept_fire) begin
         accept_last <= accept_grant;
       end
       if (|issue_grant[2:0]) begin
         bulk_last <= issue_grant[2:0];
+      end
+      if (issue_grant[MEL_WR_COPY]) begin
+        copy_passed <= '0;
+      end else if (issue_fire && active[MEL_WR_COPY]) begin
+        copy_passed <= copy_passed + 1'b1;
       end
       if (issue_fire && issue_src != MEL_WR_REC) begin
         next_id <= (next_id == LastId) ? FirstId : next_id + 1'b1;
@@ -238,18 +267,11 @@ module mel_wr
     end
   end
 
-  // bursts after the first of a request start on a 4 KiB boundary, so the next address
-  // is the page increment
   always_ff @(posedge clk) begin
     for (int unsigned c = 0; c < Clients; c++) begin
       if (accept_grant[c]) begin
-        split[c].addr <= req[c].addr[MEL_ADDR_W-1:LineW];
-        split[c].remaining <= req[c].beats;
         split[c].job <= req[c].job;
-        split[c].cq <= req[c].cq;
-      end else if (issue_grant[c]) begin
-        split[c].addr <= {split[c].addr[MEL_ADDR_W-1:PageBitsW] + 1'b1, (PageBitsW - LineW)'(0)};
-        split[c].remaining <= split[c].remaining - MEL_BEATS_W'(split_beats[c]);
+        split[c].cq  <= req[c].cq;
       end
     end
   end
@@ -262,7 +284,7 @@ module mel_wr
   logic aw_fire;
 
   assign aw_entry = '{
-          a: '{id: issue_id, addr: {issue_split.addr, LineW'(0)}, len: 8'(issue_beats - 1'b1)},
+          a: '{id: issue_id, addr: issue_addr, len: 8'(issue_beats - 1'b1)},
           src: issue_src
       };
 
@@ -430,8 +452,8 @@ module mel_wr
   always_comb begin
     for (int unsigned j = 0; j < Jobs; j++) begin
       job_next[j] = (job_clear_valid && job_clear_job == MEL_JOB_W'(j)) ? '0 : job_count[j];
-      if (accept_fire && accept_req.job == MEL_JOB_W'(j)) begin
-        job_next[j] = job_next[j] + job_count_t'(accept_bursts);
+      if (counted_valid && counted_job == MEL_JOB_W'(j)) begin
+        job_next[j] = job_next[j] + job_count_t'(counted_bursts);
       end
       if (bevt_valid && bevt.job == MEL_JOB_W'(j)) begin
         job_next[j] = job_next[j] - 1'b1;
@@ -454,7 +476,7 @@ module mel_wr
   always_comb begin
     job_busy = '0;
     for (int unsigned j = 0; j < Jobs; j++) begin
-      job_busy[j] = job_count[j] != '0;
+      job_busy[j] = job_count[j] != '0 || (counted_valid && counted_job == MEL_JOB_W'(j));
     end
   end
 
@@ -572,7 +594,7 @@ module mel_wr
 
   a_job_clear_idle :
   assert property (@(posedge clk) disable iff (!rst_n) job_clear_valid |-> 32'(job_clear_job) < Jobs
-      && job_count[JobIdxW'(job_clear_job)] == '0)
+      && !job_busy[job_clear_job])
   else $error("mel_wr: job %0d cleared with writes outstanding", job_clear_job);
 
   a_job_underflow :
@@ -582,6 +604,10 @@ module mel_wr
   a_quiesce :
   assert property (@(posedge clk) disable iff (!rst_n) stop |-> !accept_fire)
   else $error("mel_wr: request accepted while stopped");
+
+  a_copy_turn :
+  assert property (@(posedge clk) disable iff (!rst_n) copy_due |-> !issue_fire || issue_grant[MEL_WR_COPY])
+  else $error("mel_wr: burst issued past a copy that was due");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -6,6 +6,9 @@ module tb_wr;
   localparam int unsigned Jobs = mel_pkg::MEL_CFG_DEFAULT.num_jobs;
   localparam int unsigned StallLimit = 20000;
   localparam int WritePipeline = 4;
+  localparam int CopyTurn = 8;
+  localparam int AwQueue = 4;
+  localparam int CopyBeatsHeld = 128;
 
   typedef struct {
     int serial;
@@ -195,6 +198,12 @@ module tb_wr;
   int stat_clears = 0;
   int stat_window_cycles = 0;
   int stat_window_gaps = 0;
+  int stat_copy_aw = 0;
+  int stat_copy_window_aw = 0;
+  int stat_copy_run = 0;
+  int stat_copy_worst_run = 0;
+  int stat_copy_bevt = 0;
+  int stat_copy_bad = 0;
 
   function automatic void fail(string text);
     errors++;
@@ -215,6 +224,7 @@ module tb_wr;
     bevt_expect.delete();
     b_fire_q   = 1'b0;
     owed_beats = 0;
+    stat_copy_run = 0;
   endfunction
 
   function automatic mel_wr_req_t make_request(int c, output int serial);
@@ -228,10 +238,13 @@ module tb_wr;
           1 + rand_below(130);
       MEL_WR_ZSPILL: beats = chance(50) ? 8 : 4;
       MEL_WR_OUT: beats = chance(50) ? 4 : 2;
+      MEL_WR_COPY: beats = chance(70) ? 64 : 1 + rand_below(64);
       default: beats = 1;
     endcase
     line = chance(50) ? 64 - rand_below(8) - 1 : rand_below(64);
     if (c == MEL_WR_SPILL && chance(50)) line = 0;
+    // a copy write is one burst, from one half of the copy buffer
+    if (c == MEL_WR_COPY) line = rand_below(64 - beats + 1);
     rec.serial = next_serial++;
     rec.client = c;
     rec.addr = (64'(c) << 40) | (64'(rand_below(1 << 20)) << 12) | (64'(line) << 6);
@@ -287,7 +300,7 @@ module tb_wr;
     w_stall_pct = 25;
     data_gap_pct = 20;
     max_latency = 80;
-    client_rate_pct = '{3, 5, 10, 5, 10, 0};
+    client_rate_pct = '{3, 5, 10, 5, 10, 3};
     if (mode == "throughput") begin
       run_cycles = 12000;
       inject_errors = 1'b0;
@@ -298,6 +311,18 @@ module tb_wr;
       data_gap_pct = 0;
       max_latency = 20;
       client_rate_pct = '{100, 100, 100, 30, 30, 0};
+    end else if (mode == "copy") begin
+      // the other writers always have a request waiting, so only the one-in-eight rule lets
+      // a copy burst through
+      run_cycles = 30000;
+      inject_errors = 1'b1;
+      do_resets = 1'b0;
+      do_quiesce = 1'b0;
+      aw_stall_pct = 0;
+      w_stall_pct = 0;
+      data_gap_pct = 0;
+      max_latency = 40;
+      client_rate_pct = '{100, 100, 100, 30, 30, 100};
     end
     ctrl = '0;
     fatal = 1'b0;
@@ -341,7 +366,8 @@ module tb_wr;
           req_valid[c] <= 1'b0;
         end
         if (!(req_valid[c] && !s_req_ready[c])) begin
-          if (generating && data_queue[c].size() < 2048 && chance(client_rate_pct[c])) begin
+          if (generating && data_queue[c].size() < ((c == MEL_WR_COPY) ? CopyBeatsHeld : 2048)
+              && chance(client_rate_pct[c])) begin
             int serial;
             req[c] <= make_request(c, serial);
             req_valid[c] <= 1'b1;
@@ -408,6 +434,22 @@ module tb_wr;
         burst.aw_cycle = cycle;
         burst.serial = -1;
         burst.last = 1'b0;
+        if (aw_order[MEL_WR_COPY].size() != 0) begin
+          stat_copy_window_aw++;
+          if (c == MEL_WR_COPY) begin
+            stat_copy_aw++;
+            stat_copy_run = 0;
+          end else begin
+            stat_copy_run++;
+            if (stat_copy_run > stat_copy_worst_run) stat_copy_worst_run = stat_copy_run;
+            // seven grants may pass a waiting copy, and the aw queue and the acceptance
+            // cycle hold up to five more that were granted before it waited
+            if (stat_copy_run > CopyTurn - 1 + AwQueue + 1)
+              fail($sformatf("%0d bursts passed a waiting copy", stat_copy_run));
+          end
+        end else begin
+          stat_copy_run = 0;
+        end
         if (c >= Clients || aw_order[c].size() == 0) begin
           fail($sformatf("aw %h matches no request", s_aw.addr));
         end else begin
@@ -543,6 +585,10 @@ module tb_wr;
                ));
         end
         if (expected.job >= 0) job_model[expected.job]--;
+        if (expected.src == MEL_WR_COPY) begin
+          stat_copy_bevt++;
+          if (expected.resp[1]) stat_copy_bad++;
+        end
         if (expected.last) stat_requests++;
         if (expected.resp[1]) stat_bad++;
       end
@@ -624,10 +670,15 @@ module tb_wr;
       fail($sformatf(
            "w idle on %0d of %0d cycles with data owed", stat_window_gaps, stat_window_cycles));
     if (stat_requests < 100) fail($sformatf("only %0d requests completed", stat_requests));
+    if (mode == "copy" && (stat_copy_bevt < 50 || stat_copy_bad == 0))
+      fail($sformatf("%0d copy writes answered, %0d with errors", stat_copy_bevt, stat_copy_bad));
     $display(
         "wr %s seed %0d: %0d requests, %0d bursts, %0d beats, %0d bad, %0d clears, %0d resets, w gaps %0d/%0d",
         mode, seed, stat_requests, stat_bursts, stat_beats, stat_bad, stat_clears, stat_resets,
         stat_window_gaps, stat_window_cycles);
+    $display("wr %s seed %0d: copy %0d of %0d aw while a copy waited, worst run %0d, %0d copy b, %0d bad",
+             mode, seed, stat_copy_aw, stat_copy_window_aw, stat_copy_worst_run, stat_copy_bevt,
+             stat_copy_bad);
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
