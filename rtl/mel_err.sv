@@ -75,6 +75,7 @@ module mel_err
       MEL_RD_DESC: return MEL_ERR_DESC_READ;
       MEL_RD_CTXE: return MEL_ERR_CTX_READ;
       MEL_RD_TOKEN: return MEL_ERR_INPUT_READ;
+      MEL_RD_STATE, MEL_RD_ZNORM, MEL_RD_COPY: return MEL_ERR_STATE_READ;
       default: return MEL_ERR_STATE_READ;
     endcase
   endfunction
@@ -83,6 +84,7 @@ module mel_err
     unique case (src)
       MEL_WR_OUT: return MEL_ERR_OUTPUT_WRITE;
       MEL_WR_TABLE: return MEL_ERR_TABLE_WRITE;
+      MEL_WR_SPILL, MEL_WR_ZSPILL, MEL_WR_COPY: return MEL_ERR_STATE_WRITE;
       default: return MEL_ERR_STATE_WRITE;
     endcase
   endfunction

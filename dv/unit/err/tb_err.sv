@@ -107,14 +107,14 @@ module tb_err;
     case (dst)
       MEL_RD_DESC: return MEL_ERR_DESC_READ;
       MEL_RD_CTXE: return MEL_ERR_CTX_READ;
-      MEL_RD_STATE, MEL_RD_ZNORM: return MEL_ERR_STATE_READ;
+      MEL_RD_STATE, MEL_RD_ZNORM, MEL_RD_COPY: return MEL_ERR_STATE_READ;
       default: return MEL_ERR_INPUT_READ;
     endcase
   endfunction
 
   function automatic mel_err_e code_of_wr(input mel_wr_src_e src);
     case (src)
-      MEL_WR_SPILL, MEL_WR_ZSPILL: return MEL_ERR_STATE_WRITE;
+      MEL_WR_SPILL, MEL_WR_ZSPILL, MEL_WR_COPY: return MEL_ERR_STATE_WRITE;
       MEL_WR_OUT: return MEL_ERR_OUTPUT_WRITE;
       default: return MEL_ERR_TABLE_WRITE;
     endcase
@@ -130,6 +130,8 @@ module tb_err;
 
   job_phase_e job_phase[NumJobs];
   mel_err_e job_code[NumJobs];
+  bit job_copy_read[NumJobs];
+  bit job_copy_write[NumJobs];
   bit job_nonfinite[NumJobs];
   mel_rec_req_t job_rec[NumJobs];
   longint unsigned job_rec_cycle[NumJobs];
@@ -164,17 +166,22 @@ module tb_err;
   int unsigned records_written = 0;
   int unsigned records_dropped = 0;
   int unsigned error_codes_seen = 0;
+  int unsigned copy_read_codes_seen = 0;
+  int unsigned copy_write_codes_seen = 0;
 
   // traffic knobs
   int unsigned ready_percent = 70;
   int unsigned b_error_percent = 5;
   int unsigned halt_percent = 0;
+  int unsigned copy_percent = 10;
 
   task automatic model_reset();
     foreach (job_phase[j]) begin
       job_phase[j] = JobFree;
       job_code[j] = MEL_ERR_OK;
       job_nonfinite[j] = 1'b0;
+      job_copy_read[j] = 1'b0;
+      job_copy_write[j] = 1'b0;
     end
     foreach (ring_base[n]) begin
       ring_base[n]   = 64'h1_0000_0000 + 64'(n) * 64'h10_0000 + 64'(n) * 64'h40;
@@ -295,7 +302,8 @@ module tb_err;
         end else if (!rd_done_valid && $urandom_range(0, 8) == 0) begin
           rd_done_valid = 1'b1;
           rd_done.job   = MEL_JOB_W'(j);
-          rd_done.dst   = mel_rd_dst_e'($urandom_range(0, 4));
+          rd_done.dst   = ($urandom_range(0, 99) < copy_percent) ? MEL_RD_COPY :
+              mel_rd_dst_e'($urandom_range(0, 4));
           rd_done.err   = $urandom_range(0, 30) == 0;
           rd_done.resp  = rd_done.err ? MEL_RESP_SLVERR : MEL_RESP_OKAY;
           used_job.push_back(j);
@@ -319,7 +327,8 @@ module tb_err;
           if (bevt_valid || job_phase[j] != JobRunning || $urandom_range(0, 8) != 0) continue;
           if (j inside {used_job}) continue;
           bevt_valid = 1'b1;
-          bevt.src = mel_wr_src_e'($urandom_range(0, 3));
+          bevt.src = ($urandom_range(0, 99) < copy_percent) ? MEL_WR_COPY :
+              mel_wr_src_e'($urandom_range(0, 3));
           bevt.job = MEL_JOB_W'(j);
           bevt.cq = 2'($urandom());
           bevt.last = 1'($urandom());
@@ -373,12 +382,18 @@ module tb_err;
       job_phase[job_clear_job] = JobRunning;
       job_code[job_clear_job] = MEL_ERR_OK;
       job_nonfinite[job_clear_job] = 1'b0;
+      job_copy_read[job_clear_job] = 1'b0;
+      job_copy_write[job_clear_job] = 1'b0;
     end
     if (job_err_valid && job_code[job_err.job] == MEL_ERR_OK) job_code[job_err.job] = job_err.code;
-    if (rd_done_valid && rd_done.err && job_code[rd_done.job] == MEL_ERR_OK)
+    if (rd_done_valid && rd_done.err && job_code[rd_done.job] == MEL_ERR_OK) begin
       job_code[rd_done.job] = code_of_rd(rd_done.dst);
-    if (bevt_valid && bevt.src != MEL_WR_REC && bevt.err && job_code[bevt.job] == MEL_ERR_OK)
+      job_copy_read[rd_done.job] = rd_done.dst == MEL_RD_COPY;
+    end
+    if (bevt_valid && bevt.src != MEL_WR_REC && bevt.err && job_code[bevt.job] == MEL_ERR_OK) begin
       job_code[bevt.job] = code_of_wr(bevt.src);
+      job_copy_write[bevt.job] = bevt.src == MEL_WR_COPY;
+    end
     if (nonfinite_valid) job_nonfinite[nonfinite_job] = 1'b1;
     if (bevt_valid && bevt.src == MEL_WR_REC) void'(responses.pop_front());
 
@@ -415,6 +430,8 @@ module tb_err;
             ring_phase[cq_take]
         ));
         if (job_code[r.job] != MEL_ERR_OK) error_codes_seen++;
+        if (job_copy_read[r.job]) copy_read_codes_seen++;
+        if (job_copy_write[r.job]) copy_write_codes_seen++;
         expected_writes.push_back(w);
         take_ring = cq_take;
       end
@@ -651,11 +668,20 @@ module tb_err;
         traffic(20000, 1'b1);
         drain();
       end
+      "copy": begin
+        copy_percent = 50;
+        traffic(20000, 1'b0);
+        drain();
+        if (copy_read_codes_seen == 0 || copy_write_codes_seen == 0)
+          fail($sformatf("%0d records with a copy read error, %0d with a copy write error",
+                         copy_read_codes_seen, copy_write_codes_seen));
+      end
       "watchdog": test_watchdog();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
-    $display("%s: %0d records written, %0d dropped, %0d with a job error", test_name,
-             records_written, records_dropped, error_codes_seen);
+    $display("%s: %0d records written, %0d dropped, %0d with a job error, %0d copy read, %0d copy write",
+             test_name, records_written, records_dropped, error_codes_seen, copy_read_codes_seen,
+             copy_write_codes_seen);
     if (test_name != "watchdog" && (records_written == 0 || error_codes_seen == 0))
       fail("traffic reached no record or no job error");
     if (errors == 0) begin
