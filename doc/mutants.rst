@@ -18,7 +18,7 @@ named test fails when that line is wrong. None of them is a change to the design
      - Test
    * - M01
      - mel_wr
-     - rtl/mel_wr.sv:403
+     - rtl/mel_wr.sv:426
      - control
      - ``if (!rst_n) begin``
      - ``if (!(!rst_n)) begin``
@@ -53,7 +53,7 @@ named test fails when that line is wrong. None of them is a change to the design
      - sched_migrate_stop
    * - M06
      - mel_rd
-     - rtl/mel_rd.sv:182
+     - rtl/mel_rd.sv:180
      - control
      - ``if (request_alloc && !request_recycled) begin``
      - ``if (request_alloc || !request_recycled) begin``
@@ -67,7 +67,7 @@ named test fails when that line is wrong. None of them is a change to the design
      - fmap_basic
    * - M08
      - mel_wr
-     - rtl/mel_wr.sv:398
+     - rtl/mel_wr.sv:421
      - control
      - ``assign b_fire   = b_valid && b_ready;``
      - ``assign b_fire   = b_valid || b_ready;``
@@ -95,7 +95,7 @@ named test fails when that line is wrong. None of them is a change to the design
      - norm_random_1
    * - M12
      - mel_rd
-     - rtl/mel_rd.sv:151
+     - rtl/mel_rd.sv:149
      - control
      - ``.pop_ready (request_alloc && request_recycled),``
      - ``.pop_ready (request_alloc || request_recycled),``
@@ -109,10 +109,10 @@ named test fails when that line is wrong. None of them is a change to the design
      - fmap_basic
    * - M14
      - mel_rd
-     - rtl/mel_rd.sv:213
+     - rtl/mel_burst_split.sv:36
      - control
-     - ``assign to_boundary = burst_beats_t'(MEL_MAX_BURST) - burst_beats_t'(split[c].addr[PageBitsW-1:LineW]);``
-     - ``assign to_boundary = burst_beats_t'(MEL_MAX_BURST) - burst_beats_t'(split[c].addr[PageBitsW-2:LineW]);``
+     - ``assign load_to_boundary = burst_beats_t'(MEL_MAX_BURST) - burst_beats_t'(load_addr[PageBitsW-1:LineW]);``
+     - ``assign load_to_boundary = burst_beats_t'(MEL_MAX_BURST) - burst_beats_t'(load_addr[PageBitsW-2:LineW]);``
      - rd_random_1
    * - M15
      - mel_norm
@@ -123,10 +123,10 @@ named test fails when that line is wrong. None of them is a change to the design
      - norm_basic
    * - M16
      - mel_rd
-     - rtl/mel_rd.sv:390
+     - rtl/mel_rd.sv:416
      - data
-     - ``id_pop[i]  = r_pop && (r.id == MEL_AXI_ID_W'(i));``
-     - ``id_pop[i]  = r_pop || (r.id == MEL_AXI_ID_W'(i));``
+     - ``id_pop[i]  = r_pop && (r_beat.id == MEL_AXI_ID_W'(i));``
+     - ``id_pop[i]  = r_pop || (r_beat.id == MEL_AXI_ID_W'(i));``
      - rd_random_1
    * - M17
      - mel_fmap
@@ -158,7 +158,7 @@ named test fails when that line is wrong. None of them is a change to the design
      - fp_random_1
    * - M21
      - mel_wr
-     - rtl/mel_wr.sv:455
+     - rtl/mel_wr.sv:478
      - data
      - ``for (int unsigned j = 0; j < Jobs; j++) begin``
      - ``for (int unsigned j = 0; j <= Jobs; j++) begin``
