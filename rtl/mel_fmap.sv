@@ -766,9 +766,11 @@ module mel_fmap
         end
 
         // abort drops everything but the response counters
+        // a stream already running on the page keeps its slot, because its last tile still
+        // hands the slot back
         if (abort[p]) begin
           active[p] <= 1'b0;
-          slots_used[p] <= '0;
+          slots_used[p] <= {1'b0, stream_on_page[p] && !stream_last};
           slots_ready[p] <= '0;
         end
       end
