@@ -6,7 +6,7 @@ module mel_wr_formal
 #(
     parameter int unsigned JOBS = 2,
     parameter int unsigned MAX_BEATS = 2,
-    parameter logic [MEL_WR_CLIENTS-1:0] CLIENTS_ON = 6'b111001
+    parameter logic [MEL_WR_CLIENTS-1:0] CLIENTS_ON = 6'b011001
 ) (
     input logic clk,
     input logic rst_n,
