@@ -3,7 +3,7 @@ bmc
 
 [options]
 mode bmc
-depth 11
+depth 10
 
 [engines]
 abc bmc3
