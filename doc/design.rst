@@ -38,13 +38,14 @@ Units
        states, the pass arbiter, spills, commits, aborts, commands and
        retirement
    * - mel_rd
-     - AXI read channels: four clients, bursts of up to 64 beats that never
-       cross 4 KiB, 32 outstanding bursts over IDs 4 to 15, routing of every
-       beat to its destination offset
+     - AXI read channels: five clients, bursts of up to 64 beats that never
+       cross 4 KiB, 32 outstanding bursts over IDs 4 to 15, at most eight
+       fill and copy bursts in flight, one burst in eight for a waiting copy,
+       routing of every beat to its destination offset
    * - mel_wr
-     - AXI write channels: five clients, AW ahead of W, no idle cycle
-       between bursts, one ID per completion ring, write responses counted
-       per job
+     - AXI write channels: six clients, AW ahead of W, no idle cycle
+       between bursts, one ID per completion ring, one burst in eight for a
+       waiting copy, write responses counted per job
    * - mel_sbuf
      - the resident pages, each 16 banks of a 64 by 512-bit RAM, with a
        tile read and a tile write per cycle for the array, a fill port, a
