@@ -547,9 +547,27 @@ module mel_rd
   logic [Pages-1:0][CountW-1:0] page_count;
   logic accept_page;
   logic release_page;
+  logic counted_valid;
+  logic [MEL_DSTIDX_W-1:0] counted_page;
 
   assign accept_page  = accept_fire && is_page_dst(accept_req.dst);
   assign release_page = tally_final && is_page_dst(tally_entry.dst);
+
+  // a request reaches its page count one cycle after acceptance, to keep the adders off
+  // the grant path, and page_busy covers it in that cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counted_valid <= 1'b0;
+    end else begin
+      counted_valid <= accept_page;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept_page) begin
+      counted_page <= accept_req.dst_idx;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -557,7 +575,7 @@ module mel_rd
     end else begin
       for (int unsigned p = 0; p < Pages; p++) begin
         page_count[p] <= page_count[p]
-            + count_t'(accept_page && accept_req.dst_idx == MEL_DSTIDX_W'(p))
+            + count_t'(counted_valid && counted_page == MEL_DSTIDX_W'(p))
             - count_t'(release_page && tally_entry.dst_idx == MEL_DSTIDX_W'(p));
       end
     end
@@ -566,7 +584,7 @@ module mel_rd
   always_comb begin
     page_busy = '0;
     for (int unsigned p = 0; p < Pages; p++) begin
-      page_busy[p] = page_count[p] != '0;
+      page_busy[p] = page_count[p] != '0 || (counted_valid && counted_page == MEL_DSTIDX_W'(p));
     end
   end
 
