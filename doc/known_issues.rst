@@ -35,9 +35,8 @@ release.
        same cycle; the admission checks with the same-cycle profile
        answer; the table-write address of mel_ctx, which reaches the
        burst split of mel_wr combinationally; the lookup and update ports
-       of mel_ctx, which compare 64 tags after a 64-way select; the fault
-       bit read (a 4,096-way select after a 64-way one); and the R-channel
-       ID lookup of mel_rd, two chained selects from the port.
+       of mel_ctx, which compare 64 tags after a 64-way select; and the fault
+       bit read (a 4,096-way select after a 64-way one).
    * - Context lines held in flops
      - The 64 cached context entries of mel_ctx (17,472 bits) are flops
        with several wide read ports, not a RAM behind a wrapper, and
@@ -78,9 +77,6 @@ release.
    * - INVALIDATE takes a pin
      - INVALIDATE of one context pins its line while it runs, as the
        consistency protocol page states. The ALL form takes no pin.
-   * - Burst split written twice
-     - mel_rd and mel_wr each carry their own 4 KiB burst split, which one
-       shared block could serve.
    * - Coverage testbenches in Verilator
      - The csr, err and prof unit testbenches print a failure after passing
        when run in Verilator, because the code after ``$finish`` still runs
