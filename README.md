@@ -92,6 +92,7 @@ and their versions, are listed in [tools/README.rst](tools/README.rst).
 | Outputs within 1 BF16 ulp of a float64 recurrence over 2,048 tokens, decays in [0.9, 1) | at least 99.9% | 99.995% to 100% | `make test` (model_numpy) |
 | Worst setup slack at 333 MHz, ASAP7 slow corner: mel_fp_mul, mel_fp_add, mel_fp_fma | 0 ps or more | +243.6, +279.4, +105.6 ps | `make synth-unit TOP=...` |
 | Worst setup slack at 333 MHz, ASAP7 slow corner: one array cell, one readout tree | 0 ps or more | +206.0, +143.3 ps | `make synth-unit TOP=...` |
+| Worst setup slack at 333 MHz, ASAP7 slow corner: mel_rd, mel_wr, mel_err | 0 ps or more | +373.0, +483.0, +1142.0 ps | `make synth-unit TOP=...` |
 
 The performance figures come from the testbench's own AXI memory model, and
 only one context of each target run is compared with the reference model. The
