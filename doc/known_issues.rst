@@ -23,9 +23,9 @@ release.
        page share for copies, which the page rules do not give yet.
    * - Full design not synthesized, timed or laid out
      - ``make synth`` has not been run on mel_top, and ``make pnr`` has no
-       flow yet. Only the FP32 primitives, one array cell and one readout
-       tree were synthesized and timed, and the RAM wrapper has no mapping
-       to the ASAP7 macros yet.
+       flow yet. Only the FP32 primitives, one array cell, one readout
+       tree, mel_rd, mel_wr and mel_err were synthesized and timed, and the
+       RAM wrapper has no mapping to the ASAP7 macros yet.
    * - Long paths not yet timed
      - A read of the RTL found paths that have not been synthesized and may
        need a register at 333 MHz: the start choice in mel_sched, which
