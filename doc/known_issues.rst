@@ -23,9 +23,9 @@ release.
        page share for copies, which the page rules do not give yet.
    * - Full design not synthesized, timed or laid out
      - ``make synth`` has not been run on mel_top, and ``make pnr`` has no
-       flow yet. Only the FP32 primitives, one array cell and one readout
-       tree were synthesized and timed, and the RAM wrapper has no mapping
-       to the ASAP7 macros yet.
+       flow yet. Only the FP32 primitives, one array cell, one readout
+       tree, mel_rd, mel_wr and mel_err were synthesized and timed, and the
+       RAM wrapper has no mapping to the ASAP7 macros yet.
    * - Long paths not yet timed
      - A read of the RTL found paths that have not been synthesized and may
        need a register at 333 MHz: the start choice in mel_sched, which
@@ -35,9 +35,8 @@ release.
        same cycle; the admission checks with the same-cycle profile
        answer; the table-write address of mel_ctx, which reaches the
        burst split of mel_wr combinationally; the lookup and update ports
-       of mel_ctx, which compare 64 tags after a 64-way select; the fault
-       bit read (a 4,096-way select after a 64-way one); and the R-channel
-       ID lookup of mel_rd, two chained selects from the port.
+       of mel_ctx, which compare 64 tags after a 64-way select; and the fault
+       bit read (a 4,096-way select after a 64-way one).
    * - Context lines held in flops
      - The 64 cached context entries of mel_ctx (17,472 bits) are flops
        with several wide read ports, not a RAM behind a wrapper, and
@@ -77,9 +76,6 @@ release.
    * - INVALIDATE takes a pin
      - INVALIDATE of one context pins its line while it runs, as the
        consistency protocol page states. The ALL form takes no pin.
-   * - Burst split written twice
-     - mel_rd and mel_wr each carry their own 4 KiB burst split, which one
-       shared block could serve.
    * - Coverage testbenches in Verilator
      - The csr, err and prof unit testbenches print a failure after passing
        when run in Verilator, because the code after ``$finish`` still runs
