@@ -17,7 +17,9 @@ module mel_sched
     parameter type page_setup_t = mel_page_setup_t,
     parameter type rec_req_t = mel_rec_req_t,
     parameter type rec_done_t = mel_rec_done_t,
-    parameter type job_err_t = mel_job_err_t
+    parameter type job_err_t = mel_job_err_t,
+    parameter type wr_req_t = mel_wr_req_t,
+    parameter type wr_data_t = mel_wr_data_t
 ) (
     input  logic                               clk,
     input  logic                               rst_n,
@@ -67,6 +69,16 @@ module mel_sched
     output logic                               fill_req_valid,
     input  logic                               fill_req_ready,
     output rd_req_t                            fill_req,
+    // copy reads and writes
+    output logic                               copy_rd_req_valid,
+    input  logic                               copy_rd_req_ready,
+    output rd_req_t                            copy_rd_req,
+    output logic                               copy_wr_req_valid,
+    input  logic                               copy_wr_req_ready,
+    output wr_req_t                            copy_wr_req,
+    output logic                               copy_wr_data_valid,
+    input  logic                               copy_wr_data_ready,
+    output wr_data_t                           copy_wr_data,
     // pages and head tasks
     output logic                               page_setup_valid,
     output page_setup_t                        page_setup,
@@ -121,15 +133,15 @@ module mel_sched
   logic  [CFG.num_jobs-1:0] job_holds;
   logic                     jobs_idle;
   logic                     pages_idle;
-  logic                     copy_valid;
-  logic                     copy_ready;
-  logic  [   MEL_JOB_W-1:0] copy_job;
-  logic  [  MEL_HEAD_W-1:0] copy_head;
-  logic                     copy_dim128;
-  logic  [  MEL_ADDR_W-1:0] copy_fill_area;
-  logic  [  MEL_ADDR_W-1:0] copy_spill_area;
+  logic                     copy_idle;
+  logic  [CFG.num_jobs-1:0] copy_waiting;
+  logic  [$clog2(CFG.num_jobs > 1 ? CFG.num_jobs : 2)-1:0] claim_job;
+  mel_ctx_fields_t          claim_fields;
+  logic  [  MEL_ADDR_W-1:0] claim_dest;
+  logic                     release_valid;
+  logic  [   MEL_JOB_W-1:0] release_job;
 
-  assign idle = jobs_idle && pages_idle;
+  assign idle = jobs_idle && pages_idle && copy_idle;
 
   mel_sched_jobs #(
       .CFG         (CFG),
@@ -188,13 +200,12 @@ module mel_sched
       .disp_out_addr       (disp_out_addr),
       .job_stop            (job_stop),
       .job_holds           (job_holds),
-      .copy_valid          (copy_valid),
-      .copy_ready          (copy_ready),
-      .copy_job            (copy_job),
-      .copy_head           (copy_head),
-      .copy_dim128         (copy_dim128),
-      .copy_fill_area      (copy_fill_area),
-      .copy_spill_area     (copy_spill_area),
+      .copy_waiting        (copy_waiting),
+      .claim_job           (claim_job),
+      .claim_fields        (claim_fields),
+      .claim_dest          (claim_dest),
+      .release_valid       (release_valid),
+      .release_job         (release_job),
       .job_wr_busy         (job_wr_busy),
       .job_clear_valid     (job_clear_valid),
       .job_clear_job       (job_clear_job),
@@ -233,13 +244,6 @@ module mel_sched
       .disp_out_addr        (disp_out_addr),
       .job_stop             (job_stop),
       .job_holds            (job_holds),
-      .copy_valid           (copy_valid),
-      .copy_ready           (copy_ready),
-      .copy_job             (copy_job),
-      .copy_head            (copy_head),
-      .copy_dim128          (copy_dim128),
-      .copy_fill_area       (copy_fill_area),
-      .copy_spill_area      (copy_spill_area),
       .fill_req_valid       (fill_req_valid),
       .fill_req_ready       (fill_req_ready),
       .fill_req             (fill_req),
@@ -271,5 +275,192 @@ module mel_sched
       .norm_spill_done_valid(norm_spill_done_valid),
       .norm_spill_done_page (norm_spill_done_page)
   );
+
+  mel_sched_copy #(
+      .CFG      (CFG),
+      .rd_req_t (rd_req_t),
+      .rd_beat_t(rd_beat_t),
+      .rd_done_t(rd_done_t),
+      .wr_req_t (wr_req_t),
+      .wr_data_t(wr_data_t)
+  ) u_copy (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .idle              (copy_idle),
+      .waiting           (copy_waiting),
+      .job_stop          (job_stop),
+      .claim_job         (claim_job),
+      .claim_fields      (claim_fields),
+      .claim_dest        (claim_dest),
+      .release_valid     (release_valid),
+      .release_job       (release_job),
+      .copy_rd_req_valid (copy_rd_req_valid),
+      .copy_rd_req_ready (copy_rd_req_ready),
+      .copy_rd_req       (copy_rd_req),
+      .rd_beat_valid     (rd_beat_valid),
+      .rd_beat           (rd_beat),
+      .rd_done_valid     (rd_done_valid),
+      .rd_done           (rd_done),
+      .copy_wr_req_valid (copy_wr_req_valid),
+      .copy_wr_req_ready (copy_wr_req_ready),
+      .copy_wr_req       (copy_wr_req),
+      .copy_wr_data_valid(copy_wr_data_valid),
+      .copy_wr_data_ready(copy_wr_data_ready),
+      .copy_wr_data      (copy_wr_data)
+  );
+
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */  // rst_n also gates the assertions, which is no logic
+
+  // outside view of the unit: page owners, entry contexts, fetch order and open copy reads
+  localparam int unsigned NumPages = CFG.num_pages;
+  localparam int unsigned NumJobs = CFG.num_jobs;
+  localparam int unsigned EntryW = NumJobs > 1 ? $clog2(NumJobs) : 1;
+
+  typedef logic [EntryW-1:0] entry_t;
+
+  logic [ MEL_JOB_W-1:0] page_owner_q   [NumPages];
+  logic [  NumPages-1:0] page_held_q;
+  logic [  NumPages-1:0] page_sdone_q;
+  logic [  NumPages-1:0] page_ndone_q;
+  logic [ MEL_CTX_W-1:0] entry_ctx_q    [NumJobs];
+  logic [  NumJobs-1:0] entry_live_q;
+  logic [  NumJobs-1:0] entry_recorded_q;
+  logic [          31:0] entry_seq_q    [NumJobs];
+  logic [          31:0] alloc_seq_q;
+  logic [          31:0] lookup_seq_q;
+  logic                  lookup_seen_q;
+  logic [           7:0] copy_reads_q   [NumJobs];
+  logic [ MEL_JOB_W-1:0] grant_job;
+
+  assign grant_job = u_jobs.disp_task.job;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      page_held_q      <= '0;
+      page_sdone_q     <= '0;
+      page_ndone_q     <= '0;
+      entry_live_q     <= '0;
+      entry_recorded_q <= '0;
+      alloc_seq_q      <= '0;
+      lookup_seq_q     <= '0;
+      lookup_seen_q    <= 1'b0;
+      for (int j = 0; j < NumJobs; j++) begin
+        copy_reads_q[j] <= '0;
+      end
+    end else begin
+      for (int p = 0; p < NumPages; p++) begin
+        if (page_setup_valid && page_setup.page == MEL_PAGE_W'(p)) begin
+          page_held_q[p]  <= 1'b1;
+          page_sdone_q[p] <= 1'b0;
+          page_ndone_q[p] <= 1'b0;
+          page_owner_q[p] <= grant_job;
+        end else begin
+          if (sbuf_spill_done_valid && sbuf_spill_done_page == MEL_PAGE_W'(p)) page_sdone_q[p] <= 1'b1;
+          if (norm_spill_done_valid && norm_spill_done_page == MEL_PAGE_W'(p)) page_ndone_q[p] <= 1'b1;
+          if (page_abort[p] || (page_sdone_q[p] && page_ndone_q[p])) page_held_q[p] <= 1'b0;
+        end
+      end
+      if (alloc_valid && alloc_ready) begin
+        alloc_seq_q <= alloc_seq_q + 1'b1;
+      end
+      if (ctx_lookup_valid && ctx_lookup_ready) begin
+        lookup_seen_q <= 1'b1;
+        lookup_seq_q  <= entry_seq_q[entry_t'(ctx_lookup.job)];
+      end
+      for (int j = 0; j < NumJobs; j++) begin
+        logic issued;
+        logic returned;
+        issued   = copy_rd_req_valid && copy_rd_req_ready && copy_rd_req.job == MEL_JOB_W'(j);
+        returned = rd_done_valid && rd_done.dst == MEL_RD_COPY && rd_done.job == MEL_JOB_W'(j);
+        copy_reads_q[j] <= copy_reads_q[j] + 8'(issued) - 8'(returned);
+        if (alloc_valid && alloc_ready && alloc_idx == MEL_JOB_W'(j)) begin
+          entry_live_q[j]     <= 1'b1;
+          entry_recorded_q[j] <= 1'b0;
+          entry_seq_q[j]      <= alloc_seq_q;
+        end else if (rec_done_valid && rec_done.job == MEL_JOB_W'(j)) begin
+          entry_live_q[j] <= 1'b0;
+        end
+        if (rec_valid && rec_ready && rec.job == MEL_JOB_W'(j)) begin
+          entry_recorded_q[j] <= 1'b1;
+        end
+        if (ctx_lookup_valid && ctx_lookup_ready && ctx_lookup.job == MEL_JOB_W'(j)) begin
+          entry_ctx_q[j] <= ctx_lookup.ctx;
+        end
+      end
+    end
+  end
+
+  // ownership
+  a_page_one_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) page_setup_valid |->
+                   !page_held_q[page_setup.page[$clog2(NumPages)-1:0]])
+  else $error("mel_sched: page %0d granted while entry %0d holds it", page_setup.page,
+              page_owner_q[page_setup.page[$clog2(NumPages)-1:0]]);
+
+  for (genvar p = 0; p < NumPages; p++) begin : g_page_owner
+    a_one_ctx_holds :
+    assert property (@(posedge clk) disable iff (!rst_n) page_setup_valid && page_held_q[p] &&
+                     page_owner_q[p] != grant_job |->
+                     entry_ctx_q[entry_t'(page_owner_q[p])] != entry_ctx_q[entry_t'(grant_job)])
+    else $error("mel_sched: entries %0d and %0d of one context hold pages", page_owner_q[p],
+                grant_job);
+  end
+
+  a_fill_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_req_valid |->
+                   page_owner_q[fill_req.dst_idx[$clog2(NumPages)-1:0]] == fill_req.job)
+  else $error("mel_sched: fill of page %0d for entry %0d, which does not own it",
+              fill_req.dst_idx, fill_req.job);
+
+  a_task_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) task_valid |->
+                   page_owner_q[task_cmd.page[$clog2(NumPages)-1:0]] == task_cmd.job)
+  else $error("mel_sched: task of entry %0d on page %0d, which it does not own", task_cmd.job,
+              task_cmd.page);
+
+  a_pass_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_start |->
+                   page_held_q[pass.page[$clog2(NumPages)-1:0]] &&
+                   page_owner_q[pass.page[$clog2(NumPages)-1:0]] == pass.job)
+  else $error("mel_sched: pass of entry %0d on page %0d, which it does not hold", pass.job,
+              pass.page);
+
+  a_spill_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) spill_valid |->
+                   page_held_q[spill.page[$clog2(NumPages)-1:0]] &&
+                   page_owner_q[spill.page[$clog2(NumPages)-1:0]] == spill.job)
+  else $error("mel_sched: spill of entry %0d from page %0d, which it does not hold", spill.job,
+              spill.page);
+
+  // ordering
+  a_lookup_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) ctx_lookup_valid && ctx_lookup_ready &&
+                   lookup_seen_q |-> entry_seq_q[entry_t'(ctx_lookup.job)] > lookup_seq_q)
+  else $error("mel_sched: lookup of entry %0d out of fetch order", ctx_lookup.job);
+
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid && alloc_ready |->
+                   !entry_live_q[entry_t'(alloc_idx)])
+  else $error("mel_sched: entry %0d allocated before its record returned", alloc_idx);
+
+  a_retire_once :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_valid && rec_ready |->
+                   entry_live_q[entry_t'(rec.job)] && !entry_recorded_q[entry_t'(rec.job)])
+  else $error("mel_sched: second record of entry %0d", rec.job);
+
+  // end to end: no table write or record while a read or write of the entry is open
+  a_update_after_io :
+  assert property (@(posedge clk) disable iff (!rst_n) ctxu_valid && ctxu_ready |->
+                   !job_wr_busy[ctxu.job] && copy_reads_q[entry_t'(ctxu.job)] == '0)
+  else $error("mel_sched: table update of entry %0d with reads or writes open", ctxu.job);
+
+  a_record_after_io :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_valid && rec_ready |->
+                   !job_wr_busy[rec.job] && copy_reads_q[entry_t'(rec.job)] == '0)
+  else $error("mel_sched: record of entry %0d with reads or writes open", rec.job);
+
+  /* verilator lint_on SYNCASYNCNET */
+`endif
 
 endmodule

@@ -2,22 +2,47 @@ module mel_sched_admit
   import mel_pkg::*;
 #(
     parameter mel_cfg_t CFG = MEL_CFG_DEFAULT,
-    parameter type alloc_t = mel_alloc_t
+    parameter type alloc_t = mel_alloc_t,
+    parameter type lookup_t = mel_ctx_lookup_t,
+    parameter type acq_t = mel_prof_acq_t
 ) (
-    /* verilator lint_off UNUSEDSIGNAL */  // descriptor and command are read in parts
-    input  alloc_t                     alloc,
-    input  mel_desc_t                  desc,
+    input  logic                                                   clk,
+    input  logic                                                   rst_n,
+    // entries in fetch order
+    input  logic                                                   alloc_fire,
+    /* verilator lint_off UNUSEDSIGNAL */  // entries past the table size are never allocated
+    input  logic      [                             MEL_JOB_W-1:0] alloc_idx,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                       desc_err,
-    input  logic      [MEL_NUM_SQ-1:0] sq_halted,
-    input  logic                       committed,
-    output mel_err_e                   code,
-    output logic                       needs_lookup,
-    output logic                       acquire,
-    output logic                       fence_all,
-    output logic                       aborts,
-    output logic      [          15:0] ctx
+    output logic                                                   order_push_ready,
+    input  logic      [                          CFG.num_jobs-1:0] landed,
+    input  logic      [                          CFG.num_jobs-1:0] desc_err,
+    /* verilator lint_off UNUSEDSIGNAL */  // descriptor and command are read in parts
+    input  alloc_t                                                 alloc_q        [CFG.num_jobs],
+    input  mel_desc_t                                              desc_q         [CFG.num_jobs],
+    input  acq_t                                                   prof_acq,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic      [                            MEL_NUM_SQ-1:0] sq_halted,
+    // profile reference and context lookup
+    output logic                                                   prof_acq_valid,
+    output logic      [                            MEL_SLOT_W-1:0] prof_acq_slot,
+    output logic                                                   ctx_lookup_valid,
+    input  logic                                                   ctx_lookup_ready,
+    output lookup_t                                                ctx_lookup,
+    // admission
+    output logic                                                   adm_fire,
+    output logic      [$clog2(CFG.num_jobs > 1 ? CFG.num_jobs : 2)-1:0] adm_idx,
+    output mel_err_e                                               adm_code,
+    output logic                                                   adm_needs_lookup,
+    output logic                                                   adm_acquire,
+    output logic                                                   adm_global,
+    output logic                                                   adm_aborts,
+    output logic      [                                      15:0] adm_ctx
 );
+
+  localparam int unsigned NumJobs = CFG.num_jobs;
+  localparam int unsigned EntryW = NumJobs > 1 ? $clog2(NumJobs) : 1;
+
+  typedef logic [EntryW-1:0] job_idx_t;
 
   /* verilator lint_off UNUSEDSIGNAL */  // descriptor and command are read in parts
   function automatic mel_err_e check_desc(input mel_desc_t d);
@@ -56,33 +81,133 @@ module mel_sched_admit
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign ctx = alloc.is_cmd ? alloc.cmd.ctx : desc.ctx;
+  // allocation-order queue
+  logic     order_valid;
+  logic     order_pop;
+  job_idx_t order_head;
 
-  always_comb begin
-    code         = MEL_ERR_OK;
-    needs_lookup = 1'b0;
-    acquire      = 1'b0;
-    fence_all    = 1'b0;
-    aborts       = 1'b0;
-    if (alloc.is_cmd) begin
-      code = check_cmd(alloc.cmd);
-      if (code == MEL_ERR_OK) begin
-        fence_all = alloc.cmd.op == MEL_CMD_INVALIDATE && alloc.cmd.all;
-        needs_lookup = !fence_all;
-        aborts = alloc.cmd.op inside {MEL_CMD_RESET, MEL_CMD_DELETE};
-      end
-    end else if (desc_err) begin
-      code = MEL_ERR_DESC_READ;
-    end else if (sq_halted[alloc.sq]) begin
-      code = MEL_ERR_SQ_HALTED;
-    end else begin
-      code = check_desc(desc);
-      if (code == MEL_ERR_OK && !committed) begin
-        code = MEL_ERR_BAD_PROFILE;
-      end
-      needs_lookup = code == MEL_ERR_OK;
-      acquire      = code == MEL_ERR_OK;
+  mel_fifo #(
+      .T    (job_idx_t),
+      .DEPTH(NumJobs)
+  ) u_order (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(alloc_fire),
+      .push_ready(order_push_ready),
+      .push_data (job_idx_t'(alloc_idx)),
+      .pop_valid (order_valid),
+      .pop_ready (order_pop),
+      .pop_data  (order_head),
+      /* verilator lint_off PINCONNECTEMPTY */  // occupancy is not needed
+      .count     ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // checks that need no profile answer, one cycle ahead of admission
+  /* verilator lint_off UNUSEDSIGNAL */  // read in parts
+  alloc_t    head_alloc;
+  mel_desc_t head_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  mel_err_e  head_code;
+
+  assign head_alloc = alloc_q[order_head];
+  assign head_desc  = desc_q[order_head];
+  assign head_code  = head_alloc.is_cmd ? check_cmd(head_alloc.cmd) : check_desc(head_desc);
+
+  logic                        held_q;
+  job_idx_t                    held_idx_q;
+  logic                        held_cmd_q;
+  logic                        held_desc_err_q;
+  mel_err_e                    held_code_q;
+  logic                        held_global_q;
+  logic                        held_aborts_q;
+  logic     [            15:0] held_ctx_q;
+  logic     [  MEL_SLOT_W-1:0] held_slot_q;
+  logic     [             1:0] held_sq_q;
+  logic                        lookup_push_ready;
+  logic                        held_load;
+
+  assign held_load = order_valid && landed[order_head] && (!held_q || adm_fire);
+  assign order_pop = held_load;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= 1'b0;
+    end else if (held_load) begin
+      held_q <= 1'b1;
+    end else if (adm_fire) begin
+      held_q <= 1'b0;
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (held_load) begin
+      held_idx_q      <= order_head;
+      held_cmd_q      <= head_alloc.is_cmd;
+      held_desc_err_q <= desc_err[order_head];
+      held_code_q     <= head_code;
+      held_global_q   <= head_alloc.is_cmd && head_alloc.cmd.op == MEL_CMD_INVALIDATE &&
+          head_alloc.cmd.all;
+      held_aborts_q   <= head_alloc.is_cmd && head_alloc.cmd.op inside {MEL_CMD_RESET, MEL_CMD_DELETE};
+      held_ctx_q      <= head_alloc.is_cmd ? head_alloc.cmd.ctx : head_desc.ctx;
+      held_slot_q     <= head_desc.slot;
+      held_sq_q       <= head_alloc.sq;
+    end
+  end
+
+  // admission on the profile answer of this cycle
+  assign adm_fire      = held_q && lookup_push_ready;
+  assign adm_idx       = held_idx_q;
+  assign adm_ctx       = held_ctx_q;
+  assign prof_acq_slot = held_slot_q;
+
+  always_comb begin
+    adm_code         = held_code_q;
+    adm_needs_lookup = 1'b0;
+    adm_acquire      = 1'b0;
+    adm_global       = 1'b0;
+    adm_aborts       = 1'b0;
+    if (held_cmd_q) begin
+      if (held_code_q == MEL_ERR_OK) begin
+        adm_global       = held_global_q;
+        adm_needs_lookup = !held_global_q;
+        adm_aborts       = held_aborts_q;
+      end
+    end else begin
+      if (held_desc_err_q) begin
+        adm_code = MEL_ERR_DESC_READ;
+      end else if (sq_halted[held_sq_q]) begin
+        adm_code = MEL_ERR_SQ_HALTED;
+      end else if (held_code_q == MEL_ERR_OK && !prof_acq.committed) begin
+        adm_code = MEL_ERR_BAD_PROFILE;
+      end
+      adm_needs_lookup = adm_code == MEL_ERR_OK;
+      adm_acquire      = adm_code == MEL_ERR_OK;
+    end
+  end
+
+  // lookups leave through a small queue so that the request is held stable
+  lookup_t lookup_push;
+
+  assign prof_acq_valid  = adm_fire && adm_acquire;
+  assign lookup_push.ctx = held_ctx_q[MEL_CTX_W-1:0];
+  assign lookup_push.job = MEL_JOB_W'(held_idx_q);
+
+  mel_fifo #(
+      .T    (lookup_t),
+      .DEPTH(2)
+  ) u_lookup (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(adm_fire && adm_needs_lookup),
+      .push_ready(lookup_push_ready),
+      .push_data (lookup_push),
+      .pop_valid (ctx_lookup_valid),
+      .pop_ready (ctx_lookup_ready),
+      .pop_data  (ctx_lookup),
+      /* verilator lint_off PINCONNECTEMPTY */  // occupancy is not needed
+      .count     ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
 
 endmodule

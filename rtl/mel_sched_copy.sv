@@ -1,11 +1,17 @@
 module mel_sched_copy
   import mel_pkg::*;
 #(
-    parameter mel_cfg_t CFG = MEL_CFG_DEFAULT
+    parameter mel_cfg_t CFG = MEL_CFG_DEFAULT,
+    parameter type rd_req_t = mel_rd_req_t,
+    parameter type rd_beat_t = mel_rd_beat_t,
+    parameter type rd_done_t = mel_rd_done_t,
+    parameter type wr_req_t = mel_wr_req_t,
+    parameter type wr_data_t = mel_wr_data_t
 ) (
     input  logic                                                              clk,
     input  logic                                                              rst_n,
-    // migrations waiting for the sequencer
+    output logic                                                              idle,
+    // migrations waiting for the copy engine
     input  logic            [                               CFG.num_jobs-1:0] waiting,
     input  logic            [                               CFG.num_jobs-1:0] job_stop,
     output logic            [$clog2(CFG.num_jobs > 1 ? CFG.num_jobs : 2)-1:0] claim_job,
@@ -15,22 +21,53 @@ module mel_sched_copy
     input  logic            [                                 MEL_ADDR_W-1:0] claim_dest,
     output logic                                                              release_valid,
     output logic            [                                  MEL_JOB_W-1:0] release_job,
-    // copy tasks towards the page pool
-    output logic                                                              copy_valid,
-    input  logic                                                              copy_ready,
-    output logic            [                                  MEL_JOB_W-1:0] copy_job,
-    output logic            [                                 MEL_HEAD_W-1:0] copy_head,
-    output logic                                                              copy_dim128,
-    output logic            [                                 MEL_ADDR_W-1:0] copy_fill_area,
-    output logic            [                                 MEL_ADDR_W-1:0] copy_spill_area
+    // copy reads
+    output logic                                                              copy_rd_req_valid,
+    input  logic                                                              copy_rd_req_ready,
+    output rd_req_t                                                           copy_rd_req,
+    input  logic                                                              rd_beat_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // shared buses, only copy beats and completions are taken
+    input  rd_beat_t                                                          rd_beat,
+    input  logic                                                              rd_done_valid,
+    input  rd_done_t                                                          rd_done,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // copy writes
+    output logic                                                              copy_wr_req_valid,
+    input  logic                                                              copy_wr_req_ready,
+    output wr_req_t                                                           copy_wr_req,
+    output logic                                                              copy_wr_data_valid,
+    input  logic                                                              copy_wr_data_ready,
+    output wr_data_t                                                          copy_wr_data
 );
 
   localparam int unsigned NumJobs = CFG.num_jobs;
   localparam int unsigned EntryW = NumJobs > 1 ? $clog2(NumJobs) : 1;
   localparam int unsigned NumHeads = MEL_MAX_HEADS;
+  localparam int unsigned HalfBeats = MEL_MAX_BURST;
+  localparam int unsigned BeatW = $clog2(HalfBeats);
+  localparam int unsigned OffsetW = 22;
+  localparam int unsigned SegW = 5;
+  localparam int unsigned OutDepth = 3;
 
   typedef logic [EntryW-1:0] job_idx_t;
+  typedef logic [BeatW-1:0] beat_idx_t;
+  typedef logic [BeatW:0] beat_count_t;
 
+  typedef enum logic [2:0] {
+    H_FREE,
+    H_READ,
+    H_FULL,
+    H_WRITE,
+    H_FAILED
+  } half_state_e;
+
+  typedef struct packed {
+    wr_data_t beat;
+    logic     half;
+    logic     last;
+  } out_entry_t;
+
+  // owner and its heads
   logic                      owner_valid_q;
   job_idx_t                  owner_q;
   logic     [  NumHeads-1:0] todo_q;
@@ -42,8 +79,10 @@ module mel_sched_copy
   job_idx_t                  claim_ptr_q;
   logic                      claim_any;
   job_idx_t                  claim_idx;
+  logic                      owner_stop;
 
-  // claim, round robin over waiting migrations
+  assign owner_stop = owner_valid_q && job_stop[owner_q];
+
   mel_sched_rr #(
       .N(NumJobs),
       .W(EntryW)
@@ -54,18 +93,19 @@ module mel_sched_copy
       .grant  (claim_idx)
   );
 
-  logic claim_valid;
+  logic                claim_valid;
+  logic [NumHeads-1:0] claim_todo;
 
   assign claim_valid = !owner_valid_q && claim_any;
   assign claim_job   = claim_idx;
+  assign claim_todo  = NumHeads'((33'd1 << claim_fields.head_count) - 33'd1) & ~claim_fields.fresh;
 
-  // heads with a state to copy
-  logic [NumHeads-1:0] claim_todo;
-
-  assign claim_todo = NumHeads'((33'd1 << claim_fields.head_count) - 33'd1) & ~claim_fields.fresh;
-
-  // next head, lowest first
-  logic [MEL_HEAD_W-1:0] next_head;
+  // burst cursor within the current head
+  logic                      head_valid_q;
+  logic [    MEL_HEAD_W-1:0] head_q;
+  logic [          SegW-1:0] seg_q;
+  logic [    MEL_ADDR_W-1:0] source_q;
+  logic [    MEL_HEAD_W-1:0] next_head;
 
   always_comb begin
     next_head = '0;
@@ -76,26 +116,247 @@ module mel_sched_copy
     end
   end
 
-  logic owner_stop;
-  logic copy_fire;
+  logic               seg_is_z;
+  logic [OffsetW-1:0] seg_offset;
+  beat_count_t        seg_beats;
 
-  assign owner_stop      = job_stop[owner_q];
-  assign copy_valid      = owner_valid_q && todo_q != '0 && !owner_stop;
-  assign copy_fire       = copy_valid && copy_ready;
-  assign copy_job        = MEL_JOB_W'(owner_q);
-  assign copy_head       = next_head;
-  assign copy_dim128     = dim128_q;
-  assign copy_fill_area  = select_q[next_head] ? area_b_q : area_a_q;
-  assign copy_spill_area = dest_q;
-  assign release_valid   = owner_valid_q && (todo_q == '0 || owner_stop);
-  assign release_job     = MEL_JOB_W'(owner_q);
+  // state in 4 KiB bursts, then the z block of the normalizer area
+  assign seg_is_z = seg_q == (dim128_q ? SegW'(16) : SegW'(4));
+  assign seg_offset = seg_is_z ? OffsetW'(MEL_NORM_OFFSET) + OffsetW'({head_q, 9'd0}) :
+      OffsetW'({head_q, seg_q[3:0], 12'd0});
+  assign seg_beats = seg_is_z ? (dim128_q ? beat_count_t'(8) : beat_count_t'(4)) :
+      beat_count_t'(HalfBeats);
 
+  // halves of the copy buffer
+  half_state_e                 half_q      [2];
+  logic        [MEL_ADDR_W-1:0] half_dest_q[2];
+  beat_count_t                  half_beats_q[2];
+  logic                         free_any;
+  logic                         free_half;
+
+  assign free_any  = half_q[0] == H_FREE || half_q[1] == H_FREE;
+  assign free_half = half_q[0] != H_FREE;
+
+  // read issue, only into a free half
+  logic rd_load;
+
+  assign rd_load = head_valid_q && !owner_stop && free_any &&
+      (!copy_rd_req_valid || copy_rd_req_ready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_rd_req_valid <= 1'b0;
+    end else if (rd_load) begin
+      copy_rd_req_valid <= 1'b1;
+    end else if (copy_rd_req_ready) begin
+      copy_rd_req_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_load) begin
+      copy_rd_req         <= '0;
+      copy_rd_req.addr    <= source_q + MEL_ADDR_W'(seg_offset);
+      copy_rd_req.beats   <= MEL_BEATS_W'(seg_beats);
+      copy_rd_req.dst     <= MEL_RD_COPY;
+      copy_rd_req.dst_idx <= MEL_DSTIDX_W'(free_half);
+      copy_rd_req.job     <= MEL_JOB_W'(owner_q);
+      half_dest_q[free_half]  <= dest_q + MEL_ADDR_W'(seg_offset);
+      half_beats_q[free_half] <= seg_beats;
+    end
+  end
+
+  // beats land in the half named by the read
+  logic      copy_beat;
+  logic      copy_done;
+  logic      done_half;
+
+  assign copy_beat = rd_beat_valid && rd_beat.dst == MEL_RD_COPY;
+  assign copy_done = rd_done_valid && rd_done.dst == MEL_RD_COPY;
+  assign done_half = rd_done.dst_idx[0];
+
+  // write requests, in the order the halves filled
+  logic     wr_load;
+  logic     full_half;
+  logic     order_push_ready;
+  logic     order_valid;
+  logic     order_half;
+  logic     order_pop;
+
+  assign full_half = half_q[0] != H_FULL;
+  assign wr_load = (half_q[0] == H_FULL || half_q[1] == H_FULL) && !owner_stop &&
+      (!copy_wr_req_valid || copy_wr_req_ready) && order_push_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_wr_req_valid <= 1'b0;
+    end else if (wr_load) begin
+      copy_wr_req_valid <= 1'b1;
+    end else if (copy_wr_req_ready) begin
+      copy_wr_req_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wr_load) begin
+      copy_wr_req       <= '0;
+      copy_wr_req.addr  <= half_dest_q[full_half];
+      copy_wr_req.beats <= MEL_BEATS_W'(half_beats_q[full_half]);
+      copy_wr_req.job   <= MEL_JOB_W'(owner_q);
+    end
+  end
+
+  mel_fifo #(
+      .T    (logic),
+      .DEPTH(2)
+  ) u_order (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(wr_load),
+      .push_ready(order_push_ready),
+      .push_data (full_half),
+      .pop_valid (order_valid),
+      .pop_ready (order_pop),
+      .pop_data  (order_half),
+      /* verilator lint_off PINCONNECTEMPTY */  // occupancy is not needed
+      .count     ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // drain through the buffer into a short output queue
+  beat_idx_t                          drain_beat_q;
+  logic                               pending_q;
+  logic                               pending_half_q;
+  logic                               pending_last_q;
+  logic                               ram_read;
+  logic                               drain_last;
+  logic      [$clog2(OutDepth+1)-1:0] out_count;
+  logic                               out_fire;
+  out_entry_t                         out_push;
+  out_entry_t                         out_head;
+  mel_beat_t                          ram_data;
+
+  assign drain_last = beat_count_t'(drain_beat_q) + 1'b1 == half_beats_q[order_half];
+  assign ram_read = order_valid && 32'(out_count) + 32'(pending_q) < OutDepth;
+  assign order_pop = ram_read && drain_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_beat_q   <= '0;
+      pending_q      <= 1'b0;
+      pending_half_q <= 1'b0;
+      pending_last_q <= 1'b0;
+    end else begin
+      pending_q <= ram_read;
+      if (ram_read) begin
+        drain_beat_q   <= drain_last ? '0 : drain_beat_q + 1'b1;
+        pending_half_q <= order_half;
+        pending_last_q <= drain_last;
+      end
+    end
+  end
+
+  mel_ram_1r1w #(
+      .WIDTH(MEL_AXI_DATA_W),
+      .DEPTH(2 * HalfBeats)
+  ) u_buffer (
+      .clk    (clk),
+      .wr_en  (copy_beat),
+      .wr_addr({rd_beat.dst_idx[0], rd_beat.dst_off[BeatW-1:0]}),
+      .wr_data(rd_beat.data),
+      .rd_en  (ram_read),
+      .rd_addr({order_half, drain_beat_q}),
+      .rd_data(ram_data)
+  );
+
+  assign out_push.beat.data = ram_data;
+  assign out_push.beat.strb = '1;
+  assign out_push.half      = pending_half_q;
+  assign out_push.last      = pending_last_q;
+
+  mel_fifo #(
+      .T    (out_entry_t),
+      .DEPTH(OutDepth)
+  ) u_out (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(pending_q),
+      /* verilator lint_off PINCONNECTEMPTY */  // room is reserved before the buffer read
+      .push_ready(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .push_data (out_push),
+      .pop_valid (copy_wr_data_valid),
+      .pop_ready (copy_wr_data_ready),
+      .pop_data  (out_head),
+      .count     (out_count)
+  );
+
+  assign copy_wr_data = out_head.beat;
+  assign out_fire     = copy_wr_data_valid && copy_wr_data_ready;
+
+  // release once nothing of the owner is in flight
+  logic in_flight;
+  logic copy_done_all;
+
+  assign in_flight = copy_rd_req_valid || copy_wr_req_valid || half_q[0] inside {H_READ, H_WRITE} ||
+      half_q[1] inside {H_READ, H_WRITE};
+  assign copy_done_all = !head_valid_q && todo_q == '0 && half_q[0] == H_FREE && half_q[1] == H_FREE;
+  assign release_valid = owner_valid_q && !in_flight && (owner_stop || copy_done_all);
+  assign release_job = MEL_JOB_W'(owner_q);
+  assign idle = !owner_valid_q;
+
+  // half state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      half_q[0] <= H_FREE;
+      half_q[1] <= H_FREE;
+    end else begin
+      for (int unsigned x = 0; x < 2; x++) begin
+        unique case (half_q[x])
+          H_FREE: begin
+            if (rd_load && free_half == x[0]) begin
+              half_q[x] <= H_READ;
+            end
+          end
+          // a half whose read failed is left undrained until the owner lets go
+          H_READ: begin
+            if (copy_done && done_half == x[0]) begin
+              half_q[x] <= rd_done.err ? H_FAILED : H_FULL;
+            end
+          end
+          H_FULL: begin
+            if (release_valid) begin
+              half_q[x] <= H_FREE;
+            end else if (wr_load && full_half == x[0]) begin
+              half_q[x] <= H_WRITE;
+            end
+          end
+          H_WRITE: begin
+            if (out_fire && out_head.last && out_head.half == x[0]) begin
+              half_q[x] <= H_FREE;
+            end
+          end
+          H_FAILED: begin
+            if (release_valid) begin
+              half_q[x] <= H_FREE;
+            end
+          end
+          default: half_q[x] <= H_FREE;
+        endcase
+      end
+    end
+  end
+
+  // owner and cursor
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       owner_valid_q <= 1'b0;
       owner_q       <= '0;
       todo_q        <= '0;
       claim_ptr_q   <= '0;
+      head_valid_q  <= 1'b0;
+      head_q        <= '0;
+      seg_q         <= '0;
     end else if (claim_valid) begin
       owner_valid_q <= 1'b1;
       owner_q       <= claim_idx;
@@ -104,8 +365,19 @@ module mel_sched_copy
     end else if (release_valid) begin
       owner_valid_q <= 1'b0;
       todo_q        <= '0;
-    end else if (copy_fire) begin
-      todo_q[next_head] <= 1'b0;
+      head_valid_q  <= 1'b0;
+    end else if (!head_valid_q) begin
+      if (todo_q != '0 && !owner_stop) begin
+        head_valid_q      <= 1'b1;
+        head_q            <= next_head;
+        seg_q             <= '0;
+        todo_q[next_head] <= 1'b0;
+      end
+    end else if (rd_load) begin
+      seg_q <= seg_q + 1'b1;
+      if (seg_is_z) begin
+        head_valid_q <= 1'b0;
+      end
     end
   end
 
@@ -117,22 +389,50 @@ module mel_sched_copy
       area_b_q <= claim_fields.area_b;
       dest_q   <= claim_dest;
     end
+    if (owner_valid_q && !head_valid_q) begin
+      source_q <= select_q[next_head] ? area_b_q : area_a_q;
+    end
   end
 
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */  // rst_n also gates the assertions, which is no logic
 
-  a_owner_waits :
-  assert property (@(posedge clk) disable iff (!rst_n) owner_valid_q |-> waiting[owner_q])
-  else $error("mel_sched: copy owner %0d left the copy state", owner_q);
+  a_rd_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n) copy_rd_req_valid && !copy_rd_req_ready |=>
+                   copy_rd_req_valid && $stable(
+      copy_rd_req
+  ))
+  else $error("mel_sched: copy read dropped or changed while stalled");
 
-  a_copy_head_todo :
-  assert property (@(posedge clk) disable iff (!rst_n) copy_valid |-> todo_q[copy_head])
-  else $error("mel_sched: copy of head %0d not pending", copy_head);
+  a_wr_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n) copy_wr_req_valid && !copy_wr_req_ready |=>
+                   copy_wr_req_valid && $stable(
+      copy_wr_req
+  ))
+  else $error("mel_sched: copy write dropped or changed while stalled");
 
-  a_release_not_copy :
-  assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> !copy_fire)
-  else $error("mel_sched: copy granted in the release cycle");
+  a_rd_into_free :
+  assert property (@(posedge clk) disable iff (!rst_n) copy_beat |->
+                   half_q[rd_beat.dst_idx[0]] == H_READ)
+  else $error("mel_sched: copy beat for half %0d not reading", rd_beat.dst_idx[0]);
+
+  a_done_known :
+  assert property (@(posedge clk) disable iff (!rst_n) copy_done |-> half_q[done_half] == H_READ)
+  else $error("mel_sched: copy completion for half %0d not reading", done_half);
+
+  a_no_failed_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_read |-> half_q[order_half] == H_WRITE)
+  else $error("mel_sched: half %0d drained outside a write", order_half);
+
+  a_rd_burst_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) copy_rd_req_valid |->
+                   copy_rd_req.beats <= MEL_BEATS_W'(HalfBeats) &&
+                   32'(copy_rd_req.addr[11:6]) + 32'(copy_rd_req.beats) <= HalfBeats)
+  else $error("mel_sched: copy read of %0d beats at %h crosses 4 KiB", copy_rd_req.beats,
+              copy_rd_req.addr);
+
+  c_overlap :
+  cover property (@(posedge clk) disable iff (!rst_n) copy_beat && ram_read);
 
   /* verilator lint_on SYNCASYNCNET */
 `endif

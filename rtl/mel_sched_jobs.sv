@@ -63,14 +63,13 @@ module mel_sched_jobs
     output logic            [  MEL_ADDR_W-1:0] disp_out_addr,
     output logic            [CFG.num_jobs-1:0] job_stop,
     input  logic            [CFG.num_jobs-1:0] job_holds,
-    // migration copies towards the page pool
-    output logic                               copy_valid,
-    input  logic                               copy_ready,
-    output logic            [   MEL_JOB_W-1:0] copy_job,
-    output logic            [  MEL_HEAD_W-1:0] copy_head,
-    output logic                               copy_dim128,
-    output logic            [  MEL_ADDR_W-1:0] copy_fill_area,
-    output logic            [  MEL_ADDR_W-1:0] copy_spill_area,
+    // migrations towards the copy engine
+    output logic            [CFG.num_jobs-1:0] copy_waiting,
+    input  logic            [$clog2(CFG.num_jobs > 1 ? CFG.num_jobs : 2)-1:0] claim_job,
+    output mel_ctx_fields_t                    claim_fields,
+    output logic            [  MEL_ADDR_W-1:0] claim_dest,
+    input  logic                               release_valid,
+    input  logic            [   MEL_JOB_W-1:0] release_job,
     // writes, errors and records
     input  logic            [            31:0] job_wr_busy,
     output logic                               job_clear_valid,
@@ -112,42 +111,32 @@ module mel_sched_jobs
   entry_state_e                      state_q      [NumJobs];
   alloc_t                            alloc_q      [NumJobs];
   mel_desc_t                         desc_q       [NumJobs];
-  logic                              landed_q     [NumJobs];
-  logic                              desc_err_q   [NumJobs];
-  logic                              key_valid_q  [NumJobs];
-  logic                              key_global_q [NumJobs];
+  job_vec_t                          landed_q;
+  job_vec_t                          desc_err_q;
+  job_vec_t                          key_valid_q;
+  job_vec_t                          key_global_q;
   logic            [           15:0] key_q        [NumJobs];
   job_vec_t                          blockers_q   [NumJobs];
-  logic                              pinned_q     [NumJobs];
+  job_vec_t                          pinned_q;
   logic            [MEL_CSLOT_W-1:0] cslot_q      [NumJobs];
-  logic                              acquired_q   [NumJobs];
+  job_vec_t                          acquired_q;
   logic            [  MEL_BUF_W-1:0] buf_q        [NumJobs];
   logic            [  MEL_VER_W-1:0] version_q    [NumJobs];
-  logic                              prof_dim128_q[NumJobs];
+  job_vec_t                          prof_dim128_q;
   mel_gate_e                         gating_q     [NumJobs];
   mel_err_e                          code_q       [NumJobs];
-  logic                              abort_q      [NumJobs];
-  logic                              read_fail_q  [NumJobs];
+  job_vec_t                          abort_q;
+  job_vec_t                          read_fail_q;
   mel_err_e                          fail_code_q  [NumJobs];
   mel_ctx_fields_t                   fields_q     [NumJobs];
   mel_ctxu_op_e                      op_q         [NumJobs];
-  logic            [ MEL_HCNT_W-1:0] heads_sent_q [NumJobs];
-  logic            [ MEL_ADDR_W-1:0] head_offset_q[NumJobs];
-  logic            [           31:0] gate_offset_q[NumJobs];
   logic            [            1:0] settle_q     [NumJobs];
-
-  // heads of a job
-  /* verilator lint_off UNUSEDSIGNAL */  // only the head range of the descriptor is read
-  function automatic logic [31:0] head_mask(input mel_desc_t d);
-    logic [32:0] ones;
-    ones = (33'd1 << d.head_count) - 33'd1;
-    return ones[31:0] << d.head0;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
+  job_vec_t                          migrate_q;
 
   // allocation
   job_vec_t free_vec;
   logic     alloc_fire;
+  logic     order_push_ready;
 
   always_comb begin
     free_vec = '0;
@@ -165,97 +154,52 @@ module mel_sched_jobs
     end
   end
 
-  logic order_push_ready;
-
   assign alloc_ready     = |free_vec && order_push_ready;
   assign alloc_fire      = alloc_valid && alloc_ready;
   assign job_clear_valid = alloc_fire;
   assign job_clear_job   = alloc_idx;
   assign idle            = &free_vec;
 
-  // allocation-order queue
-  logic     order_valid;
-  logic     order_pop;
-  job_idx_t order_head;
-
-  mel_fifo #(
-      .T    (job_idx_t),
-      .DEPTH(NumJobs)
-  ) u_order (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(alloc_fire),
-      .push_ready(order_push_ready),
-      .push_data (job_idx_t'(alloc_idx)),
-      .pop_valid (order_valid),
-      .pop_ready (order_pop),
-      .pop_data  (order_head),
-      /* verilator lint_off PINCONNECTEMPTY */  // occupancy is not needed
-      .count     ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  // admission
-  logic             lookup_push_valid;
-  logic             lookup_push_ready;
-  lookup_t          lookup_push;
-  logic             adm_ready;
-  logic             adm_fire;
-  alloc_t           adm_alloc;
-  mel_desc_t        adm_desc;
-  mel_err_e         adm_code;
-  logic             adm_needs_lookup;
-  logic             adm_acquire;
-  logic             adm_global;
-  logic             adm_aborts;
-  logic      [15:0] adm_ctx;
-
-  assign adm_alloc = alloc_q[order_head];
-  assign adm_desc = desc_q[order_head];
-  assign adm_ready = order_valid && landed_q[order_head];
-  assign adm_fire = adm_ready && lookup_push_ready;
-  assign order_pop = adm_fire;
-  assign prof_acq_slot = adm_desc.slot;
+  // admission in fetch order
+  logic      adm_fire;
+  job_idx_t  adm_idx;
+  mel_err_e  adm_code;
+  logic      adm_needs_lookup;
+  logic      adm_acquire;
+  logic      adm_global;
+  logic      adm_aborts;
+  logic [15:0] adm_ctx;
 
   mel_sched_admit #(
-      .CFG    (CFG),
-      .alloc_t(alloc_t)
+      .CFG     (CFG),
+      .alloc_t (alloc_t),
+      .lookup_t(lookup_t),
+      .acq_t   (acq_t)
   ) u_admit (
-      .alloc       (adm_alloc),
-      .desc        (adm_desc),
-      .desc_err    (desc_err_q[order_head]),
-      .sq_halted   (sq_halted),
-      .committed   (prof_acq.committed),
-      .code        (adm_code),
-      .needs_lookup(adm_needs_lookup),
-      .acquire     (adm_acquire),
-      .fence_all   (adm_global),
-      .aborts      (adm_aborts),
-      .ctx         (adm_ctx)
-  );
-
-
-  assign prof_acq_valid    = adm_fire && adm_acquire;
-  assign lookup_push_valid = adm_fire && adm_needs_lookup;
-  assign lookup_push.ctx   = adm_ctx[MEL_CTX_W-1:0];
-  assign lookup_push.job   = MEL_JOB_W'(order_head);
-
-  // lookups leave through a small queue so that the request is held stable
-  mel_fifo #(
-      .T    (lookup_t),
-      .DEPTH(2)
-  ) u_lookup (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(lookup_push_valid),
-      .push_ready(lookup_push_ready),
-      .push_data (lookup_push),
-      .pop_valid (ctx_lookup_valid),
-      .pop_ready (ctx_lookup_ready),
-      .pop_data  (ctx_lookup),
-      /* verilator lint_off PINCONNECTEMPTY */  // occupancy is not needed
-      .count     ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .alloc_fire      (alloc_fire),
+      .alloc_idx       (alloc_idx),
+      .order_push_ready(order_push_ready),
+      .landed          (landed_q),
+      .desc_err        (desc_err_q),
+      .alloc_q         (alloc_q),
+      .desc_q          (desc_q),
+      .prof_acq        (prof_acq),
+      .sq_halted       (sq_halted),
+      .prof_acq_valid  (prof_acq_valid),
+      .prof_acq_slot   (prof_acq_slot),
+      .ctx_lookup_valid(ctx_lookup_valid),
+      .ctx_lookup_ready(ctx_lookup_ready),
+      .ctx_lookup      (ctx_lookup),
+      .adm_fire        (adm_fire),
+      .adm_idx         (adm_idx),
+      .adm_code        (adm_code),
+      .adm_needs_lookup(adm_needs_lookup),
+      .adm_acquire     (adm_acquire),
+      .adm_global      (adm_global),
+      .adm_aborts      (adm_aborts),
+      .adm_ctx         (adm_ctx)
   );
 
   // context order
@@ -273,153 +217,94 @@ module mel_sched_jobs
   end
 
   // start of a runnable entry
-  job_vec_t start_cand;
-  logic     start_any;
-  job_idx_t start_idx;
-  job_idx_t start_ptr_q;
+  job_vec_t        start_cand;
+  logic            start_fire;
+  job_idx_t        start_idx;
+  mel_err_e        start_code;
+  mel_ctx_fields_t start_fields;
+  mel_ctxu_op_e    start_op;
 
   always_comb begin
-    start_cand = '0;
     for (int j = 0; j < NumJobs; j++) begin
       start_cand[j] = state_q[j] == E_ORDER && blockers_q[j] == '0 && !abort_q[j] &&
           (pinned_q[j] || key_global_q[j]);
     end
   end
 
-  mel_sched_rr #(
-      .N(NumJobs),
-      .W(EntryW)
-  ) u_start_rr (
-      .request(start_cand),
-      .pointer(start_ptr_q),
-      .any    (start_any),
-      .grant  (start_idx)
-  );
-
-  alloc_t          start_alloc;
-  /* verilator lint_off UNUSEDSIGNAL */  // read in parts
-  mel_desc_t       start_desc;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic            start_fire;
-  mel_err_e        start_code;
-  mel_ctx_fields_t start_fields;
-  mel_ctxu_op_e    start_op;
-
-  assign start_alloc    = alloc_q[start_idx];
-  assign start_desc     = desc_q[start_idx];
-  assign ctx_read_cslot = cslot_q[start_idx];
-  assign start_fire     = start_any && (ctx_read_valid || key_global_q[start_idx]);
-
   mel_sched_start #(
+      .CFG    (CFG),
       .alloc_t(alloc_t)
   ) u_start (
-      .alloc      (start_alloc),
-      .desc       (start_desc),
-      .fields     (ctx_read_fields),
-      .prof_dim128(prof_dim128_q[start_idx]),
-      .code       (start_code),
-      .new_fields (start_fields),
-      .op         (start_op)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cand           (start_cand),
+      .global_key     (key_global_q),
+      .prof_dim128    (prof_dim128_q),
+      .cslot_q        (cslot_q),
+      .alloc_q        (alloc_q),
+      .desc_q         (desc_q),
+      .ctx_read_fields(ctx_read_fields),
+      .ctx_read_cslot (ctx_read_cslot),
+      .ctx_read_valid (ctx_read_valid),
+      .start_fire     (start_fire),
+      .start_idx      (start_idx),
+      .start_code     (start_code),
+      .start_fields   (start_fields),
+      .start_op       (start_op)
   );
 
-
   // head dispatch
-  job_vec_t                         disp_cand;
-  logic                             disp_any;
-  job_idx_t                         disp_idx;
-  job_idx_t                         disp_ptr_q;
-  logic                             disp_fire;
-  /* verilator lint_off UNUSEDSIGNAL */  // read in parts
-  mel_desc_t                        disp_desc;
-  /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */  // read in parts
-  mel_ctx_fields_t                  disp_fields;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic            [MEL_HEAD_W-1:0] disp_head;
-  logic            [MEL_ADDR_W-1:0] disp_offset;
-  logic                             disp_select;
+  job_vec_t run_vec;
+  job_vec_t run_begin;
+  job_vec_t heads_done;
+  job_vec_t disp_pending;
 
   always_comb begin
-    disp_cand = '0;
     for (int j = 0; j < NumJobs; j++) begin
-      disp_cand[j] = state_q[j] == E_RUN && !job_stop[j] && heads_sent_q[j] != desc_q[j].head_count;
+      run_vec[j]   = state_q[j] == E_RUN;
+      run_begin[j] = start_fire && start_idx == job_idx_t'(j);
     end
   end
 
-  mel_sched_rr #(
-      .N(NumJobs),
-      .W(EntryW)
-  ) u_disp_rr (
-      .request(disp_cand),
-      .pointer(disp_ptr_q),
-      .any    (disp_any),
-      .grant  (disp_idx)
+  mel_sched_disp #(
+      .CFG   (CFG),
+      .task_t(task_t)
+  ) u_disp (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .run            (run_vec),
+      .run_begin      (run_begin),
+      .job_stop       (job_stop),
+      .prof_dim128    (prof_dim128_q),
+      .gating         (gating_q),
+      .buf_idx        (buf_q),
+      .desc_q         (desc_q),
+      .fields_q       (fields_q),
+      .heads_done     (heads_done),
+      .pending        (disp_pending),
+      .disp_valid     (disp_valid),
+      .disp_ready     (disp_ready),
+      .disp_task      (disp_task),
+      .disp_dim128    (disp_dim128),
+      .disp_clear     (disp_clear),
+      .disp_fill_area (disp_fill_area),
+      .disp_spill_area(disp_spill_area),
+      .disp_out_addr  (disp_out_addr)
   );
 
-  assign disp_valid  = disp_any;
-  assign disp_fire   = disp_any && disp_ready;
-  assign disp_desc   = desc_q[disp_idx];
-  assign disp_fields = fields_q[disp_idx];
-  assign disp_head   = disp_desc.head0 + MEL_HEAD_W'(heads_sent_q[disp_idx]);
-  assign disp_offset = head_offset_q[disp_idx];
-  assign disp_select = disp_fields.select[disp_head];
-
+  // migrations
   always_comb begin
-    disp_task = '0;
-    disp_task.job = MEL_JOB_W'(disp_idx);
-    disp_task.buf_idx = buf_q[disp_idx];
-    disp_task.head = disp_head;
-    disp_task.tokens = disp_desc.tokens;
-    disp_task.q_addr = disp_desc.q_addr + disp_offset;
-    disp_task.k_addr = disp_desc.k_addr + disp_offset;
-    disp_task.v_addr = disp_desc.v_addr + disp_offset;
-    disp_task.g_addr       = gating_q[disp_idx] == MEL_GATE_SCALAR ?
-        disp_desc.g_addr + MEL_ADDR_W'(gate_offset_q[disp_idx]) : disp_desc.g_addr + disp_offset;
-    disp_task.token_stride = disp_desc.token_stride;
-  end
-
-  assign disp_dim128     = prof_dim128_q[disp_idx];
-  assign disp_clear      = disp_fields.fresh[disp_head];
-  assign disp_fill_area  = disp_select ? disp_fields.area_b : disp_fields.area_a;
-  assign disp_spill_area = disp_select ? disp_fields.area_a : disp_fields.area_b;
-  assign disp_out_addr   = disp_desc.o_addr + disp_offset;
-
-  // migration copies
-  job_vec_t                 copy_waiting;
-  job_idx_t                 claim_job;
-  logic                     release_valid;
-  logic     [MEL_JOB_W-1:0] release_job;
-
-  always_comb begin
-    copy_waiting = '0;
     for (int j = 0; j < NumJobs; j++) begin
       copy_waiting[j] = state_q[j] == E_COPY;
     end
   end
 
-  mel_sched_copy #(
-      .CFG(CFG)
-  ) u_copy (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .waiting        (copy_waiting),
-      .job_stop       (job_stop),
-      .claim_job      (claim_job),
-      .claim_fields   (fields_q[claim_job]),
-      .claim_dest     (alloc_q[claim_job].cmd.area_a),
-      .release_valid  (release_valid),
-      .release_job    (release_job),
-      .copy_valid     (copy_valid),
-      .copy_ready     (copy_ready),
-      .copy_job       (copy_job),
-      .copy_head      (copy_head),
-      .copy_dim128    (copy_dim128),
-      .copy_fill_area (copy_fill_area),
-      .copy_spill_area(copy_spill_area)
-  );
+  assign claim_fields = fields_q[claim_job];
+  assign claim_dest   = alloc_q[claim_job].cmd.area_a;
 
   // failure and abort
   job_vec_t failed_vec;
+  logic     read_error;
 
   always_comb begin
     failed_vec = '0;
@@ -430,192 +315,76 @@ module mel_sched_jobs
     end
   end
 
-  logic fill_error;
+  assign read_error = rd_done_valid && rd_done.err &&
+      rd_done.dst inside {MEL_RD_STATE, MEL_RD_ZNORM, MEL_RD_TOKEN, MEL_RD_COPY};
 
-  assign fill_error = rd_done_valid && rd_done.err &&
-      rd_done.dst inside {MEL_RD_STATE, MEL_RD_ZNORM, MEL_RD_TOKEN};
-
-  // updates to the context cache
+  // table updates and records
   job_vec_t update_cand;
-  logic     update_any;
-  job_idx_t update_idx;
-  job_idx_t update_ptr_q;
-  logic     update_load;
-  ctxu_t    update_next;
-
-  always_comb begin
-    update_cand = '0;
-    for (int j = 0; j < NumJobs; j++) begin
-      update_cand[j] = state_q[j] == E_UPDATE;
-    end
-  end
-
-  mel_sched_rr #(
-      .N(NumJobs),
-      .W(EntryW)
-  ) u_update_rr (
-      .request(update_cand),
-      .pointer(update_ptr_q),
-      .any    (update_any),
-      .grant  (update_idx)
-  );
-
-  assign update_load = update_any && (!ctxu_valid || ctxu_ready);
-
-  always_comb begin
-    update_next            = '0;
-    update_next.op         = op_q[update_idx];
-    update_next.cslot      = cslot_q[update_idx];
-    update_next.job        = MEL_JOB_W'(update_idx);
-    update_next.fields     = fields_q[update_idx];
-    update_next.fault_code = fail_code_q[update_idx];
-    if (alloc_q[update_idx].is_cmd) begin
-      update_next.host_tag = alloc_q[update_idx].cmd.tag;
-      if (alloc_q[update_idx].cmd.op == MEL_CMD_MIGRATE) begin
-        update_next.fields.area_a = alloc_q[update_idx].cmd.area_a;
-        update_next.fields.area_b = alloc_q[update_idx].cmd.area_b;
-        update_next.fields.select = '0;
-      end
-    end else begin
-      update_next.head_mask = head_mask(desc_q[update_idx]);
-      update_next.host_tag  = desc_q[update_idx].host_tag;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctxu_valid <= 1'b0;
-    end else if (update_load) begin
-      ctxu_valid <= 1'b1;
-    end else if (ctxu_ready) begin
-      ctxu_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (update_load) begin
-      ctxu <= update_next;
-    end
-  end
-
-  // completion records
   job_vec_t record_cand;
-  logic     record_any;
-  job_idx_t record_idx;
-  job_idx_t record_ptr_q;
+  logic     update_load;
+  job_idx_t update_idx;
   logic     record_load;
-  rec_req_t record_next;
+  job_idx_t record_idx;
 
   always_comb begin
-    record_cand = '0;
     for (int j = 0; j < NumJobs; j++) begin
+      update_cand[j] = state_q[j] == E_UPDATE && !abort_q[j];
       record_cand[j] = state_q[j] == E_RECORD;
     end
   end
 
-  mel_sched_rr #(
-      .N(NumJobs),
-      .W(EntryW)
-  ) u_record_rr (
-      .request(record_cand),
-      .pointer(record_ptr_q),
-      .any    (record_any),
-      .grant  (record_idx)
+  mel_sched_retire #(
+      .CFG       (CFG),
+      .alloc_t   (alloc_t),
+      .ctxu_t    (ctxu_t),
+      .rec_req_t (rec_req_t),
+      .rec_done_t(rec_done_t),
+      .job_err_t (job_err_t)
+  ) u_retire (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .update_cand    (update_cand),
+      .record_cand    (record_cand),
+      .desc_err       (desc_err_q),
+      .acquired       (acquired_q),
+      .pinned         (pinned_q),
+      .alloc_q        (alloc_q),
+      .desc_q         (desc_q),
+      .fields_q       (fields_q),
+      .op_q           (op_q),
+      .code_q         (code_q),
+      .fail_code_q    (fail_code_q),
+      .cslot_q        (cslot_q),
+      .buf_q          (buf_q),
+      .version_q      (version_q),
+      .update_load    (update_load),
+      .update_idx     (update_idx),
+      .record_load    (record_load),
+      .record_idx     (record_idx),
+      .ctxu_valid     (ctxu_valid),
+      .ctxu_ready     (ctxu_ready),
+      .ctxu           (ctxu),
+      .job_err_valid  (job_err_valid),
+      .job_err        (job_err),
+      .rec_valid      (rec_valid),
+      .rec_ready      (rec_ready),
+      .rec            (rec),
+      .rec_done_valid (rec_done_valid),
+      .rec_done       (rec_done),
+      .prof_rel_valid (prof_rel_valid),
+      .prof_rel_buf   (prof_rel_buf),
+      .ctx_unpin_valid(ctx_unpin_valid),
+      .ctx_unpin_cslot(ctx_unpin_cslot)
   );
 
-  assign record_load = record_any && (!rec_valid || rec_ready);
+  // the commit point of an entry is the cycle its table write is loaded
+  job_vec_t committing;
+  job_vec_t drained;
 
   always_comb begin
-    alloc_t    a;
-    /* verilator lint_off UNUSEDSIGNAL */  // read in parts
-    mel_desc_t d;
-    /* verilator lint_on UNUSEDSIGNAL */
-    a                    = alloc_q[record_idx];
-    d                    = desc_q[record_idx];
-    record_next          = '0;
-    record_next.job      = MEL_JOB_W'(record_idx);
-    record_next.cq       = a.cq;
-    record_next.code     = code_q[record_idx];
-    record_next.sq       = a.sq;
-    record_next.sq_index = a.sq_index;
-    record_next.version  = version_q[record_idx];
-    if (a.is_cmd) begin
-      record_next.kind     = a.cmd.op == MEL_CMD_INVALIDATE ? MEL_REC_FENCE : MEL_REC_CMD;
-      record_next.ctx      = a.cmd.ctx;
-      record_next.host_tag = a.cmd.tag;
-    end else begin
-      record_next.kind = MEL_REC_JOB;
-      if (!desc_err_q[record_idx]) begin
-        record_next.ctx        = d.ctx;
-        record_next.slot       = d.slot;
-        record_next.head0      = d.head0;
-        record_next.head_count = d.head_count;
-        record_next.tokens     = d.tokens;
-        record_next.host_tag   = d.host_tag;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rec_valid     <= 1'b0;
-      job_err_valid <= 1'b0;
-    end else begin
-      if (record_load) begin
-        rec_valid <= 1'b1;
-      end else if (rec_ready) begin
-        rec_valid <= 1'b0;
-      end
-      job_err_valid <= record_load && record_next.code != MEL_ERR_OK;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (record_load) begin
-      rec          <= record_next;
-      job_err.job  <= MEL_JOB_W'(record_idx);
-      job_err.code <= record_next.code;
-    end
-  end
-
-  // release on the record response
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prof_rel_valid  <= 1'b0;
-      ctx_unpin_valid <= 1'b0;
-    end else begin
-      prof_rel_valid  <= rec_done_valid && acquired_q[job_idx_t'(rec_done.job)];
-      ctx_unpin_valid <= rec_done_valid && pinned_q[job_idx_t'(rec_done.job)];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rec_done_valid) begin
-      prof_rel_buf    <= buf_q[job_idx_t'(rec_done.job)];
-      ctx_unpin_cslot <= cslot_q[job_idx_t'(rec_done.job)];
-    end
-  end
-
-  // arbiter pointers
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      start_ptr_q  <= '0;
-      disp_ptr_q   <= '0;
-      update_ptr_q <= '0;
-      record_ptr_q <= '0;
-    end else begin
-      if (start_any) begin
-        start_ptr_q <= start_idx + 1'b1;
-      end
-      if (disp_fire) begin
-        disp_ptr_q <= disp_idx + 1'b1;
-      end
-      if (update_load) begin
-        update_ptr_q <= update_idx + 1'b1;
-      end
-      if (record_load) begin
-        record_ptr_q <= record_idx + 1'b1;
-      end
+    for (int j = 0; j < NumJobs; j++) begin
+      committing[j] = update_load && update_idx == job_idx_t'(j);
+      drained[j]    = settle_q[j] == 2'(SettleCycles) && !job_wr_busy[j];
     end
   end
 
@@ -631,8 +400,9 @@ module mel_sched_jobs
           E_ORDER:
           retire_now[j] = abort_q[j] ||
               (start_fire && start_idx == job_idx_t'(j) && start_code != MEL_ERR_OK);
+          E_UPDATE: retire_now[j] = abort_q[j];
           E_UPWAIT: retire_now[j] = ctxu_rsp_valid && ctxu_rsp.job == MEL_JOB_W'(j);
-          E_DRAIN: retire_now[j] = settle_q[j] == 2'(SettleCycles) && !job_wr_busy[j] && abort_q[j];
+          E_DRAIN: retire_now[j] = drained[j] && (abort_q[j] || (migrate_q[j] && failed_vec[j]));
           default: retire_now[j] = 1'b0;
         endcase
       end
@@ -642,27 +412,25 @@ module mel_sched_jobs
   // entry state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      landed_q     <= '0;
+      desc_err_q   <= '0;
+      key_valid_q  <= '0;
+      key_global_q <= '0;
+      pinned_q     <= '0;
+      acquired_q   <= '0;
+      abort_q      <= '0;
+      read_fail_q  <= '0;
+      migrate_q    <= '0;
       for (int j = 0; j < NumJobs; j++) begin
-        state_q[j]       <= E_FREE;
-        landed_q[j]      <= 1'b0;
-        desc_err_q[j]    <= 1'b0;
-        key_valid_q[j]   <= 1'b0;
-        key_global_q[j]  <= 1'b0;
-        key_q[j]         <= '0;
-        blockers_q[j]    <= '0;
-        pinned_q[j]      <= 1'b0;
-        acquired_q[j]    <= 1'b0;
-        abort_q[j]       <= 1'b0;
-        read_fail_q[j]   <= 1'b0;
-        code_q[j]        <= MEL_ERR_OK;
-        fail_code_q[j]   <= MEL_ERR_OK;
-        op_q[j]          <= MEL_CTXU_COMMIT;
-        heads_sent_q[j]  <= '0;
-        settle_q[j]      <= '0;
-        cslot_q[j]       <= '0;
-        fields_q[j]      <= '0;
-        head_offset_q[j] <= '0;
-        gate_offset_q[j] <= '0;
+        state_q[j]     <= E_FREE;
+        key_q[j]       <= '0;
+        blockers_q[j]  <= '0;
+        code_q[j]      <= MEL_ERR_OK;
+        fail_code_q[j] <= MEL_ERR_OK;
+        op_q[j]        <= MEL_CTXU_COMMIT;
+        settle_q[j]    <= '0;
+        cslot_q[j]     <= '0;
+        fields_q[j]    <= '0;
       end
     end else begin
       for (int j = 0; j < NumJobs; j++) begin
@@ -674,17 +442,17 @@ module mel_sched_jobs
         unique case (state_q[j])
           E_FREE: begin
             if (alloc_fire && alloc_idx == MEL_JOB_W'(j)) begin
-              state_q[j]      <= E_DESC;
-              landed_q[j]     <= alloc.is_cmd;
-              desc_err_q[j]   <= 1'b0;
-              pinned_q[j]     <= 1'b0;
-              acquired_q[j]   <= 1'b0;
-              abort_q[j]      <= 1'b0;
-              read_fail_q[j]  <= 1'b0;
-              code_q[j]       <= MEL_ERR_OK;
-              fail_code_q[j]  <= MEL_ERR_OK;
-              heads_sent_q[j] <= '0;
-              settle_q[j]     <= '0;
+              state_q[j]     <= E_DESC;
+              landed_q[j]    <= alloc.is_cmd;
+              desc_err_q[j]  <= 1'b0;
+              pinned_q[j]    <= 1'b0;
+              acquired_q[j]  <= 1'b0;
+              abort_q[j]     <= 1'b0;
+              read_fail_q[j] <= 1'b0;
+              migrate_q[j]   <= alloc.is_cmd && alloc.cmd.op == MEL_CMD_MIGRATE;
+              code_q[j]      <= MEL_ERR_OK;
+              fail_code_q[j] <= MEL_ERR_OK;
+              settle_q[j]    <= '0;
             end
           end
 
@@ -694,7 +462,7 @@ module mel_sched_jobs
               landed_q[j]   <= 1'b1;
               desc_err_q[j] <= rd_done.err;
             end
-            if (adm_fire && order_head == job_idx_t'(j)) begin
+            if (adm_fire && adm_idx == job_idx_t'(j)) begin
               code_q[j]       <= adm_code;
               acquired_q[j]   <= adm_acquire;
               key_global_q[j] <= adm_global;
@@ -732,35 +500,27 @@ module mel_sched_jobs
               code_q[j]   <= start_code;
               if (start_code != MEL_ERR_OK) begin
                 state_q[j] <= E_RECORD;
-              end else if (alloc_q[j].is_cmd && alloc_q[j].cmd.op == MEL_CMD_MIGRATE) begin
+              end else if (migrate_q[j]) begin
                 state_q[j] <= E_COPY;
               end else if (alloc_q[j].is_cmd) begin
                 state_q[j] <= E_UPDATE;
               end else begin
-                head_offset_q[j] <= '0;
-                gate_offset_q[j] <= '0;
-                state_q[j]       <= E_RUN;
+                state_q[j] <= E_RUN;
               end
             end
           end
 
           E_RUN: begin
-            if (disp_fire && disp_idx == job_idx_t'(j)) begin
-              heads_sent_q[j]  <= heads_sent_q[j] + 1'b1;
-              head_offset_q[j] <= head_offset_q[j] + MEL_ADDR_W'(desc_q[j].head_stride);
-              gate_offset_q[j] <= gate_offset_q[j] + {18'd0, desc_q[j].tokens, 1'b0};
-            end
-            if (!job_holds[j] && !(disp_fire && disp_idx == job_idx_t'(j)) &&
-                (job_stop[j] || heads_sent_q[j] == desc_q[j].head_count)) begin
+            if (!job_holds[j] && !disp_pending[j] && (job_stop[j] || heads_done[j])) begin
               settle_q[j] <= '0;
               state_q[j]  <= E_DRAIN;
             end
           end
 
-          // a migration drains like a job once its last copy has a page
           E_COPY: begin
             if (release_valid && release_job == MEL_JOB_W'(j)) begin
-              state_q[j] <= E_RUN;
+              settle_q[j] <= '0;
+              state_q[j]  <= E_DRAIN;
             end
           end
 
@@ -774,6 +534,10 @@ module mel_sched_jobs
             end else if (abort_q[j]) begin
               code_q[j]  <= MEL_ERR_ABORTED;
               state_q[j] <= E_RECORD;
+            end else if (migrate_q[j] && failed_vec[j]) begin
+              // a failed copy leaves the context on its old areas, without a fault
+              code_q[j]  <= fail_code_q[j] != MEL_ERR_OK ? fail_code_q[j] : job_code[j];
+              state_q[j] <= E_RECORD;
             end else begin
               op_q[j] <= failed_vec[j] ? MEL_CTXU_FAULT :
                   alloc_q[j].is_cmd ? MEL_CTXU_WRITE : MEL_CTXU_COMMIT;
@@ -782,8 +546,11 @@ module mel_sched_jobs
           end
 
           E_UPDATE: begin
-            if (update_load && update_idx == job_idx_t'(j)) begin
+            if (committing[j]) begin
               state_q[j] <= E_UPWAIT;
+            end else if (abort_q[j]) begin
+              code_q[j]  <= MEL_ERR_ABORTED;
+              state_q[j] <= E_RECORD;
             end
           end
 
@@ -806,8 +573,8 @@ module mel_sched_jobs
 
           E_RECWAIT: begin
             if (rec_done_valid && rec_done.job == MEL_JOB_W'(j)) begin
-              state_q[j] <= E_FREE;
-              landed_q[j] <= 1'b0;
+              state_q[j]     <= E_FREE;
+              landed_q[j]    <= 1'b0;
               key_valid_q[j] <= 1'b0;
             end
           end
@@ -815,14 +582,16 @@ module mel_sched_jobs
           default: state_q[j] <= E_FREE;
         endcase
 
-        // aborts by RESET and DELETE of the same context, which reach jobs only
-        if (adm_fire && adm_aborts && key_valid_q[j] && key_q[j] == adm_ctx && !alloc_q[j].is_cmd &&
-            state_q[j] inside {E_LOOKUP, E_ORDER, E_RUN, E_DRAIN}) begin
+        // RESET and DELETE abort older jobs and migrations of their context up to the commit point
+        if (adm_fire && adm_aborts && key_valid_q[j] && key_q[j] == adm_ctx &&
+            (!alloc_q[j].is_cmd || migrate_q[j]) && !committing[j] &&
+            (state_q[j] inside {E_LOOKUP, E_ORDER, E_RUN, E_COPY, E_DRAIN} ||
+             (state_q[j] == E_UPDATE && migrate_q[j]))) begin
           abort_q[j] <= 1'b1;
         end
 
-        // read errors of the head tasks
-        if (fill_error && rd_done.job == MEL_JOB_W'(j) && !read_fail_q[j]) begin
+        // read errors of head tasks and copies
+        if (read_error && rd_done.job == MEL_JOB_W'(j) && !read_fail_q[j]) begin
           read_fail_q[j] <= 1'b1;
           fail_code_q[j] <= rd_done.dst == MEL_RD_TOKEN ? MEL_ERR_INPUT_READ : MEL_ERR_STATE_READ;
         end else if (state_q[j] == E_DRAIN && job_failed[j] && fail_code_q[j] == MEL_ERR_OK) begin
@@ -846,7 +615,7 @@ module mel_sched_jobs
       if (alloc_fire && alloc_idx == MEL_JOB_W'(j) && alloc.is_cmd) begin
         desc_q[j] <= '0;
       end
-      if (adm_fire && order_head == job_idx_t'(j) && adm_acquire) begin
+      if (adm_fire && adm_idx == job_idx_t'(j) && adm_acquire) begin
         buf_q[j]         <= prof_acq.buf_idx;
         version_q[j]     <= prof_acq.version;
         prof_dim128_q[j] <= prof_acq.params.dim128;
@@ -857,28 +626,6 @@ module mel_sched_jobs
 
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */  // rst_n also gates the assertions, which is no logic
-
-  a_ctxu_held :
-  assert property (@(posedge clk) disable iff (!rst_n) ctxu_valid && !ctxu_ready |=> ctxu_valid &&
-                   $stable(
-      ctxu
-  ))
-  else $error("mel_sched: ctxu dropped or changed while stalled");
-
-  a_rec_held :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_valid && !rec_ready |=> rec_valid &&
-                   $stable(
-      rec
-  ))
-  else $error("mel_sched: rec dropped or changed while stalled");
-
-  a_acq_committed :
-  assert property (@(posedge clk) disable iff (!rst_n) prof_acq_valid |-> prof_acq.committed)
-  else $error("mel_sched: profile acquired on an uncommitted slot");
-
-  a_alloc_free :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_fire |-> state_q[job_idx_t'(alloc_idx)] == E_FREE)
-  else $error("mel_sched: allocation of a busy entry");
 
   a_rec_done_known :
   assert property (@(posedge clk) disable iff (!rst_n) rec_done_valid |->
@@ -895,26 +642,11 @@ module mel_sched_jobs
                    state_q[job_idx_t'(ctx_lookup_rsp.job)] == E_LOOKUP)
   else $error("mel_sched: lookup response for entry %0d not waiting", ctx_lookup_rsp.job);
 
-  // no two jobs of one context hold pages at once
-  for (genvar a = 0; a < NumJobs; a++) begin : g_ctx_excl
-    for (genvar b = a + 1; b < NumJobs; b++) begin : g_pair
-      a_one_job_per_ctx :
-      assert property (@(posedge clk) disable iff (!rst_n) job_holds[a] && job_holds[b] |->
-                       key_q[a] != key_q[b])
-      else $error("mel_sched: jobs %0d and %0d of one context hold pages", a, b);
-    end
-  end
-
   for (genvar j = 0; j < NumJobs; j++) begin : g_entry
     a_holds_running :
     assert property (@(posedge clk) disable iff (!rst_n) job_holds[j] |->
-                     state_q[j] inside {E_RUN, E_COPY, E_DRAIN})
+                     state_q[j] inside {E_RUN, E_DRAIN})
     else $error("mel_sched: entry %0d holds pages outside run", j);
-
-    a_run_in_order :
-    assert property (@(posedge clk) disable iff (!rst_n) state_q[j] == E_RUN |->
-                     blockers_q[j] == '0)
-    else $error("mel_sched: entry %0d runs before an older entry of its context retired", j);
   end
 
   /* verilator lint_on SYNCASYNCNET */

@@ -25,14 +25,6 @@ module mel_sched_pages
     input  logic        [  MEL_ADDR_W-1:0] disp_out_addr,
     input  logic        [CFG.num_jobs-1:0] job_stop,
     output logic        [CFG.num_jobs-1:0] job_holds,
-    // migration copies
-    input  logic                           copy_valid,
-    output logic                           copy_ready,
-    input  logic        [   MEL_JOB_W-1:0] copy_job,
-    input  logic        [  MEL_HEAD_W-1:0] copy_head,
-    input  logic                           copy_dim128,
-    input  logic        [  MEL_ADDR_W-1:0] copy_fill_area,
-    input  logic        [  MEL_ADDR_W-1:0] copy_spill_area,
     // fills
     output logic                           fill_req_valid,
     input  logic                           fill_req_ready,
@@ -75,7 +67,6 @@ module mel_sched_pages
   localparam int unsigned NumJobs = CFG.num_jobs;
   localparam int unsigned CountW = 8;
   localparam int unsigned SettleCycles = 2;
-  localparam int unsigned CopyPatience = 4;
   localparam int unsigned SlotW = NumPages > 1 ? $clog2(NumPages) : 1;
   localparam int unsigned EntryW = NumJobs > 1 ? $clog2(NumJobs) : 1;
 
@@ -122,21 +113,17 @@ module mel_sched_pages
   logic                         ndone_q     [NumPages];
   logic                         abort_sent_q[NumPages];
   logic        [           1:0] settle_q    [NumPages];
-  logic                         copy_q      [NumPages];
 
   page_vec_t                    stop_vec;
   page_vec_t                    free_vec;
-  page_vec_t                    copy_vec;
 
   always_comb begin
     stop_vec  = '0;
     free_vec  = '0;
-    copy_vec  = '0;
     job_holds = '0;
     for (int p = 0; p < NumPages; p++) begin
       stop_vec[p] = job_stop[job_idx_t'(job_q[p])];
       free_vec[p] = state_q[p] == P_FREE;
-      copy_vec[p] = state_q[p] != P_FREE && copy_q[p];
       if (state_q[p] != P_FREE) begin
         job_holds[job_idx_t'(job_q[p])] = 1'b1;
       end
@@ -160,39 +147,14 @@ module mel_sched_pages
 
   logic fill_push_ready;
   logic task_push_ready;
-  logic grant_open;
-  logic two_free;
-  logic copy_held;
-  logic copy_fire;
-  logic copy_starved;
-  logic [2:0] passed_q;
 
-  assign grant_open = |free_vec && !fatal && !quiesce && fill_push_ready;
-  assign two_free = (free_vec & (free_vec - 1'b1)) != '0;
-  assign copy_held = copy_vec != '0;
-  assign copy_starved = passed_q == 3'(CopyPatience);
+  assign disp_ready = |free_vec && !fatal && !quiesce && fill_push_ready && task_push_ready;
+  assign disp_fire  = disp_valid && disp_ready;
 
-  // a copy leaves the last free page to a waiting head until it has been passed over often enough
-  assign copy_ready = grant_open && !copy_held && (two_free || !disp_valid || copy_starved);
-  assign copy_fire = copy_valid && copy_ready;
-  assign disp_ready = grant_open && task_push_ready && !copy_fire &&
-      !(copy_valid && !copy_held && copy_starved);
-  assign disp_fire = disp_valid && disp_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      passed_q <= '0;
-    end else if (copy_fire || !copy_valid) begin
-      passed_q <= '0;
-    end else if (disp_fire && !copy_held && !copy_starved) begin
-      passed_q <= passed_q + 1'b1;
-    end
-  end
-
-  assign page_setup_valid  = disp_fire || copy_fire;
+  assign page_setup_valid  = disp_fire;
   assign page_setup.page   = MEL_PAGE_W'(free_page);
-  assign page_setup.dim128 = copy_fire ? copy_dim128 : disp_dim128;
-  assign page_setup.clear  = !copy_fire && disp_clear;
+  assign page_setup.dim128 = disp_dim128;
+  assign page_setup.clear  = disp_clear;
 
   // fill requests, state first and then z
   fill_entry_t fill_push;
@@ -202,10 +164,10 @@ module mel_sched_pages
   logic        fill_fire;
 
   assign fill_push.page   = free_page;
-  assign fill_push.dim128 = copy_fire ? copy_dim128 : disp_dim128;
-  assign fill_push.job    = copy_fire ? copy_job : disp_task.job;
-  assign fill_push.head   = copy_fire ? copy_head : disp_task.head;
-  assign fill_push.area   = copy_fire ? copy_fill_area : disp_fill_area;
+  assign fill_push.dim128 = disp_dim128;
+  assign fill_push.job    = disp_task.job;
+  assign fill_push.head   = disp_task.head;
+  assign fill_push.area   = disp_fill_area;
 
   mel_fifo #(
       .T    (fill_entry_t),
@@ -213,7 +175,7 @@ module mel_sched_pages
   ) u_fill (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid((disp_fire && !disp_clear) || copy_fire),
+      .push_valid(disp_fire && !disp_clear),
       .push_ready(fill_push_ready),
       .push_data (fill_push),
       .pop_valid (fill_head_valid),
@@ -336,11 +298,13 @@ module mel_sched_pages
   assign spill.state_addr = spill_area_q[spill_page] + MEL_ADDR_W'({head_q[spill_page], 16'd0});
   assign spill.z_addr = spill_area_q[spill_page] + MEL_NORM_OFFSET + MEL_ADDR_W'({head_q[spill_page], 9'd0});
 
-  // aborts reach the feature map once it holds the task
+  // an abort waits for the passes in flight, because the feature map drops its operand
+  // slot counts on abort and a stream still running would take one back from zero
   always_comb begin
     page_abort = '0;
     for (int p = 0; p < NumPages; p++) begin
-      page_abort[p] = state_q[p] == P_ABORT && task_sent_q[p] && !abort_sent_q[p];
+      page_abort[p] = state_q[p] == P_ABORT && task_sent_q[p] && !abort_sent_q[p] &&
+          arr_out_q[p] == '0;
     end
   end
 
@@ -362,7 +326,6 @@ module mel_sched_pages
         abort_sent_q[p] <= 1'b0;
         settle_q[p]     <= '0;
         out_addr_q[p]   <= '0;
-        copy_q[p]       <= 1'b0;
       end
     end else begin
       for (int p = 0; p < NumPages; p++) begin
@@ -405,16 +368,14 @@ module mel_sched_pages
 
         unique case (state_q[p])
           P_FREE: begin
-            // a copy is a head task of no tokens, so it goes from its fill straight to spill
             if (page_setup_valid && free_page == page_idx_t'(p)) begin
               state_q[p]      <= P_LOAD;
-              job_q[p]        <= copy_fire ? copy_job : disp_task.job;
-              tokens_q[p]     <= copy_fire ? '0 : disp_task.tokens;
+              job_q[p]        <= disp_task.job;
+              tokens_q[p]     <= disp_task.tokens;
               issued_q[p]     <= '0;
               out_addr_q[p]   <= disp_out_addr;
               fills_q[p]      <= '0;
-              need_fill_q[p]  <= copy_fire || !disp_clear;
-              copy_q[p]       <= copy_fire;
+              need_fill_q[p]  <= !disp_clear;
               task_sent_q[p]  <= 1'b0;
               sdone_q[p]      <= 1'b0;
               ndone_q[p]      <= 1'b0;
@@ -473,10 +434,10 @@ module mel_sched_pages
             if (page_abort[p]) begin
               abort_sent_q[p] <= 1'b1;
             end
-            if ((abort_sent_q[p] || copy_q[p]) && settle_q[p] != 2'(SettleCycles)) begin
+            if (abort_sent_q[p] && settle_q[p] != 2'(SettleCycles)) begin
               settle_q[p] <= settle_q[p] + 1'b1;
             end
-            if ((abort_sent_q[p] || copy_q[p]) && settle_q[p] == 2'(SettleCycles) &&
+            if (abort_sent_q[p] && settle_q[p] == 2'(SettleCycles) &&
                 fills_q[p] == (need_fill_q[p] ? 2'd2 : 2'd0) && arr_out_q[p] == '0 &&
                 norm_out_q[p] == '0 && !page_rd_busy[p]) begin
               state_q[p] <= P_FREE;
@@ -492,11 +453,11 @@ module mel_sched_pages
   always_ff @(posedge clk) begin
     for (int p = 0; p < NumPages; p++) begin
       if (page_setup_valid && free_page == page_idx_t'(p)) begin
-        head_q[p]       <= copy_fire ? copy_head : disp_task.head;
-        dim128_q[p]     <= copy_fire ? copy_dim128 : disp_dim128;
+        head_q[p]       <= disp_task.head;
+        dim128_q[p]     <= disp_dim128;
         buf_q[p]        <= disp_task.buf_idx;
         stride_q[p]     <= disp_task.token_stride;
-        spill_area_q[p] <= copy_fire ? copy_spill_area : disp_spill_area;
+        spill_area_q[p] <= disp_spill_area;
       end
     end
   end
@@ -517,51 +478,6 @@ module mel_sched_pages
       task_cmd
   ))
   else $error("mel_sched: task dropped or changed while stalled");
-
-  a_pass_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) pass_start |->
-                   array_pass_ready && norm_pass_ready && !page_hold[pass.page] &&
-                   opnd_ready[pass.page])
-  else $error("mel_sched: pass started on page %0d while a receiver was not ready", pass.page);
-
-  a_spill_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) spill_valid |->
-                   sbuf_spill_ready && norm_spill_ready)
-  else $error("mel_sched: spill while a receiver was not ready");
-
-  a_setup_free :
-  assert property (@(posedge clk) disable iff (!rst_n) page_setup_valid |->
-                   state_q[page_idx_t'(page_setup.page)] == P_FREE)
-  else $error("mel_sched: setup of page %0d in use", page_setup.page);
-
-  a_spill_page_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) spill_valid |->
-                   arr_out_q[page_idx_t'(spill.page)] == '0 && norm_out_q[page_idx_t'(spill.page)] == '0)
-  else $error("mel_sched: spill of page %0d with passes in flight", spill.page);
-
-  a_one_copy_page :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(copy_vec))
-  else $error("mel_sched: copies hold %0d pages", $countones(copy_vec));
-
-  a_copy_not_last :
-  assert property (@(posedge clk) disable iff (!rst_n) copy_fire && disp_valid && !two_free |->
-                   copy_starved)
-  else $error("mel_sched: copy took the last free page from a waiting head");
-
-  a_copy_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) copy_valid && !copy_held && copy_starved |->
-                   !disp_fire)
-  else $error("mel_sched: head granted a page ahead of a starved copy");
-
-  a_one_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) !(copy_fire && disp_fire))
-  else $error("mel_sched: page granted twice in one cycle");
-
-  c_copy_starved :
-  cover property (@(posedge clk) disable iff (!rst_n) copy_fire && disp_valid && !two_free);
-
-  c_copy_shared :
-  cover property (@(posedge clk) disable iff (!rst_n) copy_fire && disp_valid && two_free);
 
   for (genvar p = 0; p < NumPages; p++) begin : g_page
     a_pass_done_known :

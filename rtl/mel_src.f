@@ -27,6 +27,8 @@ rtl/mel_ctx.sv
 rtl/mel_sched_rr.sv
 rtl/mel_sched_admit.sv
 rtl/mel_sched_start.sv
+rtl/mel_sched_disp.sv
+rtl/mel_sched_retire.sv
 rtl/mel_sched_copy.sv
 rtl/mel_sched_jobs.sv
 rtl/mel_sched_pages.sv

@@ -55,6 +55,15 @@ module tb_sched;
   logic fill_req_valid;
   logic fill_req_ready;
   mel_rd_req_t fill_req;
+  logic copy_rd_req_valid;
+  logic copy_rd_req_ready;
+  mel_rd_req_t copy_rd_req;
+  logic copy_wr_req_valid;
+  logic copy_wr_req_ready;
+  mel_wr_req_t copy_wr_req;
+  logic copy_wr_data_valid;
+  logic copy_wr_data_ready;
+  mel_wr_data_t copy_wr_data;
   logic page_setup_valid;
   mel_page_setup_t page_setup;
   logic task_valid;
@@ -87,10 +96,17 @@ module tb_sched;
   logic [31:0] job_failed;
   mel_err_e job_code[32];
 
-  // the model fails jobs only through state writes
+  // first error of each entry, as the error unit keeps it
+  mel_err_e tb_code[32];
+
   always_comb begin
-    for (int j = 0; j < 32; j++) job_code[j] = job_failed[j] ? MEL_ERR_STATE_WRITE : MEL_ERR_OK;
+    for (int j = 0; j < 32; j++) job_code[j] = tb_code[j];
   end
+
+  function automatic void set_failed(int j, mel_err_e code);
+    if (tb_code[j] == MEL_ERR_OK) tb_code[j] = code;
+    job_failed[j] <= 1'b1;
+  endfunction
   logic rec_valid;
   logic rec_ready;
   mel_rec_req_t rec;
@@ -139,6 +155,15 @@ module tb_sched;
       .fill_req_valid       (fill_req_valid),
       .fill_req_ready       (fill_req_ready),
       .fill_req             (fill_req),
+      .copy_rd_req_valid    (copy_rd_req_valid),
+      .copy_rd_req_ready    (copy_rd_req_ready),
+      .copy_rd_req          (copy_rd_req),
+      .copy_wr_req_valid    (copy_wr_req_valid),
+      .copy_wr_req_ready    (copy_wr_req_ready),
+      .copy_wr_req          (copy_wr_req),
+      .copy_wr_data_valid   (copy_wr_data_valid),
+      .copy_wr_data_ready   (copy_wr_data_ready),
+      .copy_wr_data         (copy_wr_data),
       .page_setup_valid     (page_setup_valid),
       .page_setup           (page_setup),
       .task_valid           (task_valid),
@@ -193,11 +218,14 @@ module tb_sched;
     mel_ctx_fields_t start;
     bit              dim128;
     logic [31:0]     copy_mask;
+    int              gate_after;
   } sub_t;
 
   sub_t subs[MaxSubs];
   int num_subs = 0;
   int load_jobs = 0;
+  int abort_sub = -1;
+  int commit_sub = -1;
   longint unsigned rec_cycle[MaxSubs];
 
   // runtime bookkeeping per submission
@@ -249,10 +277,11 @@ module tb_sched;
   int cslot_ctx[MEL_CACHE_ENTRIES];
   int cslot_pins[MEL_CACHE_ENTRIES];
 
-  always_comb begin
-    ctx_read_valid  = cslot_ctx[ctx_read_cslot] >= 0;
-    ctx_read_fields = ctx_read_valid ? table_ctx[cslot_ctx[ctx_read_cslot]] : '0;
-  end
+  // fields answer the line named in the cycle before, as of the end of that cycle
+  function automatic void ctx_read_answer();
+    ctx_read_valid  <= cslot_ctx[ctx_read_cslot] >= 0;
+    ctx_read_fields <= cslot_ctx[ctx_read_cslot] >= 0 ? table_ctx[cslot_ctx[ctx_read_cslot]] : '0;
+  endfunction
 
   // expected context checks, mirroring the job flow in order
   function automatic mel_err_e desc_check(mel_desc_t d);
@@ -290,7 +319,7 @@ module tb_sched;
       end else begin
         if (u.cmd.op inside {MEL_CMD_RESET, MEL_CMD_DELETE}) begin
           for (int k = 0; k < s; k++) begin
-            if (!subs[k].is_cmd && int'(subs[k].desc.ctx) == c &&
+            if ((!subs[k].is_cmd || subs[k].cmd.op == MEL_CMD_MIGRATE) && ctx_of(k) == c &&
                 subs[k].exp_code == MEL_ERR_OK) begin
               subs[k].may_abort = 1;
             end
@@ -323,10 +352,9 @@ module tb_sched;
             end else if (u.wr_err && u.copy_mask != 0) begin
               u.exp_code = MEL_ERR_STATE_WRITE;
             end
-            if (u.exp_code inside {MEL_ERR_STATE_READ, MEL_ERR_STATE_WRITE}) begin
-              ref_ctx[c].state = MEL_CTX_FAULTED;
-              ref_ctx[c].fault_code = u.exp_code;
-            end else if (u.exp_code == MEL_ERR_OK) begin
+            if (s == abort_sub) u.exp_code = MEL_ERR_ABORTED;
+            // a failed migration leaves the context as it was
+            if (u.exp_code == MEL_ERR_OK) begin
               ref_ctx[c].area_a = u.cmd.area_a;
               ref_ctx[c].area_b = u.cmd.area_b;
               ref_ctx[c].select = 0;
@@ -397,6 +425,7 @@ module tb_sched;
     sub_t u;
     u = '{default: 0, exp_code: MEL_ERR_OK};
     u.is_cmd = 0;
+    u.gate_after = -1;
     u.sq = sq;
     u.cq = sq;
     u.sq_index = num_subs;
@@ -424,6 +453,7 @@ module tb_sched;
     sub_t u;
     u = '{default: 0, exp_code: MEL_ERR_OK};
     u.is_cmd = 1;
+    u.gate_after = -1;
     u.cq = cq;
     u.fill_err_head = -1;
     u.cmd = '0;
@@ -464,6 +494,7 @@ module tb_sched;
   localparam int EvSbufDone = 6;
   localparam int EvNormSpillDone = 7;
   localparam int EvWriteB = 8;
+  localparam int EvCopyDone = 9;
 
   event_t events[$];
   event_t posted[$];
@@ -485,7 +516,6 @@ module tb_sched;
   int page_sub[16];
   int page_head[16];
   bit page_task[16];
-  bit page_copy[16];
   bit page_fill_err[16];
   bit page_clear[16];
   bit page_dim[16];
@@ -507,13 +537,210 @@ module tb_sched;
 
   // knobs
   int rate_ready = 100;
-  int stop_sub = -1;
-  int stop_phase = 0;
-  int stop_page = 0;
-  int stop_count = 0;
   int fill_lat = 40;
   int spill_lat = 30;
   int rec_lat = 10;
+
+  // copy read and write model
+  int copy_beats[MaxSubs][32];
+  int copy_reads_open[MaxSubs];
+  int copy_writes_total[MaxSubs];
+  int copy_writes_seen[MaxSubs];
+  bit sub_ctxu[MaxSubs];
+  bit copy_written[logic [63:0]];
+
+  typedef struct {
+    longint unsigned due;
+    int sub;
+    int job;
+    int half;
+    logic [63:0] addr;
+    int beats;
+    int sent;
+    bit err;
+  } copy_rd_t;
+
+  typedef struct {
+    int sub;
+    int job;
+    int half;
+    int head;
+    logic [63:0] dst;
+    logic [63:0] src;
+    int beats;
+    int got;
+    bit err;
+  } copy_wr_t;
+
+  copy_rd_t copy_rd_q[$];
+  copy_wr_t copy_wr_q[$];
+
+  // what each half of the copy buffer holds, as seen from outside
+  localparam int HalfFree = 0;
+  localparam int HalfReading = 1;
+  localparam int HalfFull = 2;
+  localparam int HalfFailed = 3;
+  localparam int HalfWriting = 4;
+
+  int half_state[2];
+  int half_sub[2];
+  int half_beats[2];
+  logic [63:0] half_src[2];
+
+  // read channel shared with fills, where the copy gets one burst in eight
+  bit rd_load_model = 0;
+  longint unsigned rd_free_at = 0;
+  int fill_beats_since_copy = 0;
+  int copy_wr_rate = 100;
+
+  function automatic logic [511:0] pattern(logic [63:0] addr);
+    logic [511:0] d;
+    for (int w = 0; w < 8; w++) d[w*64+:64] = addr ^ (64'h9e37_79b9_7f4a_7c15 * 64'(w + 1));
+    return d;
+  endfunction
+
+  function automatic longint unsigned state_bytes(int s);
+    return subs[s].start.dim128 ? 65536 : 16384;
+  endfunction
+
+  function automatic longint unsigned z_bytes(int s);
+    return subs[s].start.dim128 ? 512 : 256;
+  endfunction
+
+  // head of a record offset within an area, or -1
+  function automatic int record_head(int s, logic [63:0] off);
+    int h;
+    if (off < MEL_NORM_OFFSET) begin
+      h = int'(off >> 16);
+      if (h < 32 && off - 64'(h) * 65536 < state_bytes(s)) return h;
+    end else begin
+      h = int'((off - MEL_NORM_OFFSET) >> 9);
+      if (h < 32 && off - MEL_NORM_OFFSET - 64'(h) * 512 < z_bytes(s)) return h;
+    end
+    return -1;
+  endfunction
+
+  function automatic logic [63:0] source_area(int s, int h);
+    return subs[s].start.select[h] ? subs[s].start.area_b : subs[s].start.area_a;
+  endfunction
+
+  function automatic bit is_migration(int s);
+    return s >= 0 && subs[s].is_cmd && subs[s].cmd.op == MEL_CMD_MIGRATE;
+  endfunction
+
+  task automatic copy_read_accept();
+    int s;
+    int x;
+    int h;
+    logic [63:0] off;
+    bit err;
+    s = entry_sub[copy_rd_req.job];
+    x = int'(copy_rd_req.dst_idx);
+    if (!is_migration(s)) begin
+      fail($sformatf("copy read for entry %0d, which is no migration", copy_rd_req.job));
+      return;
+    end
+    h = -1;
+    for (int k = 0; k < 32; k++) begin
+      if (subs[s].copy_mask[k] &&
+          record_head(s, copy_rd_req.addr - source_area(s, k)) == k) begin
+        h = k;
+        off = copy_rd_req.addr - source_area(s, k);
+      end
+    end
+    if (h < 0) fail($sformatf("copy read at %h outside the heads to copy", copy_rd_req.addr));
+    if (copy_rd_req.dst != MEL_RD_COPY || x > 1) fail("copy read destination");
+    if (copy_rd_req.beats == 0 || copy_rd_req.beats > 64 || copy_rd_req.addr[5:0] != 0 ||
+        int'(copy_rd_req.addr[11:6]) + int'(copy_rd_req.beats) > 64)
+      fail($sformatf("copy read of %0d beats at %h", copy_rd_req.beats, copy_rd_req.addr));
+    if (sub_recorded[s]) fail("copy read after the migration's record");
+    if (!older_same_ctx_retired(s))
+      fail($sformatf("migration %0d copies before an older entry of its context retired", s));
+    for (int q = 0; q < NumPages; q++) begin
+      if (page_used[q] && page_task[q] && ctx_of(page_sub[q]) == ctx_of(s))
+        fail("copy while a job of the context holds a page");
+    end
+    if (x > 1) return;
+    // a failed or aborted migration leaves its filled halves behind undrained
+    if (!(half_state[x] == HalfFree || (half_state[x] inside {HalfFull, HalfFailed} &&
+                                        half_sub[x] != s && (subs[half_sub[x]].exp_code != MEL_ERR_OK ||
+                                                             subs[half_sub[x]].may_abort))))
+      fail($sformatf("copy read into half %0d, which is not free", x));
+    half_state[x] = HalfReading;
+    half_sub[x] = s;
+    half_src[x] = copy_rd_req.addr;
+    half_beats[x] = int'(copy_rd_req.beats);
+    copy_reads_open[s]++;
+    err = h >= 0 && h == subs[s].fill_err_head && off == 64'(h) * 65536;
+    copy_rd_q.push_back('{cycle + 64'(lat(fill_lat)), s, int'(copy_rd_req.job), x,
+                         copy_rd_req.addr, int'(copy_rd_req.beats), 0, err});
+    if (rd_load_model) begin
+      rd_free_at = (rd_free_at > cycle ? rd_free_at : cycle) + 64'(copy_rd_req.beats);
+      fill_beats_since_copy = 0;
+    end
+  endtask
+
+  task automatic copy_write_accept();
+    int s;
+    int h;
+    int x;
+    logic [63:0] off;
+    logic [63:0] src;
+    bit err;
+    s = entry_sub[copy_wr_req.job];
+    if (!is_migration(s)) begin
+      fail($sformatf("copy write for entry %0d, which is no migration", copy_wr_req.job));
+      return;
+    end
+    off = copy_wr_req.addr - subs[s].cmd.area_a;
+    h = record_head(s, off);
+    if (h < 0 || !subs[s].copy_mask[h]) begin
+      fail($sformatf("copy write at %h outside the heads to copy", copy_wr_req.addr));
+      return;
+    end
+    src = source_area(s, h) + off;
+    x = -1;
+    for (int k = 0; k < 2; k++) begin
+      if (half_sub[k] == s && half_src[k] == src && half_state[k] == HalfFailed)
+        fail($sformatf("copy write at %h drains a half whose read failed", copy_wr_req.addr));
+      if (half_sub[k] == s && half_src[k] == src && half_state[k] == HalfFull) x = k;
+    end
+    if (x < 0) begin
+      fail($sformatf("copy write at %h with no filled half behind it", copy_wr_req.addr));
+      return;
+    end
+    if (int'(copy_wr_req.beats) != half_beats[x]) fail("copy write length");
+    if (sub_recorded[s]) fail("copy write after the migration's record");
+    half_state[x] = HalfWriting;
+    copy_writes_seen[s]++;
+    err = subs[s].wr_err && copy_writes_seen[s] == copy_writes_total[s];
+    job_writes[copy_wr_req.job]++;
+    copy_wr_q.push_back('{s, int'(copy_wr_req.job), x, h, copy_wr_req.addr, src,
+                         int'(copy_wr_req.beats), 0, err});
+  endtask
+
+  task automatic copy_data_accept();
+    copy_wr_t w;
+    logic [63:0] dst;
+    if (copy_wr_q.size() == 0) begin
+      fail("copy write data ahead of its request");
+      return;
+    end
+    w = copy_wr_q[0];
+    dst = w.dst + 64'(w.got) * 64;
+    if (copy_wr_data.data != pattern(w.src + 64'(w.got) * 64))
+      fail($sformatf("copy beat at %h carries other data", dst));
+    if (copy_wr_data.strb != '1) fail("copy strobes");
+    if (copy_written.exists(dst)) fail($sformatf("copy beat at %h written twice", dst));
+    copy_written[dst] = 1;
+    copy_beats[w.sub][w.head]++;
+    copy_wr_q[0].got++;
+    if (copy_wr_q[0].got == w.beats) begin
+      half_state[w.half] = HalfFree;
+      post(EvWriteB, lat(15), w.job, w.err ? 1 : 2, 0);
+      void'(copy_wr_q.pop_front());
+    end
+  endtask
 
   function automatic bit chance(int pct);
     return ($urandom % 100) < pct;
@@ -563,8 +790,7 @@ module tb_sched;
   endfunction
 
   function automatic bit updates_ctx(int s);
-    if (subs[s].is_cmd && subs[s].cmd.op == MEL_CMD_MIGRATE)
-      return subs[s].exp_code inside {MEL_ERR_OK, MEL_ERR_STATE_READ, MEL_ERR_STATE_WRITE};
+    if (subs[s].is_cmd && subs[s].cmd.op == MEL_CMD_MIGRATE) return subs[s].exp_code == MEL_ERR_OK;
     if (subs[s].is_cmd) return subs[s].exp_code == MEL_ERR_OK && !subs[s].cmd.all;
     return subs[s].exp_code inside {MEL_ERR_OK, MEL_ERR_STATE_READ, MEL_ERR_STATE_WRITE};
   endfunction
@@ -642,6 +868,7 @@ module tb_sched;
       entry_sub[alloc_idx] = s;
       if (!job_clear_valid || job_clear_job != alloc_idx) fail("job_clear missing at allocation");
       job_failed[alloc_idx] <= 1'b0;
+      tb_code[alloc_idx] = MEL_ERR_OK;
       job_writes[alloc_idx] = 0;
       if (!subs[s].is_cmd) begin
         post(EvDescBeat, lat(8), int'(alloc_idx), s, 0);
@@ -650,7 +877,8 @@ module tb_sched;
       alloc_valid <= 1'b1;
     end
     if (!alloc_valid || !alloc_ready) begin
-      if (!alloc_valid && next_alloc < num_subs && chance(60)) begin
+      if (!alloc_valid && next_alloc < num_subs && chance(60) &&
+          (subs[next_alloc].gate_after < 0 || sub_ctxu[subs[next_alloc].gate_after])) begin
         alloc <= make_alloc(next_alloc);
         alloc_valid <= 1'b1;
         next_alloc++;
@@ -695,6 +923,13 @@ module tb_sched;
       c = cslot_ctx[ctxu.cslot];
       if (!older_same_ctx_retired(s))
         fail($sformatf("update of submission %0d before an older one retired", s));
+      for (int k = 0; k < s; k++) begin
+        if (subs[k].is_cmd && subs[k].cmd.op == MEL_CMD_MIGRATE && ctx_of(k) == ctx_of(s) &&
+            sub_entry[k] >= 0 && !sub_done[k] &&
+            (copy_reads_open[k] != 0 || job_writes[sub_entry[k]] != 0))
+          fail($sformatf("update of submission %0d while migration %0d still copies", s, k));
+      end
+      sub_ctxu[s] = 1;
       unique case (ctxu.op)
         MEL_CTXU_COMMIT:
         if (c >= 0) begin
@@ -725,14 +960,20 @@ module tb_sched;
             want.area_b = subs[s].cmd.area_b;
             want.select = 0;
             if (ctxu.fields != want) fail($sformatf("migration %0d writes other fields", s));
-            if (sub_spilled[s] != subs[s].copy_mask)
-              fail($sformatf(
-                   "migration %0d written with heads %h copied, expected %h",
-                   s,
-                   sub_spilled[s],
-                   subs[s].copy_mask
-                   ));
-            if (job_wr_busy[ctxu.job]) fail("migration written with copies outstanding");
+            for (int h = 0; h < 32; h++) begin
+              int want_beats;
+              want_beats = !subs[s].copy_mask[h] ? 0 : subs[s].start.dim128 ? 1024 + 8 : 256 + 4;
+              if (copy_beats[s][h] != want_beats)
+                fail($sformatf(
+                     "migration %0d written with %0d beats of head %0d copied, expected %0d",
+                     s,
+                     copy_beats[s][h],
+                     h,
+                     want_beats
+                     ));
+            end
+            if (job_wr_busy[ctxu.job] || job_writes[ctxu.job] != 0 || copy_reads_open[s] != 0)
+              fail("migration written with copies outstanding");
             if (subs[s].exp_code != MEL_ERR_OK) fail("migration written after a copy failed");
           end
           if (subs[s].is_cmd && subs[s].cmd.op == MEL_CMD_RESET &&
@@ -768,6 +1009,12 @@ module tb_sched;
                "submission %0d code %s, expected %s", s, rec.code.name(), subs[s].exp_code.name()));
         end
         if (rec.code == MEL_ERR_ABORTED && sub_committed[s]) fail("aborted job committed");
+        if (is_migration(s) && rec.code == MEL_ERR_OK && !sub_ctxu[s])
+          fail($sformatf("migration %0d completed without its table write", s));
+        if (is_migration(s) && rec.code != MEL_ERR_OK && sub_ctxu[s])
+          fail($sformatf("migration %0d wrote the table and completed with %s", s, rec.code.name()));
+        if (is_migration(s) && (copy_reads_open[s] != 0 || job_writes[rec.job] != 0))
+          fail($sformatf("migration %0d completed with copies outstanding", s));
         if (rec.cq != 2'(subs[s].cq)) fail("record cq");
         if (subs[s].is_cmd && rec.host_tag != subs[s].cmd.tag) fail("command record tag");
         if (!subs[s].is_cmd && !subs[s].desc_err && rec.host_tag != subs[s].desc.host_tag)
@@ -787,7 +1034,6 @@ module tb_sched;
       if (page_rd_busy[p]) fail($sformatf("page %0d set up with reads outstanding", p));
       page_used[p] = 1;
       page_task[p] = 0;
-      page_copy[p] = 0;
       page_fill_err[p] = 0;
       page_sub[p] = -1;
       page_clear[p] = page_setup.clear;
@@ -814,7 +1060,6 @@ module tb_sched;
       off = 64'(h - int'(subs[s].desc.head0)) * 64'(subs[s].desc.head_stride);
       if (!page_used[p]) fail("task for a page never set up");
       if (subs[s].is_cmd) fail("head task for a command");
-      if (page_copy[p]) fail("head task on a copy page");
       page_task[p] = 1;
       page_sub[p] = s;
       page_head[p] = h;
@@ -826,7 +1071,7 @@ module tb_sched;
           fail($sformatf("submission %0d started before an older one of its context retired", s));
       end
       for (int q = 0; q < NumPages; q++) begin
-        if (q != p && page_used[q] && (page_task[q] || page_copy[q]) && page_sub[q] != s && ctx_of(
+        if (q != p && page_used[q] && page_task[q] && page_sub[q] != s && ctx_of(
                 page_sub[q]
             ) == ctx_of(
                 s
@@ -859,11 +1104,22 @@ module tb_sched;
       end
     end
 
+    // copies
+    if (copy_rd_req_valid && copy_rd_req_ready) copy_read_accept();
+    if (copy_wr_req_valid && copy_wr_req_ready) copy_write_accept();
+    if (copy_wr_data_valid && copy_wr_data_ready) copy_data_accept();
+    copy_wr_req_ready  <= chance(copy_wr_rate);
+    copy_wr_data_ready <= copy_wr_q.size() > 0 && chance(copy_wr_rate);
+
     // fills
     if (fill_req_valid && fill_req_ready) begin
       int s;
       int h;
       int p;
+      if (rd_load_model) begin
+        rd_free_at = (rd_free_at > cycle ? rd_free_at : cycle) + 64'(fill_req.beats);
+        fill_beats_since_copy += int'(fill_req.beats);
+      end
       s = entry_sub[fill_req.job];
       p = int'(fill_req.dst_idx);
       if (fill_req.dst == MEL_RD_STATE) begin
@@ -882,36 +1138,22 @@ module tb_sched;
       end
       if (!page_used[p]) fail("fill into a free page");
       if (h >= 0 && subs[s].start.fresh[h]) fail("fill of a fresh head");
-      if (subs[s].is_cmd && fill_req.dst == MEL_RD_STATE) begin
-        if (subs[s].cmd.op != MEL_CMD_MIGRATE) fail("fill for a command other than a migration");
-        if (page_clear[p]) fail("copy page set up as cleared");
-        if (page_dim[p] != subs[s].start.dim128) fail("copy page dimension");
-        if (!older_same_ctx_retired(s))
-          fail($sformatf("migration %0d copies before an older entry of its context retired", s));
-        for (int q = 0; q < NumPages; q++) begin
-          if (q != p && page_used[q] && page_copy[q]) fail("two copy pages held at once");
-          if (q != p && page_used[q] && page_task[q] && ctx_of(page_sub[q]) == ctx_of(s))
-            fail("copy while a job of the context holds a page");
-        end
-        page_copy[p] = 1;
-        page_sub[p]  = s;
-        page_head[p] = h;
-        if (s == stop_sub && stop_phase == 3)
-          fail("copy started after the migration's write error");
-        if (s == stop_sub && stop_phase == 0) begin
-          ctrl.quiesce <= 1'b1;
-          stop_page  = p;
-          stop_phase = 1;
-        end
-      end else if (subs[s].is_cmd && !page_copy[p]) begin
-        fail("z fill for a command ahead of its state fill");
-      end
-      if (subs[s].is_cmd && page_copy[p] && page_head[p] != h) fail("copy fills of two heads");
+      if (subs[s].is_cmd) fail("fill for a command");
       page_fill_req[p]++;
       post(EvFillDone, lat(fill_lat), p, fill_req.dst == MEL_RD_STATE ? 0 : 1,
            int'(fill_req.job) + ((h >= 0 && h == subs[s].fill_err_head && fill_req.dst == MEL_RD_STATE) ? 64 : 0));
     end
-    fill_req_ready <= chance(rate_ready);
+    if (rd_load_model) begin
+      bit channel_free;
+      bit copy_turn;
+      channel_free = cycle + 1 >= rd_free_at;
+      copy_turn = copy_rd_req_valid && (!fill_req_valid || fill_beats_since_copy >= 7 * 64);
+      fill_req_ready <= channel_free && !copy_turn;
+      copy_rd_req_ready <= channel_free && copy_turn;
+    end else begin
+      fill_req_ready <= chance(rate_ready);
+      copy_rd_req_ready <= chance(rate_ready);
+    end
 
     // passes
     if (pass_start) begin
@@ -979,20 +1221,7 @@ module tb_sched;
       p = int'(spill.page);
       s = page_sub[p];
       h = page_head[p];
-      if (page_used[p] && page_copy[p]) begin
-        area = subs[s].cmd.area_a;
-        if (page_fill_done[p] != 2) fail("copy spilled before its fill completed");
-        if (page_fill_err[p]) fail("copy spilled after a read error");
-        if (spill.state_addr != area + 64'(h) * 64'h1_0000) fail("copy state address");
-        if (spill.z_addr != area + MEL_NORM_OFFSET + 64'(h) * 512) fail("copy z address");
-        if (spill.job != 5'(sub_entry[s])) fail("copy spill job");
-        if (spill.dim128 != subs[s].start.dim128) fail("copy spill dimension");
-        if (page_spilled[p]) fail("copy spilled twice");
-        page_spilled[p] = 1;
-        post(EvSbufDone, lat(spill_lat), p, 0, 0);
-        post(EvNormSpillDone, lat(6), p, 0, 0);
-        job_writes[sub_entry[s]] += 2;
-      end else if (!page_used[p] || !page_task[p]) fail("spill of an idle page");
+      if (!page_used[p] || !page_task[p]) fail("spill of an idle page");
       else begin
         area = subs[s].start.select[h] ? subs[s].start.area_a : subs[s].start.area_b;
         if (page_done_passes[p] != page_tokens[p] || page_done_norm[p] != page_tokens[p])
@@ -1024,14 +1253,24 @@ module tb_sched;
     rec_done_valid <= 1'b0;
     sbuf_spill_done_valid <= 1'b0;
     norm_spill_done_valid <= 1'b0;
-    // The write error of the first copy is held back and reaches the design in the
-    // cycle that quiesce ends, after that copy has left its page.
-    if (stop_phase == 1 && !page_used[stop_page]) begin
-      stop_phase = 2;
-      stop_count = 0;
-    end else if (stop_phase == 2 && ++stop_count == 12) begin
-      ctrl.quiesce <= 1'b0;
-      stop_phase = 3;
+    if (copy_rd_q.size() > 0 && copy_rd_q[0].due <= cycle) begin
+      mel_rd_beat_t b;
+      copy_rd_t r;
+      r = copy_rd_q[0];
+      b = '0;
+      b.dst = MEL_RD_COPY;
+      b.dst_idx = 6'(r.half);
+      b.dst_off = 10'(r.sent);
+      b.err = r.err;
+      b.data = pattern(r.addr + 64'(r.sent) * 64);
+      rd_beat <= b;
+      rd_beat_valid <= 1'b1;
+      beat_sent = 1;
+      copy_rd_q[0].sent++;
+      if (copy_rd_q[0].sent == r.beats) begin
+        post(EvCopyDone, 1 + int'($urandom % 3), r.half, r.job, r.sub + (r.err ? 10000 : 0));
+        void'(copy_rd_q.pop_front());
+      end
     end
 
     foreach (events[i]) begin
@@ -1039,10 +1278,6 @@ module tb_sched;
       bit taken;
       e = events[i];
       taken = 0;
-      if (e.kind == EvWriteB && stop_phase inside {1, 2} && entry_sub[e.a] == stop_sub) begin
-        keep.push_back(e);
-        continue;
-      end
       if (e.due <= cycle) begin
         unique case (e.kind)
           EvDescBeat:
@@ -1076,12 +1311,33 @@ module tb_sched;
               d.err = e.c >= 64;
               page_fill_done[e.a]++;
               if (d.err) begin
-                job_failed[e.c%64] <= 1'b1;
+                set_failed(e.c % 64, MEL_ERR_STATE_READ);
                 page_fill_err[e.a] = 1;
               end
             end
             rd_done <= d;
             rd_done_valid <= 1'b1;
+            done_sent = 1;
+            taken = 1;
+          end
+          EvCopyDone:
+          if (!done_sent) begin
+            mel_rd_done_t d;
+            int cs;
+            bit cerr;
+            cs = e.c % 10000;
+            cerr = e.c >= 10000;
+            d = '0;
+            d.dst = MEL_RD_COPY;
+            d.dst_idx = 6'(e.a);
+            d.job = 5'(e.b);
+            d.err = cerr;
+            d.resp = cerr ? 2'b10 : 2'b00;
+            rd_done <= d;
+            rd_done_valid <= 1'b1;
+            half_state[e.a] = cerr ? HalfFailed : HalfFull;
+            copy_reads_open[cs]--;
+            if (cerr) set_failed(e.b, MEL_ERR_STATE_READ);
             done_sent = 1;
             taken = 1;
           end
@@ -1136,7 +1392,9 @@ module tb_sched;
           EvWriteB: begin
             if (job_writes[e.a] == 0) fail("write response with no write");
             else job_writes[e.a]--;
-            if (entry_sub[e.a] >= 0 && subs[entry_sub[e.a]].wr_err) job_failed[e.a] <= 1'b1;
+            if (e.b == 1 || (e.b == 0 && entry_sub[e.a] >= 0 && subs[entry_sub[e.a]].wr_err &&
+                             !subs[entry_sub[e.a]].is_cmd))
+              set_failed(e.a, MEL_ERR_STATE_WRITE);
             taken = 1;
           end
           default: taken = 1;
@@ -1148,6 +1406,8 @@ module tb_sched;
     foreach (posted[i]) events.push_back(posted[i]);
     posted.delete();
 
+    ctx_read_answer();
+
     // spill writes count until both spill halves are done and their responses return
     for (int j = 0; j < 32; j++) begin
       job_wr_busy[j] <= job_writes[j] != 0;
@@ -1157,13 +1417,7 @@ module tb_sched;
     for (int p = 0; p < 16; p++) begin
       if (page_token_busy[p] > 0) page_token_busy[p]--;
       page_rd_busy[p] <= page_token_busy[p] > 0 || page_fill_req[p] != page_fill_done[p];
-      if (page_used[p] && page_copy[p]) begin
-        if (page_spilled[p] ? page_sdone[p] && page_ndone[p] :
-            page_fill_err[p] && page_fill_done[p] == 2) begin
-          if (page_spilled[p]) sub_spilled[page_sub[p]][page_head[p]] = 1;
-          page_used[p] = 0;
-        end
-      end else if (page_used[p] && page_task[p]) begin
+      if (page_used[p] && page_task[p]) begin
         bit normal_end;
         bit abort_end;
         normal_end = page_spilled[p] && page_sdone[p] && page_ndone[p];
@@ -1206,9 +1460,11 @@ module tb_sched;
     int s;
     bit job_since_reset[NumCtx];
     bit moved_after_job[NumCtx];
+    bit moved_since_reset[NumCtx];
     for (int c = 0; c < NumCtx; c++) begin
       job_since_reset[c] = 0;
       moved_after_job[c] = 0;
+      moved_since_reset[c] = 0;
     end
     if (test_name == "decode") begin
       void'(add_job(0, 0, 0, 0, 1, 1));
@@ -1295,13 +1551,15 @@ module tb_sched;
       ref_ctx[9].fresh = 32'haaaa_aaaa;
       ref_ctx[15].head_count = 3;
       sync_table();
-      // RESET and DELETE wait for a migration instead of aborting it, here while an
-      // INVALIDATE ahead of it holds it back
+      // a RESET behind a migration may abort it, so it brings its own areas
       void'(add_cmd(MEL_CMD_INVALIDATE, 14, 3));
       void'(add_migrate(14, 3));
       s = add_cmd(MEL_CMD_RESET, 14, 3);
       subs[s].cmd.head_count = 8;
       subs[s].cmd.dim128 = 1'b0;
+      subs[s].cmd.new_areas = 1'b1;
+      subs[s].cmd.area_a = 64'h70_0000_0000;
+      subs[s].cmd.area_b = 64'h71_0000_0000;
       void'(add_job(1, 14, 1, 0, 8, 2));
       // copies of d = 128 and d = 64 heads, then jobs that read the new areas
       void'(add_job(0, 8, 0, 0, 4, 6));
@@ -1336,18 +1594,65 @@ module tb_sched;
       subs[s].cmd.new_areas = 1'b1;
       subs[s].cmd.area_a = 64'h50_0000_0000;
       subs[s].cmd.area_b = 64'h60_0000_0000;
-    end else if (test_name == "migrate_stop") begin
-      // a copy write fails while the next copy waits for quiesce to end
-      ref_ctx[8].head_count = 4;
+    end else if (test_name == "copy_heads") begin
+      // 32 heads at d = 128 and at d = 64, each with some heads never written
+      rate_ready = 85;
+      ref_ctx[8].fresh = 32'h0f0f_00f1;
+      ref_ctx[9].fresh = 32'h8000_0001;
       sync_table();
-      stop_sub = add_migrate(8, 1);
-      subs[stop_sub].wr_err = 1;
-      void'(add_job(0, 8, 0, 0, 4, 2));
+      void'(add_migrate(8, 0));
+      void'(add_job(0, 8, 0, 0, 32, 1));
+      void'(add_migrate(9, 1));
+      void'(add_job(1, 9, 1, 4, 8, 2));
+    end else if (test_name == "copy_read_error") begin
+      rate_ready = 85;
+      ref_ctx[10].head_count = 8;
+      ref_ctx[10].fresh = 32'h0000_0002;
+      sync_table();
+      s = add_migrate(10, 0);
+      subs[s].fill_err_head = 5;
+      void'(add_job(0, 10, 0, 0, 8, 2));
+    end else if (test_name == "copy_write_error") begin
+      rate_ready = 85;
+      ref_ctx[11].head_count = 6;
+      sync_table();
+      s = add_migrate(11, 2);
+      subs[s].wr_err = 1;
+      void'(add_job(2, 11, 1, 0, 6, 2));
+    end else if (test_name == "copy_abort") begin
+      // RESET behind a long copy lands before the commit point
+      rate_ready = 85;
+      abort_sub = add_migrate(8, 0);
+      s = add_cmd(MEL_CMD_RESET, 8, 0);
+      subs[s].cmd.head_count = 8;
+      void'(add_job(0, 8, 0, 0, 8, 2));
+      // RESET held back until the table write of the migration has been issued
+      ref_ctx[12].head_count = 2;
+      sync_table();
+      commit_sub = add_migrate(12, 1);
+      s = add_cmd(MEL_CMD_RESET, 12, 1);
+      subs[s].cmd.head_count = 2;
+      subs[s].cmd.dim128 = 1'b1;
+      subs[s].gate_after = commit_sub;
+      void'(add_job(1, 12, 0, 0, 2, 2));
+    end else if (test_name == "copy_two") begin
+      // two migrations wait at once and share the copy engine in turn
+      rate_ready = 80;
+      ref_ctx[8].head_count = 5;
+      ref_ctx[11].head_count = 7;
+      sync_table();
+      void'(add_migrate(8, 0));
+      void'(add_migrate(11, 1));
+      void'(add_job(0, 8, 0, 0, 5, 2));
+      void'(add_job(1, 11, 1, 0, 7, 2));
+      void'(add_migrate(8, 2));
     end else if (test_name == "migrate_load") begin
       rate_ready = 95;
       fill_lat = 1200;
       spill_lat = 1100;
       watchdog = 2000000;
+      rd_load_model = 1;
+      copy_wr_rate = 50;
       ref_ctx[9].head_count = 2;
       ref_ctx[11].head_count = 2;
       sync_table();
@@ -1359,6 +1664,7 @@ module tb_sched;
       load_jobs = 8;
     end else if (test_name == "migrate_mix") begin
       rate_ready = 70;
+      watchdog = 1000000;
       for (int c = 8; c < 14; c++) begin
         ref_ctx[c].fresh = $urandom & $urandom;
         ref_ctx[c].head_count = 6'(4 + $urandom % 29);
@@ -1369,10 +1675,12 @@ module tb_sched;
         int pick;
         c = 8 + int'($urandom % 6);
         pick = int'($urandom % 100);
-        // a RESET may or may not abort older jobs, so a migration between them has no known start
-        if (pick >= 20 && pick < 23 && moved_after_job[c]) pick = 50;
+        // a RESET may or may not abort older jobs and migrations, so none of them may lie
+        // between the RESET and an earlier migration
+        if (pick >= 20 && pick < 23 && (moved_after_job[c] || moved_since_reset[c])) pick = 50;
         if (pick < 15) begin
           if (job_since_reset[c]) moved_after_job[c] = 1;
+          moved_since_reset[c] = 1;
           s = add_migrate(c, int'($urandom % 4));
           if (chance(20)) subs[s].fill_err_head = int'($urandom % 32);
           else if (chance(15)) subs[s].wr_err = 1;
@@ -1380,6 +1688,7 @@ module tb_sched;
           void'(add_cmd(MEL_CMD_RESUME, c, int'($urandom % 4)));
         end else if (pick < 23) begin
           job_since_reset[c] = 0;
+          moved_since_reset[c] = 0;
           s = add_cmd(MEL_CMD_RESET, c, int'($urandom % 4));
           subs[s].cmd.head_count = 6'(1 + $urandom % 32);
           subs[s].cmd.dim128 = c % 2 == 0;
@@ -1402,6 +1711,15 @@ module tb_sched;
     for (int i = 0; i < num_subs; i++) begin
       reference(i);
     end
+    for (int i = 0; i < num_subs; i++) begin
+      copy_writes_total[i] = $countones(subs[i].copy_mask) * (subs[i].start.dim128 ? 17 : 5);
+    end
+    // the abort test knows which side of the commit point each RESET lands on
+    if (abort_sub >= 0) begin
+      subs[abort_sub].exp_code  = MEL_ERR_ABORTED;
+      subs[abort_sub].may_abort = 0;
+    end
+    if (commit_sub >= 0) subs[commit_sub].may_abort = 0;
   endfunction
 
   initial begin
@@ -1417,6 +1735,15 @@ module tb_sched;
     ctx_lookup_ready = 1'b0;
     ctxu_ready = 1'b0;
     fill_req_ready = 1'b0;
+    copy_rd_req_ready = 1'b0;
+    copy_wr_req_ready = 1'b0;
+    copy_wr_data_ready = 1'b0;
+    ctx_read_valid = 1'b0;
+    ctx_read_fields = '0;
+    for (int x = 0; x < 2; x++) begin
+      half_state[x] = HalfFree;
+      half_sub[x] = -1;
+    end
     task_ready = 1'b0;
     opnd_ready = '0;
     array_pass_ready = 1'b0;
@@ -1435,6 +1762,7 @@ module tb_sched;
     for (int i = 0; i < 32; i++) begin
       entry_sub[i]  = -1;
       job_writes[i] = 0;
+      tb_code[i] = MEL_ERR_OK;
     end
     for (int i = 0; i < MEL_CACHE_ENTRIES; i++) begin
       cslot_ctx[i]  = -1;
@@ -1458,6 +1786,10 @@ module tb_sched;
       sub_fills_state[i] = 0;
       sub_fills_z[i] = 0;
       sub_spilled[i] = 0;
+      sub_ctxu[i] = 0;
+      copy_reads_open[i] = 0;
+      copy_writes_seen[i] = 0;
+      for (int h = 0; h < 32; h++) copy_beats[i][h] = 0;
     end
     setup_contexts();
     build_test();
@@ -1530,6 +1862,10 @@ module tb_sched;
       page_fill_done[p] = 0;
     end
     for (int i = 0; i < 4; i++) sq_halt_ref[i] = 0;
+    copy_rd_q.delete();
+    copy_wr_q.delete();
+    for (int x = 0; x < 2; x++) half_state[x] = HalfFree;
+    for (int i = 0; i < 32; i++) tb_code[i] = MEL_ERR_OK;
     sq_halted  <= '0;
     job_failed <= '0;
     array_free_at = 0;
@@ -1540,8 +1876,31 @@ module tb_sched;
     return 1;
   endfunction
 
+  // a migration that a RESET or DELETE may have aborted must leave the table on the
+  // areas its record names, unless a later RESET brought areas of its own
+  task automatic check_raced_migrations();
+    for (int m = 0; m < num_subs; m++) begin
+      bit later_areas;
+      int c;
+      if (!is_migration(m) || !subs[m].may_abort || ref_unknown[ctx_of(m)]) continue;
+      c = ctx_of(m);
+      later_areas = 0;
+      for (int k = m + 1; k < num_subs; k++) begin
+        if (ctx_of(k) == c && (is_migration(k) ||
+                               (subs[k].is_cmd && subs[k].cmd.op == MEL_CMD_RESET && subs[k].cmd.new_areas)))
+          later_areas = 1;
+      end
+      if (later_areas) continue;
+      if (sub_code[m] == MEL_ERR_OK ? table_ctx[c].area_a != subs[m].cmd.area_a :
+          table_ctx[c].area_a != subs[m].start.area_a)
+        fail($sformatf("migration %0d completed %s but context %0d is on area %h", m,
+                       sub_code[m].name(), c, table_ctx[c].area_a));
+    end
+  endtask
+
   task automatic finish_checks();
     if (!idle) fail("not idle at the end");
+    check_raced_migrations();
     for (int b = 0; b < MEL_NUM_BUFS; b++) begin
       if (buf_count[b] != 0) fail($sformatf("buffer %0d holds %0d references", b, buf_count[b]));
     end
@@ -1551,8 +1910,13 @@ module tb_sched;
     for (int i = 0; i < num_subs; i++) begin
       if (!sub_recorded[i]) fail($sformatf("submission %0d has no record", i));
     end
-    // a copy waits for a bounded number of page grants, so under a page-bound load every
-    // migration finishes before the heads of the load's last round have all taken pages
+    if (copy_rd_q.size() != 0 || copy_wr_q.size() != 0) fail("copies left in flight at the end");
+    for (int x = 0; x < 2; x++) begin
+      if (half_state[x] inside {HalfReading, HalfWriting})
+        fail($sformatf("copy half %0d still busy at the end", x));
+    end
+    // a copy gets one read burst in eight against a saturating fill load, so every
+    // migration finishes well before the load does
     if (load_jobs > 0) begin
       longint unsigned load_end;
       load_end = 0;
@@ -1578,7 +1942,7 @@ module tb_sched;
         bit raced;
         raced = 0;
         for (int i = 0; i < num_subs; i++)
-        if (subs[i].may_abort && !subs[i].is_cmd && int'(subs[i].desc.ctx) == c) raced = 1;
+        if (subs[i].may_abort && ctx_of(i) == c) raced = 1;
         if (!raced) fail($sformatf("context %0d differs from the reference", c));
       end
     end

@@ -1,0 +1,159 @@
+module mel_sched_disp
+  import mel_pkg::*;
+#(
+    parameter mel_cfg_t CFG = MEL_CFG_DEFAULT,
+    parameter type task_t = mel_task_t
+) (
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    // running entries
+    input  logic            [     CFG.num_jobs-1:0] run,
+    input  logic            [     CFG.num_jobs-1:0] run_begin,
+    input  logic            [     CFG.num_jobs-1:0] job_stop,
+    input  logic            [     CFG.num_jobs-1:0] prof_dim128,
+    input  mel_gate_e                                gating     [CFG.num_jobs],
+    input  logic            [      MEL_BUF_W-1:0] buf_idx    [CFG.num_jobs],
+    /* verilator lint_off UNUSEDSIGNAL */  // descriptor and fields are read in parts
+    input  mel_desc_t                                desc_q     [CFG.num_jobs],
+    input  mel_ctx_fields_t                          fields_q   [CFG.num_jobs],
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic            [     CFG.num_jobs-1:0] heads_done,
+    output logic            [     CFG.num_jobs-1:0] pending,
+    // head tasks towards the page pool
+    output logic                                      disp_valid,
+    input  logic                                      disp_ready,
+    output task_t                                     disp_task,
+    output logic                                      disp_dim128,
+    output logic                                      disp_clear,
+    output logic            [     MEL_ADDR_W-1:0] disp_fill_area,
+    output logic            [     MEL_ADDR_W-1:0] disp_spill_area,
+    output logic            [     MEL_ADDR_W-1:0] disp_out_addr
+);
+
+  localparam int unsigned NumJobs = CFG.num_jobs;
+  localparam int unsigned EntryW = NumJobs > 1 ? $clog2(NumJobs) : 1;
+
+  typedef logic [EntryW-1:0] job_idx_t;
+  typedef logic [NumJobs-1:0] job_vec_t;
+
+  logic     [MEL_HCNT_W-1:0] sent_q       [NumJobs];
+  logic     [MEL_ADDR_W-1:0] head_offset_q[NumJobs];
+  logic     [          31:0] gate_offset_q[NumJobs];
+  job_vec_t                  stop_q;
+
+  // choice among running entries, on last cycle's stop so that no input reaches the adders
+  job_vec_t cand;
+  logic     pick_any;
+  job_idx_t pick_idx;
+  job_idx_t pick_ptr_q;
+  logic     out_valid_q;
+  job_idx_t out_job_q;
+  logic     load;
+  logic     out_drop;
+
+  always_comb begin
+    for (int j = 0; j < NumJobs; j++) begin
+      cand[j]       = run[j] && !stop_q[j] && sent_q[j] != desc_q[j].head_count;
+      heads_done[j] = sent_q[j] == desc_q[j].head_count;
+      pending[j]    = out_valid_q && out_job_q == job_idx_t'(j);
+    end
+  end
+
+  mel_sched_rr #(
+      .N(NumJobs),
+      .W(EntryW)
+  ) u_rr (
+      .request(cand),
+      .pointer(pick_ptr_q),
+      .any    (pick_any),
+      .grant  (pick_idx)
+  );
+
+  assign load       = pick_any && !out_valid_q;
+  assign out_drop   = out_valid_q && job_stop[out_job_q];
+  assign disp_valid = out_valid_q && !job_stop[out_job_q];
+
+  // task of the chosen head
+  /* verilator lint_off UNUSEDSIGNAL */  // read in parts
+  mel_desc_t       desc;
+  mel_ctx_fields_t fields;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [MEL_HEAD_W-1:0] head;
+  logic [MEL_ADDR_W-1:0] offset;
+  logic                  select;
+
+  assign desc   = desc_q[pick_idx];
+  assign fields = fields_q[pick_idx];
+  assign head   = desc.head0 + MEL_HEAD_W'(sent_q[pick_idx]);
+  assign offset = head_offset_q[pick_idx];
+  assign select = fields.select[head];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+      out_job_q   <= '0;
+      pick_ptr_q  <= '0;
+      stop_q      <= '0;
+      for (int j = 0; j < NumJobs; j++) begin
+        sent_q[j]        <= '0;
+        head_offset_q[j] <= '0;
+        gate_offset_q[j] <= '0;
+      end
+    end else begin
+      stop_q <= job_stop;
+      if (load) begin
+        out_valid_q <= 1'b1;
+        out_job_q   <= pick_idx;
+        pick_ptr_q  <= pick_idx + 1'b1;
+      end else if ((disp_valid && disp_ready) || out_drop) begin
+        out_valid_q <= 1'b0;
+      end
+      for (int j = 0; j < NumJobs; j++) begin
+        if (run_begin[j]) begin
+          sent_q[j]        <= '0;
+          head_offset_q[j] <= '0;
+          gate_offset_q[j] <= '0;
+        end else if (load && pick_idx == job_idx_t'(j)) begin
+          sent_q[j]        <= sent_q[j] + 1'b1;
+          head_offset_q[j] <= offset + MEL_ADDR_W'(desc.head_stride);
+          gate_offset_q[j] <= gate_offset_q[pick_idx] + {18'd0, desc.tokens, 1'b0};
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      disp_task              <= '0;
+      disp_task.job          <= MEL_JOB_W'(pick_idx);
+      disp_task.buf_idx      <= buf_idx[pick_idx];
+      disp_task.head         <= head;
+      disp_task.tokens       <= desc.tokens;
+      disp_task.q_addr       <= desc.q_addr + offset;
+      disp_task.k_addr       <= desc.k_addr + offset;
+      disp_task.v_addr       <= desc.v_addr + offset;
+      disp_task.g_addr       <= gating[pick_idx] == MEL_GATE_SCALAR ?
+          desc.g_addr + MEL_ADDR_W'(gate_offset_q[pick_idx]) : desc.g_addr + offset;
+      disp_task.token_stride <= desc.token_stride;
+      disp_dim128            <= prof_dim128[pick_idx];
+      disp_clear             <= fields.fresh[head];
+      disp_fill_area         <= select ? fields.area_b : fields.area_a;
+      disp_spill_area        <= select ? fields.area_a : fields.area_b;
+      disp_out_addr          <= desc.o_addr + offset;
+    end
+  end
+
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */  // rst_n also gates the assertions, which is no logic
+
+  a_disp_held :
+  assert property (@(posedge clk) disable iff (!rst_n) disp_valid && !disp_ready |=>
+                   out_valid_q && $stable(
+      disp_task
+  ))
+  else $error("mel_sched: head task changed while stalled");
+
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
