@@ -35,8 +35,8 @@ Units
    * - mel_sched
      - the job table in allocation order, admission checks, profile
        acquire, context pin, per-context order, head tasks over pages, page
-       states, the pass arbiter, spills, commits, aborts, commands and
-       retirement
+       states, the pass arbiter, spills, commits, aborts, commands, the
+       migration copy engine and retirement
    * - mel_rd
      - AXI read channels: four clients, bursts of up to 64 beats that never
        cross 4 KiB, 32 outstanding bursts over IDs 4 to 15, routing of every
@@ -93,6 +93,90 @@ returned: mel_ctx writes the table entry with the job's heads flipped and
 updates the cache on the OKAY response. mel_err then writes the completion
 record. The job-table entry, the profile reference and the pin are released
 when the record's write response returns.
+
+Scheduler
+---------
+
+mel_sched is split into the job table (``mel_sched_jobs``) and the stages
+around it. Each stage registers its choice before the wide logic behind it,
+so no path at 333 MHz runs from an arbiter through a 16-way entry select
+into an adder or a table write.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Function
+   * - mel_sched_admit
+     - the allocation-order queue and one held entry whose descriptor or
+       command checks are done a cycle ahead. The profile answer of the
+       admission cycle only adds BAD_PROFILE
+   * - mel_sched_start
+     - picks a runnable entry, names its cache line on ``ctx_read_cslot``
+       for two cycles and uses the fields in the second, so a start takes
+       three cycles
+   * - mel_sched_disp
+     - picks a running entry and registers its next head task with the
+       four tensor addresses, the output address and both areas. A task of
+       a job that has stopped is dropped from the register
+   * - mel_sched_pages
+     - page states, fills, the pass arbiter and spills
+   * - mel_sched_copy
+     - the migration copy engine
+   * - mel_sched_retire
+     - table updates, completion records and the release of the profile
+       reference and the pin
+
+A page abort is held until the page has no pass in flight, because the
+feature map clears its operand slot counts on abort.
+
+Migration copy engine
+~~~~~~~~~~~~~~~~~~~~~
+
+A MIGRATE takes no page. After its start checks it waits in the copy state
+until the copy engine claims it. The engine serves one migration at a time
+and streams every non-FRESH head of it, in head order, from
+``area[select[h]]`` to the same offsets of the new area A. A head is 16
+bursts of 64 beats of state and one burst of 8 beats of ``z`` at d = 128,
+and 4 bursts and one of 4 beats at d = 64, so no burst crosses 4 KiB.
+
+The bursts pass through a copy buffer of two halves of 64 beats, one 128 by
+512-bit RAM behind ``mel_ram_1r1w``. A read is issued only into a free half,
+and its beats are written at the half and the beat offset that the read
+engine returns. When the read completes without error the half is full and
+its write request is queued. The drain reads the buffer one beat per cycle
+into a three-entry output queue, so one half fills while the other drains
+and several heads of one migration are in flight. A half is free again when
+its last beat has been taken by the write engine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Half state
+     - Meaning
+   * - FREE
+     - may take the next read
+   * - READ
+     - a read into the half is issued and has not completed
+   * - FULL
+     - the read completed with OKAY and no write is issued yet
+   * - WRITE
+     - the write request is issued and the half is draining
+   * - FAILED
+     - the read returned SLVERR or DECERR. The half is never drained
+
+Copy reads and writes carry the job-table entry of the MIGRATE, so the
+write engine counts copy writes in the busy flag of that entry and the
+error unit records their errors. The engine lets the migration go once
+nothing it issued is still in the buffer. The entry then waits like a job
+for its writes to be acknowledged. If every copy read and write returned
+OKAY it writes the table with the new areas and every select A, otherwise
+it completes with the first error (STATE_READ or STATE_WRITE) and writes
+nothing. When the migration is stopped by an error or an abort, the engine
+issues no new read or write request, lets the issued reads complete and the
+issued writes drain, and leaves full and failed halves undrained.
 
 Array and wavefront
 -------------------

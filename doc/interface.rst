@@ -746,9 +746,10 @@ named by CMD_POST. No command waits for a context to be unpinned.
      - Writes state ACTIVE when the state is SUSPENDED or FAULTED
    * - 5 MIGRATE
      - Waits for the older jobs, copies every non-FRESH head from
-       ``area[select[h]]`` to the new area A, and once every copy write has
-       returned OKAY writes the entry with the new areas and every select
-       A. A copy holds at most one page at a time
+       ``area[select[h]]`` to the same offsets of the new area A through
+       the copy buffer, and once every copy read and write has returned
+       OKAY writes the entry with the new areas A and B and every select
+       A. A migration takes no page
    * - 6 INVALIDATE
      - Waits for the older entries of the context and for any outstanding
        write of its entry, then reads the entry again from memory. With
@@ -762,7 +763,9 @@ changes nothing: SUSPEND needs ACTIVE, RESUME needs SUSPENDED or FAULTED
 (RESUME of an ACTIVE context gives CTX_INVALID), MIGRATE needs any state
 but INVALID. DELETE of an INVALID context succeeds. RESET clears the fault
 code. MIGRATE copies 4d^2 bytes of state and 4d bytes of ``z`` for every
-non-FRESH head and keeps the FRESH bits, the host tag and the commit count.
+non-FRESH head and keeps the FRESH bits, the host tag, the commit count,
+the state and the fault code. A context whose every head is FRESH has its
+entry written at once.
 INVALIDATE always completes with code 0, whatever the entry read from
 memory holds. RESUME keeps the fault code of the entry, and only RESET
 clears it. An aborted job that
@@ -772,6 +775,15 @@ its outstanding reads and writes, and completes with ABORTED, so the
 context keeps the selects it had. The host may change a table entry in
 memory only for a context that is suspended, deleted or not cached, and
 then issues INVALIDATE.
+
+RESET and DELETE abort an older MIGRATE of their context as they abort a
+job, up to the issue of its table write, which is the commit point of the
+migration. An aborted migration stops issuing copies, waits for the reads
+and writes it has issued, writes nothing to the table and completes with
+ABORTED before the RESET or DELETE runs. Once its table write has been
+issued, a migration is no longer aborted and completes with the outcome of
+that write (OK, or TABLE_WRITE with the context FAULTED) before the RESET
+or DELETE reads the entry.
 
 Errors
 ------
@@ -828,12 +840,19 @@ Completion codes:
    * - state or normalizer read error
      - STATE_READ (0x12)
      - job fails, no select changes, context FAULTED
+   * - copy read error of a MIGRATE
+     - STATE_READ (0x12)
+     - nothing is written to the table, and the context keeps its areas,
+       selects, state and fault code without being FAULTED
    * - token input read error
      - INPUT_READ (0x13)
      - job fails, no select changes, context FAULTED
    * - state or normalizer write error
      - STATE_WRITE (0x14)
      - job fails, no select changes, context FAULTED
+   * - copy write error of a MIGRATE
+     - STATE_WRITE (0x14)
+     - as for a copy read error
    * - output write error
      - OUTPUT_WRITE (0x15)
      - job fails, no select changes, context FAULTED
@@ -856,7 +875,9 @@ Completion codes:
      - NONFINITE set in the record, the job succeeds
 
 The engine keeps one fault bit per context. It is set when a context
-table read fails, when a job fails, and when a table entry write fails, and
+table read fails, when a job fails, and when a table entry write fails (a
+failed copy of a MIGRATE leaves it as it was, because the old areas still
+hold the state), and
 it is cleared only when the table write of a RESET, DELETE or RESUME
 returns OKAY. While it is set the context counts as FAULTED even if its
 entry in memory, read again after an eviction or an INVALIDATE, says
