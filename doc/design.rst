@@ -146,7 +146,7 @@ The bursts pass through a copy buffer of two halves of 64 beats, one 128 by
 and its beats are written at the half and the beat offset that the read
 engine returns. When the read completes without error the half is full and
 its write request is queued. The drain reads the buffer one beat per cycle
-into a three-entry output queue, so one half fills while the other drains
+into a two-entry output queue, so one half fills while the other drains
 and several heads of one migration are in flight. A half is free again when
 its last beat has been taken by the write engine.
 

@@ -47,7 +47,7 @@ module mel_sched_copy
   localparam int unsigned BeatW = $clog2(HalfBeats);
   localparam int unsigned OffsetW = 22;
   localparam int unsigned SegW = 5;
-  localparam int unsigned OutDepth = 3;
+  localparam int unsigned OutDepth = 2;
 
   typedef logic [EntryW-1:0] job_idx_t;
   typedef logic [BeatW-1:0] beat_idx_t;
@@ -237,7 +237,9 @@ module mel_sched_copy
   mel_beat_t                          ram_data;
 
   assign drain_last = beat_count_t'(drain_beat_q) + 1'b1 == half_beats_q[order_half];
-  assign ram_read = order_valid && 32'(out_count) + 32'(pending_q) < OutDepth;
+  // a beat taken this cycle frees its entry in time for a read issued now
+  assign ram_read = order_valid &&
+      32'(out_count) + 32'(pending_q) - 32'(out_fire) < OutDepth;
   assign order_pop = ram_read && drain_last;
 
   always_ff @(posedge clk or negedge rst_n) begin

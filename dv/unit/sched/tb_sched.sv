@@ -1922,7 +1922,10 @@ module tb_sched;
       load_end = 0;
       for (int i = 0; i < load_jobs; i++) if (rec_cycle[i] > load_end) load_end = rec_cycle[i];
       for (int i = load_jobs; i < num_subs; i++) begin
-        if (subs[i].is_cmd && rec_cycle[i] > load_end * 3 / 4)
+        if (subs[i].is_cmd)
+          $display("%s: migration %0d recorded at cycle %0d, load ends at %0d", test_name, i,
+                   rec_cycle[i], load_end);
+        if (subs[i].is_cmd && rec_cycle[i] > load_end / 4)
           fail($sformatf(
                "migration %0d took until cycle %0d of a load ending at %0d",
                i,
