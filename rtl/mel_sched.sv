@@ -121,25 +121,25 @@ module mel_sched
     input  logic                               rec_done_valid,
     input  rec_done_t                          rec_done
 );
-  logic                     disp_valid;
-  logic                     disp_ready;
-  task_t                    disp_task;
-  logic                     disp_dim128;
-  logic                     disp_clear;
-  logic  [  MEL_ADDR_W-1:0] disp_fill_area;
-  logic  [  MEL_ADDR_W-1:0] disp_spill_area;
-  logic  [  MEL_ADDR_W-1:0] disp_out_addr;
-  logic  [CFG.num_jobs-1:0] job_stop;
-  logic  [CFG.num_jobs-1:0] job_holds;
-  logic                     jobs_idle;
-  logic                     pages_idle;
-  logic                     copy_idle;
-  logic  [CFG.num_jobs-1:0] copy_waiting;
-  logic  [$clog2(CFG.num_jobs > 1 ? CFG.num_jobs : 2)-1:0] claim_job;
-  mel_ctx_fields_t          claim_fields;
-  logic  [  MEL_ADDR_W-1:0] claim_dest;
-  logic                     release_valid;
-  logic  [   MEL_JOB_W-1:0] release_job;
+  logic                                                              disp_valid;
+  logic                                                              disp_ready;
+  task_t                                                             disp_task;
+  logic                                                              disp_dim128;
+  logic                                                              disp_clear;
+  logic            [                                 MEL_ADDR_W-1:0] disp_fill_area;
+  logic            [                                 MEL_ADDR_W-1:0] disp_spill_area;
+  logic            [                                 MEL_ADDR_W-1:0] disp_out_addr;
+  logic            [                               CFG.num_jobs-1:0] job_stop;
+  logic            [                               CFG.num_jobs-1:0] job_holds;
+  logic                                                              jobs_idle;
+  logic                                                              pages_idle;
+  logic                                                              copy_idle;
+  logic            [                               CFG.num_jobs-1:0] copy_waiting;
+  logic            [$clog2(CFG.num_jobs > 1 ? CFG.num_jobs : 2)-1:0] claim_job;
+  mel_ctx_fields_t                                                   claim_fields;
+  logic            [                                 MEL_ADDR_W-1:0] claim_dest;
+  logic                                                              release_valid;
+  logic            [                                  MEL_JOB_W-1:0] release_job;
 
   assign idle = jobs_idle && pages_idle && copy_idle;
 
@@ -312,26 +312,26 @@ module mel_sched
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */  // rst_n also gates the assertions, which is no logic
 
-  // outside view of the unit: page owners, entry contexts, fetch order and open copy reads
+  // page owners, entry contexts, fetch order and open copy reads as seen at the ports
   localparam int unsigned NumPages = CFG.num_pages;
   localparam int unsigned NumJobs = CFG.num_jobs;
   localparam int unsigned EntryW = NumJobs > 1 ? $clog2(NumJobs) : 1;
 
   typedef logic [EntryW-1:0] entry_t;
 
-  logic [ MEL_JOB_W-1:0] page_owner_q   [NumPages];
-  logic [  NumPages-1:0] page_held_q;
-  logic [  NumPages-1:0] page_sdone_q;
-  logic [  NumPages-1:0] page_ndone_q;
-  logic [ MEL_CTX_W-1:0] entry_ctx_q    [NumJobs];
+  logic [MEL_JOB_W-1:0] page_owner_q     [NumPages];
+  logic [ NumPages-1:0] page_held_q;
+  logic [ NumPages-1:0] page_sdone_q;
+  logic [ NumPages-1:0] page_ndone_q;
+  logic [MEL_CTX_W-1:0] entry_ctx_q      [ NumJobs];
   logic [  NumJobs-1:0] entry_live_q;
   logic [  NumJobs-1:0] entry_recorded_q;
-  logic [          31:0] entry_seq_q    [NumJobs];
-  logic [          31:0] alloc_seq_q;
-  logic [          31:0] lookup_seq_q;
-  logic                  lookup_seen_q;
-  logic [           7:0] copy_reads_q   [NumJobs];
-  logic [ MEL_JOB_W-1:0] grant_job;
+  logic [         31:0] entry_seq_q      [ NumJobs];
+  logic [         31:0] alloc_seq_q;
+  logic [         31:0] lookup_seq_q;
+  logic                 lookup_seen_q;
+  logic [          7:0] copy_reads_q     [ NumJobs];
+  logic [MEL_JOB_W-1:0] grant_job;
 
   assign grant_job = u_jobs.disp_task.job;
 
@@ -356,8 +356,10 @@ module mel_sched
           page_ndone_q[p] <= 1'b0;
           page_owner_q[p] <= grant_job;
         end else begin
-          if (sbuf_spill_done_valid && sbuf_spill_done_page == MEL_PAGE_W'(p)) page_sdone_q[p] <= 1'b1;
-          if (norm_spill_done_valid && norm_spill_done_page == MEL_PAGE_W'(p)) page_ndone_q[p] <= 1'b1;
+          if (sbuf_spill_done_valid && sbuf_spill_done_page == MEL_PAGE_W'(p))
+            page_sdone_q[p] <= 1'b1;
+          if (norm_spill_done_valid && norm_spill_done_page == MEL_PAGE_W'(p))
+            page_ndone_q[p] <= 1'b1;
           if (page_abort[p] || (page_sdone_q[p] && page_ndone_q[p])) page_held_q[p] <= 1'b0;
         end
       end
@@ -394,44 +396,73 @@ module mel_sched
   // ownership
   a_page_one_owner :
   assert property (@(posedge clk) disable iff (!rst_n) page_setup_valid |->
-                   !page_held_q[page_setup.page[$clog2(NumPages)-1:0]])
-  else $error("mel_sched: page %0d granted while entry %0d holds it", page_setup.page,
-              page_owner_q[page_setup.page[$clog2(NumPages)-1:0]]);
+                   !page_held_q[page_setup.page[$clog2(
+      NumPages
+  )-1:0]])
+  else
+    $error(
+        "mel_sched: page %0d granted while entry %0d holds it",
+        page_setup.page,
+        page_owner_q[page_setup.page[$clog2(
+            NumPages
+        )-1:0]]
+    );
 
   for (genvar p = 0; p < NumPages; p++) begin : g_page_owner
     a_one_ctx_holds :
     assert property (@(posedge clk) disable iff (!rst_n) page_setup_valid && page_held_q[p] &&
                      page_owner_q[p] != grant_job |->
                      entry_ctx_q[entry_t'(page_owner_q[p])] != entry_ctx_q[entry_t'(grant_job)])
-    else $error("mel_sched: entries %0d and %0d of one context hold pages", page_owner_q[p],
-                grant_job);
+    else
+      $error(
+          "mel_sched: entries %0d and %0d of one context hold pages", page_owner_q[p], grant_job
+      );
   end
 
   a_fill_owner :
   assert property (@(posedge clk) disable iff (!rst_n) fill_req_valid |->
-                   page_owner_q[fill_req.dst_idx[$clog2(NumPages)-1:0]] == fill_req.job)
-  else $error("mel_sched: fill of page %0d for entry %0d, which does not own it",
-              fill_req.dst_idx, fill_req.job);
+                   page_owner_q[fill_req.dst_idx[$clog2(
+      NumPages
+  )-1:0]] == fill_req.job)
+  else
+    $error(
+        "mel_sched: fill of page %0d for entry %0d, which does not own it",
+        fill_req.dst_idx,
+        fill_req.job
+    );
 
   a_task_owner :
   assert property (@(posedge clk) disable iff (!rst_n) task_valid |->
-                   page_owner_q[task_cmd.page[$clog2(NumPages)-1:0]] == task_cmd.job)
-  else $error("mel_sched: task of entry %0d on page %0d, which it does not own", task_cmd.job,
-              task_cmd.page);
+                   page_owner_q[task_cmd.page[$clog2(
+      NumPages
+  )-1:0]] == task_cmd.job)
+  else
+    $error(
+        "mel_sched: task of entry %0d on page %0d, which it does not own",
+        task_cmd.job,
+        task_cmd.page
+    );
 
   a_pass_owner :
-  assert property (@(posedge clk) disable iff (!rst_n) pass_start |->
-                   page_held_q[pass.page[$clog2(NumPages)-1:0]] &&
-                   page_owner_q[pass.page[$clog2(NumPages)-1:0]] == pass.job)
-  else $error("mel_sched: pass of entry %0d on page %0d, which it does not hold", pass.job,
-              pass.page);
+  assert property (@(posedge clk) disable iff (!rst_n) pass_start |-> page_held_q[pass.page[$clog2(
+      NumPages
+  )-1:0]] && page_owner_q[pass.page[$clog2(
+      NumPages
+  )-1:0]] == pass.job)
+  else
+    $error("mel_sched: pass of entry %0d on page %0d, which it does not hold", pass.job, pass.page);
 
   a_spill_owner :
   assert property (@(posedge clk) disable iff (!rst_n) spill_valid |->
-                   page_held_q[spill.page[$clog2(NumPages)-1:0]] &&
-                   page_owner_q[spill.page[$clog2(NumPages)-1:0]] == spill.job)
-  else $error("mel_sched: spill of entry %0d from page %0d, which it does not hold", spill.job,
-              spill.page);
+                   page_held_q[spill.page[$clog2(
+      NumPages
+  )-1:0]] && page_owner_q[spill.page[$clog2(
+      NumPages
+  )-1:0]] == spill.job)
+  else
+    $error(
+        "mel_sched: spill of entry %0d from page %0d, which it does not hold", spill.job, spill.page
+    );
 
   // ordering
   a_lookup_in_order :
@@ -449,7 +480,7 @@ module mel_sched
                    entry_live_q[entry_t'(rec.job)] && !entry_recorded_q[entry_t'(rec.job)])
   else $error("mel_sched: second record of entry %0d", rec.job);
 
-  // end to end: no table write or record while a read or write of the entry is open
+  // no table write or record while a read or write of the entry is open
   a_update_after_io :
   assert property (@(posedge clk) disable iff (!rst_n) ctxu_valid && ctxu_ready |->
                    !job_wr_busy[ctxu.job] && copy_reads_q[entry_t'(ctxu.job)] == '0)

@@ -6,37 +6,37 @@ module mel_sched_admit
     parameter type lookup_t = mel_ctx_lookup_t,
     parameter type acq_t = mel_prof_acq_t
 ) (
-    input  logic                                                   clk,
-    input  logic                                                   rst_n,
+    input logic clk,
+    input logic rst_n,
     // entries in fetch order
-    input  logic                                                   alloc_fire,
+    input logic alloc_fire,
     /* verilator lint_off UNUSEDSIGNAL */  // entries past the table size are never allocated
-    input  logic      [                             MEL_JOB_W-1:0] alloc_idx,
+    input logic [MEL_JOB_W-1:0] alloc_idx,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                                                   order_push_ready,
-    input  logic      [                          CFG.num_jobs-1:0] landed,
-    input  logic      [                          CFG.num_jobs-1:0] desc_err,
+    output logic order_push_ready,
+    input logic [CFG.num_jobs-1:0] landed,
+    input logic [CFG.num_jobs-1:0] desc_err,
     /* verilator lint_off UNUSEDSIGNAL */  // descriptor and command are read in parts
-    input  alloc_t                                                 alloc_q        [CFG.num_jobs],
-    input  mel_desc_t                                              desc_q         [CFG.num_jobs],
-    input  acq_t                                                   prof_acq,
+    input alloc_t alloc_q[CFG.num_jobs],
+    input mel_desc_t desc_q[CFG.num_jobs],
+    input acq_t prof_acq,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic      [                            MEL_NUM_SQ-1:0] sq_halted,
+    input logic [MEL_NUM_SQ-1:0] sq_halted,
     // profile reference and context lookup
-    output logic                                                   prof_acq_valid,
-    output logic      [                            MEL_SLOT_W-1:0] prof_acq_slot,
-    output logic                                                   ctx_lookup_valid,
-    input  logic                                                   ctx_lookup_ready,
-    output lookup_t                                                ctx_lookup,
+    output logic prof_acq_valid,
+    output logic [MEL_SLOT_W-1:0] prof_acq_slot,
+    output logic ctx_lookup_valid,
+    input logic ctx_lookup_ready,
+    output lookup_t ctx_lookup,
     // admission
-    output logic                                                   adm_fire,
-    output logic      [$clog2(CFG.num_jobs > 1 ? CFG.num_jobs : 2)-1:0] adm_idx,
-    output mel_err_e                                               adm_code,
-    output logic                                                   adm_needs_lookup,
-    output logic                                                   adm_acquire,
-    output logic                                                   adm_global,
-    output logic                                                   adm_aborts,
-    output logic      [                                      15:0] adm_ctx
+    output logic adm_fire,
+    output logic [$clog2(CFG.num_jobs > 1 ? CFG.num_jobs : 2)-1:0] adm_idx,
+    output mel_err_e adm_code,
+    output logic adm_needs_lookup,
+    output logic adm_acquire,
+    output logic adm_global,
+    output logic adm_aborts,
+    output logic [15:0] adm_ctx
 );
 
   localparam int unsigned NumJobs = CFG.num_jobs;
@@ -114,18 +114,18 @@ module mel_sched_admit
   assign head_desc  = desc_q[order_head];
   assign head_code  = head_alloc.is_cmd ? check_cmd(head_alloc.cmd) : check_desc(head_desc);
 
-  logic                        held_q;
-  job_idx_t                    held_idx_q;
-  logic                        held_cmd_q;
-  logic                        held_desc_err_q;
-  mel_err_e                    held_code_q;
-  logic                        held_global_q;
-  logic                        held_aborts_q;
-  logic     [            15:0] held_ctx_q;
-  logic     [  MEL_SLOT_W-1:0] held_slot_q;
-  logic     [             1:0] held_sq_q;
-  logic                        lookup_push_ready;
-  logic                        held_load;
+  logic                      held_q;
+  job_idx_t                  held_idx_q;
+  logic                      held_cmd_q;
+  logic                      held_desc_err_q;
+  mel_err_e                  held_code_q;
+  logic                      held_global_q;
+  logic                      held_aborts_q;
+  logic     [          15:0] held_ctx_q;
+  logic     [MEL_SLOT_W-1:0] held_slot_q;
+  logic     [           1:0] held_sq_q;
+  logic                      lookup_push_ready;
+  logic                      held_load;
 
   assign held_load = order_valid && landed[order_head] && (!held_q || adm_fire);
   assign order_pop = held_load;
@@ -142,16 +142,16 @@ module mel_sched_admit
 
   always_ff @(posedge clk) begin
     if (held_load) begin
-      held_idx_q      <= order_head;
-      held_cmd_q      <= head_alloc.is_cmd;
+      held_idx_q <= order_head;
+      held_cmd_q <= head_alloc.is_cmd;
       held_desc_err_q <= desc_err[order_head];
-      held_code_q     <= head_code;
+      held_code_q <= head_code;
       held_global_q   <= head_alloc.is_cmd && head_alloc.cmd.op == MEL_CMD_INVALIDATE &&
           head_alloc.cmd.all;
       held_aborts_q   <= head_alloc.is_cmd && head_alloc.cmd.op inside {MEL_CMD_RESET, MEL_CMD_DELETE};
-      held_ctx_q      <= head_alloc.is_cmd ? head_alloc.cmd.ctx : head_desc.ctx;
-      held_slot_q     <= head_desc.slot;
-      held_sq_q       <= head_alloc.sq;
+      held_ctx_q <= head_alloc.is_cmd ? head_alloc.cmd.ctx : head_desc.ctx;
+      held_slot_q <= head_desc.slot;
+      held_sq_q <= head_alloc.sq;
     end
   end
 

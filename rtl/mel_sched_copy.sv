@@ -101,11 +101,11 @@ module mel_sched_copy
   assign claim_todo  = NumHeads'((33'd1 << claim_fields.head_count) - 33'd1) & ~claim_fields.fresh;
 
   // burst cursor within the current head
-  logic                      head_valid_q;
-  logic [    MEL_HEAD_W-1:0] head_q;
-  logic [          SegW-1:0] seg_q;
-  logic [    MEL_ADDR_W-1:0] source_q;
-  logic [    MEL_HEAD_W-1:0] next_head;
+  logic                  head_valid_q;
+  logic [MEL_HEAD_W-1:0] head_q;
+  logic [      SegW-1:0] seg_q;
+  logic [MEL_ADDR_W-1:0] source_q;
+  logic [MEL_HEAD_W-1:0] next_head;
 
   always_comb begin
     next_head = '0;
@@ -116,9 +116,9 @@ module mel_sched_copy
     end
   end
 
-  logic               seg_is_z;
-  logic [OffsetW-1:0] seg_offset;
-  beat_count_t        seg_beats;
+  logic                      seg_is_z;
+  logic        [OffsetW-1:0] seg_offset;
+  beat_count_t               seg_beats;
 
   // state in 4 KiB bursts, then the z block of the normalizer area
   assign seg_is_z = seg_q == (dim128_q ? SegW'(16) : SegW'(4));
@@ -128,8 +128,8 @@ module mel_sched_copy
       beat_count_t'(HalfBeats);
 
   // halves of the copy buffer
-  half_state_e                 half_q      [2];
-  logic        [MEL_ADDR_W-1:0] half_dest_q[2];
+  half_state_e                  half_q      [2];
+  logic        [MEL_ADDR_W-1:0] half_dest_q [2];
   beat_count_t                  half_beats_q[2];
   logic                         free_any;
   logic                         free_half;
@@ -155,33 +155,33 @@ module mel_sched_copy
 
   always_ff @(posedge clk) begin
     if (rd_load) begin
-      copy_rd_req         <= '0;
-      copy_rd_req.addr    <= source_q + MEL_ADDR_W'(seg_offset);
-      copy_rd_req.beats   <= MEL_BEATS_W'(seg_beats);
-      copy_rd_req.dst     <= MEL_RD_COPY;
-      copy_rd_req.dst_idx <= MEL_DSTIDX_W'(free_half);
-      copy_rd_req.job     <= MEL_JOB_W'(owner_q);
+      copy_rd_req             <= '0;
+      copy_rd_req.addr        <= source_q + MEL_ADDR_W'(seg_offset);
+      copy_rd_req.beats       <= MEL_BEATS_W'(seg_beats);
+      copy_rd_req.dst         <= MEL_RD_COPY;
+      copy_rd_req.dst_idx     <= MEL_DSTIDX_W'(free_half);
+      copy_rd_req.job         <= MEL_JOB_W'(owner_q);
       half_dest_q[free_half]  <= dest_q + MEL_ADDR_W'(seg_offset);
       half_beats_q[free_half] <= seg_beats;
     end
   end
 
   // beats land in the half named by the read
-  logic      copy_beat;
-  logic      copy_done;
-  logic      done_half;
+  logic copy_beat;
+  logic copy_done;
+  logic done_half;
 
   assign copy_beat = rd_beat_valid && rd_beat.dst == MEL_RD_COPY;
   assign copy_done = rd_done_valid && rd_done.dst == MEL_RD_COPY;
   assign done_half = rd_done.dst_idx[0];
 
-  // write requests, in the order the halves filled
-  logic     wr_load;
-  logic     full_half;
-  logic     order_push_ready;
-  logic     order_valid;
-  logic     order_half;
-  logic     order_pop;
+  // write requests, with the data in request order
+  logic wr_load;
+  logic full_half;
+  logic order_push_ready;
+  logic order_valid;
+  logic order_half;
+  logic order_pop;
 
   assign full_half = half_q[0] != H_FULL;
   assign wr_load = (half_q[0] == H_FULL || half_q[1] == H_FULL) && !owner_stop &&
@@ -224,23 +224,22 @@ module mel_sched_copy
   );
 
   // drain through the buffer into a short output queue
-  beat_idx_t                          drain_beat_q;
-  logic                               pending_q;
-  logic                               pending_half_q;
-  logic                               pending_last_q;
-  logic                               ram_read;
-  logic                               drain_last;
-  logic      [$clog2(OutDepth+1)-1:0] out_count;
-  logic                               out_fire;
-  out_entry_t                         out_push;
-  out_entry_t                         out_head;
-  mel_beat_t                          ram_data;
+  beat_idx_t                           drain_beat_q;
+  logic                                pending_q;
+  logic                                pending_half_q;
+  logic                                pending_last_q;
+  logic                                ram_read;
+  logic                                drain_last;
+  logic       [$clog2(OutDepth+1)-1:0] out_count;
+  logic                                out_fire;
+  out_entry_t                          out_push;
+  out_entry_t                          out_head;
+  mel_beat_t                           ram_data;
 
   assign drain_last = beat_count_t'(drain_beat_q) + 1'b1 == half_beats_q[order_half];
   // a beat taken this cycle frees its entry in time for a read issued now
-  assign ram_read = order_valid &&
-      32'(out_count) + 32'(pending_q) - 32'(out_fire) < OutDepth;
-  assign order_pop = ram_read && drain_last;
+  assign ram_read   = order_valid && 32'(out_count) + 32'(pending_q) - 32'(out_fire) < OutDepth;
+  assign order_pop  = ram_read && drain_last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -430,8 +429,10 @@ module mel_sched_copy
   assert property (@(posedge clk) disable iff (!rst_n) copy_rd_req_valid |->
                    copy_rd_req.beats <= MEL_BEATS_W'(HalfBeats) &&
                    32'(copy_rd_req.addr[11:6]) + 32'(copy_rd_req.beats) <= HalfBeats)
-  else $error("mel_sched: copy read of %0d beats at %h crosses 4 KiB", copy_rd_req.beats,
-              copy_rd_req.addr);
+  else
+    $error(
+        "mel_sched: copy read of %0d beats at %h crosses 4 KiB", copy_rd_req.beats, copy_rd_req.addr
+    );
 
   c_overlap :
   cover property (@(posedge clk) disable iff (!rst_n) copy_beat && ram_read);

@@ -4,30 +4,30 @@ module mel_sched_disp
     parameter mel_cfg_t CFG = MEL_CFG_DEFAULT,
     parameter type task_t = mel_task_t
 ) (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
+    input  logic                               clk,
+    input  logic                               rst_n,
     // running entries
-    input  logic            [     CFG.num_jobs-1:0] run,
-    input  logic            [     CFG.num_jobs-1:0] run_begin,
-    input  logic            [     CFG.num_jobs-1:0] job_stop,
-    input  logic            [     CFG.num_jobs-1:0] prof_dim128,
-    input  mel_gate_e                                gating     [CFG.num_jobs],
-    input  logic            [      MEL_BUF_W-1:0] buf_idx    [CFG.num_jobs],
+    input  logic            [CFG.num_jobs-1:0] run,
+    input  logic            [CFG.num_jobs-1:0] run_begin,
+    input  logic            [CFG.num_jobs-1:0] job_stop,
+    input  logic            [CFG.num_jobs-1:0] prof_dim128,
+    input  mel_gate_e                          gating         [CFG.num_jobs],
+    input  logic            [   MEL_BUF_W-1:0] buf_idx        [CFG.num_jobs],
     /* verilator lint_off UNUSEDSIGNAL */  // descriptor and fields are read in parts
-    input  mel_desc_t                                desc_q     [CFG.num_jobs],
-    input  mel_ctx_fields_t                          fields_q   [CFG.num_jobs],
+    input  mel_desc_t                          desc_q         [CFG.num_jobs],
+    input  mel_ctx_fields_t                    fields_q       [CFG.num_jobs],
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic            [     CFG.num_jobs-1:0] heads_done,
-    output logic            [     CFG.num_jobs-1:0] pending,
+    output logic            [CFG.num_jobs-1:0] heads_done,
+    output logic            [CFG.num_jobs-1:0] pending,
     // head tasks towards the page pool
-    output logic                                      disp_valid,
-    input  logic                                      disp_ready,
-    output task_t                                     disp_task,
-    output logic                                      disp_dim128,
-    output logic                                      disp_clear,
-    output logic            [     MEL_ADDR_W-1:0] disp_fill_area,
-    output logic            [     MEL_ADDR_W-1:0] disp_spill_area,
-    output logic            [     MEL_ADDR_W-1:0] disp_out_addr
+    output logic                               disp_valid,
+    input  logic                               disp_ready,
+    output task_t                              disp_task,
+    output logic                               disp_dim128,
+    output logic                               disp_clear,
+    output logic            [  MEL_ADDR_W-1:0] disp_fill_area,
+    output logic            [  MEL_ADDR_W-1:0] disp_spill_area,
+    output logic            [  MEL_ADDR_W-1:0] disp_out_addr
 );
 
   localparam int unsigned NumJobs = CFG.num_jobs;
@@ -42,14 +42,14 @@ module mel_sched_disp
   job_vec_t                  stop_q;
 
   // choice among running entries, on last cycle's stop so that no input reaches the adders
-  job_vec_t cand;
-  logic     pick_any;
-  job_idx_t pick_idx;
-  job_idx_t pick_ptr_q;
-  logic     out_valid_q;
-  job_idx_t out_job_q;
-  logic     load;
-  logic     out_drop;
+  job_vec_t                  cand;
+  logic                      pick_any;
+  job_idx_t                  pick_idx;
+  job_idx_t                  pick_ptr_q;
+  logic                      out_valid_q;
+  job_idx_t                  out_job_q;
+  logic                      load;
+  logic                      out_drop;
 
   always_comb begin
     for (int j = 0; j < NumJobs; j++) begin
@@ -75,12 +75,12 @@ module mel_sched_disp
 
   // task of the chosen head
   /* verilator lint_off UNUSEDSIGNAL */  // read in parts
-  mel_desc_t       desc;
-  mel_ctx_fields_t fields;
+  mel_desc_t                        desc;
+  mel_ctx_fields_t                  fields;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [MEL_HEAD_W-1:0] head;
-  logic [MEL_ADDR_W-1:0] offset;
-  logic                  select;
+  logic            [MEL_HEAD_W-1:0] head;
+  logic            [MEL_ADDR_W-1:0] offset;
+  logic                             select;
 
   assign desc   = desc_q[pick_idx];
   assign fields = fields_q[pick_idx];
@@ -124,22 +124,22 @@ module mel_sched_disp
 
   always_ff @(posedge clk) begin
     if (load) begin
-      disp_task              <= '0;
-      disp_task.job          <= MEL_JOB_W'(pick_idx);
-      disp_task.buf_idx      <= buf_idx[pick_idx];
-      disp_task.head         <= head;
-      disp_task.tokens       <= desc.tokens;
-      disp_task.q_addr       <= desc.q_addr + offset;
-      disp_task.k_addr       <= desc.k_addr + offset;
-      disp_task.v_addr       <= desc.v_addr + offset;
+      disp_task <= '0;
+      disp_task.job <= MEL_JOB_W'(pick_idx);
+      disp_task.buf_idx <= buf_idx[pick_idx];
+      disp_task.head <= head;
+      disp_task.tokens <= desc.tokens;
+      disp_task.q_addr <= desc.q_addr + offset;
+      disp_task.k_addr <= desc.k_addr + offset;
+      disp_task.v_addr <= desc.v_addr + offset;
       disp_task.g_addr       <= gating[pick_idx] == MEL_GATE_SCALAR ?
           desc.g_addr + MEL_ADDR_W'(gate_offset_q[pick_idx]) : desc.g_addr + offset;
       disp_task.token_stride <= desc.token_stride;
-      disp_dim128            <= prof_dim128[pick_idx];
-      disp_clear             <= fields.fresh[head];
-      disp_fill_area         <= select ? fields.area_b : fields.area_a;
-      disp_spill_area        <= select ? fields.area_a : fields.area_b;
-      disp_out_addr          <= desc.o_addr + offset;
+      disp_dim128 <= prof_dim128[pick_idx];
+      disp_clear <= fields.fresh[head];
+      disp_fill_area <= select ? fields.area_b : fields.area_a;
+      disp_spill_area <= select ? fields.area_a : fields.area_b;
+      disp_out_addr <= desc.o_addr + offset;
     end
   end
 

@@ -15,75 +15,75 @@ module mel_sched_jobs
     parameter type rec_done_t = mel_rec_done_t,
     parameter type job_err_t = mel_job_err_t
 ) (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    output logic                               idle,
+    input logic clk,
+    input logic rst_n,
+    output logic idle,
     // allocation
-    output logic                               alloc_ready,
-    output logic            [   MEL_JOB_W-1:0] alloc_idx,
-    input  logic                               alloc_valid,
-    input  alloc_t                             alloc,
-    input  logic            [  MEL_NUM_SQ-1:0] sq_halted,
+    output logic alloc_ready,
+    output logic [MEL_JOB_W-1:0] alloc_idx,
+    input logic alloc_valid,
+    input alloc_t alloc,
+    input logic [MEL_NUM_SQ-1:0] sq_halted,
     /* verilator lint_off UNUSEDSIGNAL */  // shared buses, only the descriptor fields are used
-    input  logic                               rd_beat_valid,
-    input  rd_beat_t                           rd_beat,
-    input  logic                               rd_done_valid,
-    input  rd_done_t                           rd_done,
+    input logic rd_beat_valid,
+    input rd_beat_t rd_beat,
+    input logic rd_done_valid,
+    input rd_done_t rd_done,
     /* verilator lint_on UNUSEDSIGNAL */
     // profiles
-    output logic                               prof_acq_valid,
-    output logic            [  MEL_SLOT_W-1:0] prof_acq_slot,
-    input  acq_t                               prof_acq,
-    output logic                               prof_rel_valid,
-    output logic            [   MEL_BUF_W-1:0] prof_rel_buf,
+    output logic prof_acq_valid,
+    output logic [MEL_SLOT_W-1:0] prof_acq_slot,
+    input acq_t prof_acq,
+    output logic prof_rel_valid,
+    output logic [MEL_BUF_W-1:0] prof_rel_buf,
     // context cache
-    output logic                               ctx_lookup_valid,
-    input  logic                               ctx_lookup_ready,
-    output lookup_t                            ctx_lookup,
-    input  logic                               ctx_lookup_rsp_valid,
-    input  lookup_rsp_t                        ctx_lookup_rsp,
-    output logic            [ MEL_CSLOT_W-1:0] ctx_read_cslot,
-    input  mel_ctx_fields_t                    ctx_read_fields,
-    input  logic                               ctx_read_valid,
-    output logic                               ctxu_valid,
-    input  logic                               ctxu_ready,
-    output ctxu_t                              ctxu,
-    input  logic                               ctxu_rsp_valid,
-    input  ctxu_rsp_t                          ctxu_rsp,
-    output logic                               ctx_unpin_valid,
-    output logic            [ MEL_CSLOT_W-1:0] ctx_unpin_cslot,
+    output logic ctx_lookup_valid,
+    input logic ctx_lookup_ready,
+    output lookup_t ctx_lookup,
+    input logic ctx_lookup_rsp_valid,
+    input lookup_rsp_t ctx_lookup_rsp,
+    output logic [MEL_CSLOT_W-1:0] ctx_read_cslot,
+    input mel_ctx_fields_t ctx_read_fields,
+    input logic ctx_read_valid,
+    output logic ctxu_valid,
+    input logic ctxu_ready,
+    output ctxu_t ctxu,
+    input logic ctxu_rsp_valid,
+    input ctxu_rsp_t ctxu_rsp,
+    output logic ctx_unpin_valid,
+    output logic [MEL_CSLOT_W-1:0] ctx_unpin_cslot,
     // head tasks towards the page pool
-    output logic                               disp_valid,
-    input  logic                               disp_ready,
-    output task_t                              disp_task,
-    output logic                               disp_dim128,
-    output logic                               disp_clear,
-    output logic            [  MEL_ADDR_W-1:0] disp_fill_area,
-    output logic            [  MEL_ADDR_W-1:0] disp_spill_area,
-    output logic            [  MEL_ADDR_W-1:0] disp_out_addr,
-    output logic            [CFG.num_jobs-1:0] job_stop,
-    input  logic            [CFG.num_jobs-1:0] job_holds,
+    output logic disp_valid,
+    input logic disp_ready,
+    output task_t disp_task,
+    output logic disp_dim128,
+    output logic disp_clear,
+    output logic [MEL_ADDR_W-1:0] disp_fill_area,
+    output logic [MEL_ADDR_W-1:0] disp_spill_area,
+    output logic [MEL_ADDR_W-1:0] disp_out_addr,
+    output logic [CFG.num_jobs-1:0] job_stop,
+    input logic [CFG.num_jobs-1:0] job_holds,
     // migrations towards the copy engine
-    output logic            [CFG.num_jobs-1:0] copy_waiting,
-    input  logic            [$clog2(CFG.num_jobs > 1 ? CFG.num_jobs : 2)-1:0] claim_job,
-    output mel_ctx_fields_t                    claim_fields,
-    output logic            [  MEL_ADDR_W-1:0] claim_dest,
-    input  logic                               release_valid,
-    input  logic            [   MEL_JOB_W-1:0] release_job,
+    output logic [CFG.num_jobs-1:0] copy_waiting,
+    input logic [$clog2(CFG.num_jobs > 1 ? CFG.num_jobs : 2)-1:0] claim_job,
+    output mel_ctx_fields_t claim_fields,
+    output logic [MEL_ADDR_W-1:0] claim_dest,
+    input logic release_valid,
+    input logic [MEL_JOB_W-1:0] release_job,
     // writes, errors and records
-    input  logic            [            31:0] job_wr_busy,
-    output logic                               job_clear_valid,
-    output logic            [   MEL_JOB_W-1:0] job_clear_job,
-    output logic                               job_err_valid,
-    output job_err_t                           job_err,
-    input  logic            [            31:0] job_failed,
-    input  mel_err_e                           job_code            [32],
-    output logic                               rec_valid,
-    input  logic                               rec_ready,
-    output rec_req_t                           rec,
-    input  logic                               rec_done_valid,
+    input logic [31:0] job_wr_busy,
+    output logic job_clear_valid,
+    output logic [MEL_JOB_W-1:0] job_clear_job,
+    output logic job_err_valid,
+    output job_err_t job_err,
+    input logic [31:0] job_failed,
+    input mel_err_e job_code[32],
+    output logic rec_valid,
+    input logic rec_ready,
+    output rec_req_t rec,
+    input logic rec_done_valid,
     /* verilator lint_off UNUSEDSIGNAL */  // a dropped or failed record frees the entry all the same
-    input  rec_done_t                          rec_done
+    input rec_done_t rec_done
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -108,35 +108,35 @@ module mel_sched_jobs
     E_RECWAIT
   } entry_state_e;
 
-  entry_state_e                      state_q      [NumJobs];
-  alloc_t                            alloc_q      [NumJobs];
-  mel_desc_t                         desc_q       [NumJobs];
+  entry_state_e                      state_q          [NumJobs];
+  alloc_t                            alloc_q          [NumJobs];
+  mel_desc_t                         desc_q           [NumJobs];
   job_vec_t                          landed_q;
   job_vec_t                          desc_err_q;
   job_vec_t                          key_valid_q;
   job_vec_t                          key_global_q;
-  logic            [           15:0] key_q        [NumJobs];
-  job_vec_t                          blockers_q   [NumJobs];
+  logic            [           15:0] key_q            [NumJobs];
+  job_vec_t                          blockers_q       [NumJobs];
   job_vec_t                          pinned_q;
-  logic            [MEL_CSLOT_W-1:0] cslot_q      [NumJobs];
+  logic            [MEL_CSLOT_W-1:0] cslot_q          [NumJobs];
   job_vec_t                          acquired_q;
-  logic            [  MEL_BUF_W-1:0] buf_q        [NumJobs];
-  logic            [  MEL_VER_W-1:0] version_q    [NumJobs];
+  logic            [  MEL_BUF_W-1:0] buf_q            [NumJobs];
+  logic            [  MEL_VER_W-1:0] version_q        [NumJobs];
   job_vec_t                          prof_dim128_q;
-  mel_gate_e                         gating_q     [NumJobs];
-  mel_err_e                          code_q       [NumJobs];
+  mel_gate_e                         gating_q         [NumJobs];
+  mel_err_e                          code_q           [NumJobs];
   job_vec_t                          abort_q;
   job_vec_t                          read_fail_q;
-  mel_err_e                          fail_code_q  [NumJobs];
-  mel_ctx_fields_t                   fields_q     [NumJobs];
-  mel_ctxu_op_e                      op_q         [NumJobs];
-  logic            [            1:0] settle_q     [NumJobs];
+  mel_err_e                          fail_code_q      [NumJobs];
+  mel_ctx_fields_t                   fields_q         [NumJobs];
+  mel_ctxu_op_e                      op_q             [NumJobs];
+  logic            [            1:0] settle_q         [NumJobs];
   job_vec_t                          migrate_q;
 
   // allocation
-  job_vec_t free_vec;
-  logic     alloc_fire;
-  logic     order_push_ready;
+  job_vec_t                          free_vec;
+  logic                              alloc_fire;
+  logic                              order_push_ready;
 
   always_comb begin
     free_vec = '0;
@@ -161,14 +161,14 @@ module mel_sched_jobs
   assign idle            = &free_vec;
 
   // admission in fetch order
-  logic      adm_fire;
-  job_idx_t  adm_idx;
-  mel_err_e  adm_code;
-  logic      adm_needs_lookup;
-  logic      adm_acquire;
-  logic      adm_global;
-  logic      adm_aborts;
-  logic [15:0] adm_ctx;
+  logic            adm_fire;
+  job_idx_t        adm_idx;
+  mel_err_e        adm_code;
+  logic            adm_needs_lookup;
+  logic            adm_acquire;
+  logic            adm_global;
+  logic            adm_aborts;
+  logic     [15:0] adm_ctx;
 
   mel_sched_admit #(
       .CFG     (CFG),

@@ -149,12 +149,12 @@ module mel_sched_pages
   logic task_push_ready;
 
   assign disp_ready = |free_vec && !fatal && !quiesce && fill_push_ready && task_push_ready;
-  assign disp_fire  = disp_valid && disp_ready;
+  assign disp_fire = disp_valid && disp_ready;
 
-  assign page_setup_valid  = disp_fire;
-  assign page_setup.page   = MEL_PAGE_W'(free_page);
+  assign page_setup_valid = disp_fire;
+  assign page_setup.page = MEL_PAGE_W'(free_page);
   assign page_setup.dim128 = disp_dim128;
-  assign page_setup.clear  = disp_clear;
+  assign page_setup.clear = disp_clear;
 
   // fill requests, state first and then z
   fill_entry_t fill_push;

@@ -8,48 +8,48 @@ module mel_sched_retire
     parameter type rec_done_t = mel_rec_done_t,
     parameter type job_err_t = mel_job_err_t
 ) (
-    input  logic                                                         clk,
-    input  logic                                                         rst_n,
+    input logic clk,
+    input logic rst_n,
     // entries ready for their table update or record
-    input  logic            [                          CFG.num_jobs-1:0] update_cand,
-    input  logic            [                          CFG.num_jobs-1:0] record_cand,
-    input  logic            [                          CFG.num_jobs-1:0] desc_err,
-    input  logic            [                          CFG.num_jobs-1:0] acquired,
-    input  logic            [                          CFG.num_jobs-1:0] pinned,
+    input logic [CFG.num_jobs-1:0] update_cand,
+    input logic [CFG.num_jobs-1:0] record_cand,
+    input logic [CFG.num_jobs-1:0] desc_err,
+    input logic [CFG.num_jobs-1:0] acquired,
+    input logic [CFG.num_jobs-1:0] pinned,
     /* verilator lint_off UNUSEDSIGNAL */  // descriptor and command are read in parts
-    input  alloc_t                                                       alloc_q     [CFG.num_jobs],
-    input  mel_desc_t                                                    desc_q      [CFG.num_jobs],
+    input alloc_t alloc_q[CFG.num_jobs],
+    input mel_desc_t desc_q[CFG.num_jobs],
     /* verilator lint_on UNUSEDSIGNAL */
-    input  mel_ctx_fields_t                                              fields_q    [CFG.num_jobs],
-    input  mel_ctxu_op_e                                                 op_q        [CFG.num_jobs],
-    input  mel_err_e                                                     code_q      [CFG.num_jobs],
-    input  mel_err_e                                                     fail_code_q [CFG.num_jobs],
-    input  logic            [                       MEL_CSLOT_W-1:0] cslot_q     [CFG.num_jobs],
-    input  logic            [                         MEL_BUF_W-1:0] buf_q       [CFG.num_jobs],
-    input  logic            [                         MEL_VER_W-1:0] version_q   [CFG.num_jobs],
-    output logic                                                         update_load,
+    input mel_ctx_fields_t fields_q[CFG.num_jobs],
+    input mel_ctxu_op_e op_q[CFG.num_jobs],
+    input mel_err_e code_q[CFG.num_jobs],
+    input mel_err_e fail_code_q[CFG.num_jobs],
+    input logic [MEL_CSLOT_W-1:0] cslot_q[CFG.num_jobs],
+    input logic [MEL_BUF_W-1:0] buf_q[CFG.num_jobs],
+    input logic [MEL_VER_W-1:0] version_q[CFG.num_jobs],
+    output logic update_load,
     output logic [$clog2(CFG.num_jobs > 1 ? CFG.num_jobs : 2)-1:0] update_idx,
-    output logic                                                         record_load,
+    output logic record_load,
     output logic [$clog2(CFG.num_jobs > 1 ? CFG.num_jobs : 2)-1:0] record_idx,
     // context cache updates
-    output logic                                                         ctxu_valid,
-    input  logic                                                         ctxu_ready,
-    output ctxu_t                                                        ctxu,
+    output logic ctxu_valid,
+    input logic ctxu_ready,
+    output ctxu_t ctxu,
     // errors and records
-    output logic                                                         job_err_valid,
-    output job_err_t                                                     job_err,
-    output logic                                                         rec_valid,
-    input  logic                                                         rec_ready,
-    output rec_req_t                                                     rec,
-    input  logic                                                         rec_done_valid,
+    output logic job_err_valid,
+    output job_err_t job_err,
+    output logic rec_valid,
+    input logic rec_ready,
+    output rec_req_t rec,
+    input logic rec_done_valid,
     /* verilator lint_off UNUSEDSIGNAL */  // a dropped or failed record frees the entry all the same
-    input  rec_done_t                                                    rec_done,
+    input rec_done_t rec_done,
     /* verilator lint_on UNUSEDSIGNAL */
     // release on the record response
-    output logic                                                         prof_rel_valid,
-    output logic            [                         MEL_BUF_W-1:0] prof_rel_buf,
-    output logic                                                         ctx_unpin_valid,
-    output logic            [                       MEL_CSLOT_W-1:0] ctx_unpin_cslot
+    output logic prof_rel_valid,
+    output logic [MEL_BUF_W-1:0] prof_rel_buf,
+    output logic ctx_unpin_valid,
+    output logic [MEL_CSLOT_W-1:0] ctx_unpin_cslot
 );
 
   localparam int unsigned NumJobs = CFG.num_jobs;

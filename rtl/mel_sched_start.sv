@@ -4,27 +4,27 @@ module mel_sched_start
     parameter mel_cfg_t CFG = MEL_CFG_DEFAULT,
     parameter type alloc_t = mel_alloc_t
 ) (
-    input  logic                                                         clk,
-    input  logic                                                         rst_n,
+    input logic clk,
+    input logic rst_n,
     // runnable entries
-    input  logic            [                          CFG.num_jobs-1:0] cand,
-    input  logic            [                          CFG.num_jobs-1:0] global_key,
-    input  logic            [                          CFG.num_jobs-1:0] prof_dim128,
-    input  logic            [                       MEL_CSLOT_W-1:0] cslot_q     [CFG.num_jobs],
+    input logic [CFG.num_jobs-1:0] cand,
+    input logic [CFG.num_jobs-1:0] global_key,
+    input logic [CFG.num_jobs-1:0] prof_dim128,
+    input logic [MEL_CSLOT_W-1:0] cslot_q[CFG.num_jobs],
     /* verilator lint_off UNUSEDSIGNAL */  // descriptor, command and fields are read in parts
-    input  alloc_t                                                       alloc_q     [CFG.num_jobs],
-    input  mel_desc_t                                                    desc_q      [CFG.num_jobs],
-    input  mel_ctx_fields_t                                              ctx_read_fields,
+    input alloc_t alloc_q[CFG.num_jobs],
+    input mel_desc_t desc_q[CFG.num_jobs],
+    input mel_ctx_fields_t ctx_read_fields,
     /* verilator lint_on UNUSEDSIGNAL */
     // context line, named a cycle before its fields are used
-    output logic            [                       MEL_CSLOT_W-1:0] ctx_read_cslot,
-    input  logic                                                         ctx_read_valid,
+    output logic [MEL_CSLOT_W-1:0] ctx_read_cslot,
+    input logic ctx_read_valid,
     // start of the chosen entry
-    output logic                                                         start_fire,
+    output logic start_fire,
     output logic [$clog2(CFG.num_jobs > 1 ? CFG.num_jobs : 2)-1:0] start_idx,
-    output mel_err_e                                                     start_code,
-    output mel_ctx_fields_t                                              start_fields,
-    output mel_ctxu_op_e                                                 start_op
+    output mel_err_e start_code,
+    output mel_ctx_fields_t start_fields,
+    output mel_ctxu_op_e start_op
 );
 
   localparam int unsigned NumJobs = CFG.num_jobs;
@@ -80,12 +80,12 @@ module mel_sched_start
   mel_ctx_fields_t fields;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign start_idx  = chosen_idx_q;
+  assign start_idx = chosen_idx_q;
   assign start_fire = chosen_q && named_q && cand[chosen_idx_q] &&
       (ctx_read_valid || global_key[chosen_idx_q]);
-  assign alloc      = alloc_q[chosen_idx_q];
-  assign desc       = desc_q[chosen_idx_q];
-  assign fields     = ctx_read_fields;
+  assign alloc = alloc_q[chosen_idx_q];
+  assign desc = desc_q[chosen_idx_q];
+  assign fields = ctx_read_fields;
 
   /* verilator lint_off UNUSEDSIGNAL */  // descriptor and fields are read in parts
   function automatic mel_err_e check_ctx(input mel_ctx_fields_t f, input mel_desc_t d,

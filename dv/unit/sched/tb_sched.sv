@@ -319,8 +319,9 @@ module tb_sched;
       end else begin
         if (u.cmd.op inside {MEL_CMD_RESET, MEL_CMD_DELETE}) begin
           for (int k = 0; k < s; k++) begin
-            if ((!subs[k].is_cmd || subs[k].cmd.op == MEL_CMD_MIGRATE) && ctx_of(k) == c &&
-                subs[k].exp_code == MEL_ERR_OK) begin
+            if ((!subs[k].is_cmd || subs[k].cmd.op == MEL_CMD_MIGRATE) && ctx_of(
+                    k
+                ) == c && subs[k].exp_code == MEL_ERR_OK) begin
               subs[k].may_abort = 1;
             end
           end
@@ -642,9 +643,8 @@ module tb_sched;
     end
     h = -1;
     for (int k = 0; k < 32; k++) begin
-      if (subs[s].copy_mask[k] &&
-          record_head(s, copy_rd_req.addr - source_area(s, k)) == k) begin
-        h = k;
+      if (subs[s].copy_mask[k] && record_head(s, copy_rd_req.addr - source_area(s, k)) == k) begin
+        h   = k;
         off = copy_rd_req.addr - source_area(s, k);
       end
     end
@@ -667,13 +667,13 @@ module tb_sched;
                                                              subs[half_sub[x]].may_abort))))
       fail($sformatf("copy read into half %0d, which is not free", x));
     half_state[x] = HalfReading;
-    half_sub[x] = s;
-    half_src[x] = copy_rd_req.addr;
+    half_sub[x]   = s;
+    half_src[x]   = copy_rd_req.addr;
     half_beats[x] = int'(copy_rd_req.beats);
     copy_reads_open[s]++;
     err = h >= 0 && h == subs[s].fill_err_head && off == 64'(h) * 65536;
-    copy_rd_q.push_back('{cycle + 64'(lat(fill_lat)), s, int'(copy_rd_req.job), x,
-                         copy_rd_req.addr, int'(copy_rd_req.beats), 0, err});
+    copy_rd_q.push_back('{cycle + 64'(lat(fill_lat)), s, int'(copy_rd_req.job), x, copy_rd_req.addr,
+                        int'(copy_rd_req.beats), 0, err});
     if (rd_load_model) begin
       rd_free_at = (rd_free_at > cycle ? rd_free_at : cycle) + 64'(copy_rd_req.beats);
       fill_beats_since_copy = 0;
@@ -693,13 +693,13 @@ module tb_sched;
       return;
     end
     off = copy_wr_req.addr - subs[s].cmd.area_a;
-    h = record_head(s, off);
+    h   = record_head(s, off);
     if (h < 0 || !subs[s].copy_mask[h]) begin
       fail($sformatf("copy write at %h outside the heads to copy", copy_wr_req.addr));
       return;
     end
     src = source_area(s, h) + off;
-    x = -1;
+    x   = -1;
     for (int k = 0; k < 2; k++) begin
       if (half_sub[k] == s && half_src[k] == src && half_state[k] == HalfFailed)
         fail($sformatf("copy write at %h drains a half whose read failed", copy_wr_req.addr));
@@ -716,7 +716,7 @@ module tb_sched;
     err = subs[s].wr_err && copy_writes_seen[s] == copy_writes_total[s];
     job_writes[copy_wr_req.job]++;
     copy_wr_q.push_back('{s, int'(copy_wr_req.job), x, h, copy_wr_req.addr, src,
-                         int'(copy_wr_req.beats), 0, err});
+                        int'(copy_wr_req.beats), 0, err});
   endtask
 
   task automatic copy_data_accept();
@@ -726,7 +726,7 @@ module tb_sched;
       fail("copy write data ahead of its request");
       return;
     end
-    w = copy_wr_q[0];
+    w   = copy_wr_q[0];
     dst = w.dst + 64'(w.got) * 64;
     if (copy_wr_data.data != pattern(w.src + 64'(w.got) * 64))
       fail($sformatf("copy beat at %h carries other data", dst));
@@ -877,8 +877,9 @@ module tb_sched;
       alloc_valid <= 1'b1;
     end
     if (!alloc_valid || !alloc_ready) begin
-      if (!alloc_valid && next_alloc < num_subs && chance(60) &&
-          (subs[next_alloc].gate_after < 0 || sub_ctxu[subs[next_alloc].gate_after])) begin
+      if (!alloc_valid && next_alloc < num_subs && chance(
+              60
+          ) && (subs[next_alloc].gate_after < 0 || sub_ctxu[subs[next_alloc].gate_after])) begin
         alloc <= make_alloc(next_alloc);
         alloc_valid <= 1'b1;
         next_alloc++;
@@ -924,9 +925,12 @@ module tb_sched;
       if (!older_same_ctx_retired(s))
         fail($sformatf("update of submission %0d before an older one retired", s));
       for (int k = 0; k < s; k++) begin
-        if (subs[k].is_cmd && subs[k].cmd.op == MEL_CMD_MIGRATE && ctx_of(k) == ctx_of(s) &&
-            sub_entry[k] >= 0 && !sub_done[k] &&
-            (copy_reads_open[k] != 0 || job_writes[sub_entry[k]] != 0))
+        if (subs[k].is_cmd && subs[k].cmd.op == MEL_CMD_MIGRATE && ctx_of(
+                k
+            ) == ctx_of(
+                s
+            ) && sub_entry[k] >= 0 && !sub_done[k] &&
+                (copy_reads_open[k] != 0 || job_writes[sub_entry[k]] != 0))
           fail($sformatf("update of submission %0d while migration %0d still copies", s, k));
       end
       sub_ctxu[s] = 1;
@@ -1012,7 +1016,8 @@ module tb_sched;
         if (is_migration(s) && rec.code == MEL_ERR_OK && !sub_ctxu[s])
           fail($sformatf("migration %0d completed without its table write", s));
         if (is_migration(s) && rec.code != MEL_ERR_OK && sub_ctxu[s])
-          fail($sformatf("migration %0d wrote the table and completed with %s", s, rec.code.name()));
+          fail($sformatf("migration %0d wrote the table and completed with %s", s, rec.code.name()
+               ));
         if (is_migration(s) && (copy_reads_open[s] != 0 || job_writes[rec.job] != 0))
           fail($sformatf("migration %0d completed with copies outstanding", s));
         if (rec.cq != 2'(subs[s].cq)) fail("record cq");
@@ -1458,12 +1463,12 @@ module tb_sched;
 
   function automatic void build_test();
     int s;
-    bit job_since_reset[NumCtx];
-    bit moved_after_job[NumCtx];
+    bit job_since_reset  [NumCtx];
+    bit moved_after_job  [NumCtx];
     bit moved_since_reset[NumCtx];
     for (int c = 0; c < NumCtx; c++) begin
-      job_since_reset[c] = 0;
-      moved_after_job[c] = 0;
+      job_since_reset[c]   = 0;
+      moved_after_job[c]   = 0;
       moved_since_reset[c] = 0;
     end
     if (test_name == "decode") begin
@@ -1664,7 +1669,7 @@ module tb_sched;
       load_jobs = 8;
     end else if (test_name == "migrate_mix") begin
       rate_ready = 70;
-      watchdog = 1000000;
+      watchdog   = 1000000;
       for (int c = 8; c < 14; c++) begin
         ref_ctx[c].fresh = $urandom & $urandom;
         ref_ctx[c].head_count = 6'(4 + $urandom % 29);
@@ -1742,7 +1747,7 @@ module tb_sched;
     ctx_read_fields = '0;
     for (int x = 0; x < 2; x++) begin
       half_state[x] = HalfFree;
-      half_sub[x] = -1;
+      half_sub[x]   = -1;
     end
     task_ready = 1'b0;
     opnd_ready = '0;
@@ -1760,7 +1765,7 @@ module tb_sched;
     ctxu_rsp = '0;
     rec_done = '0;
     for (int i = 0; i < 32; i++) begin
-      entry_sub[i]  = -1;
+      entry_sub[i] = -1;
       job_writes[i] = 0;
       tb_code[i] = MEL_ERR_OK;
     end
@@ -1886,15 +1891,23 @@ module tb_sched;
       c = ctx_of(m);
       later_areas = 0;
       for (int k = m + 1; k < num_subs; k++) begin
-        if (ctx_of(k) == c && (is_migration(k) ||
-                               (subs[k].is_cmd && subs[k].cmd.op == MEL_CMD_RESET && subs[k].cmd.new_areas)))
+        if (ctx_of(
+                k
+            ) == c && (is_migration(
+                k
+            ) || (subs[k].is_cmd && subs[k].cmd.op == MEL_CMD_RESET && subs[k].cmd.new_areas)))
           later_areas = 1;
       end
       if (later_areas) continue;
       if (sub_code[m] == MEL_ERR_OK ? table_ctx[c].area_a != subs[m].cmd.area_a :
           table_ctx[c].area_a != subs[m].start.area_a)
-        fail($sformatf("migration %0d completed %s but context %0d is on area %h", m,
-                       sub_code[m].name(), c, table_ctx[c].area_a));
+        fail($sformatf(
+             "migration %0d completed %s but context %0d is on area %h",
+             m,
+             sub_code[m].name(),
+             c,
+             table_ctx[c].area_a
+             ));
     end
   endtask
 
@@ -1923,8 +1936,13 @@ module tb_sched;
       for (int i = 0; i < load_jobs; i++) if (rec_cycle[i] > load_end) load_end = rec_cycle[i];
       for (int i = load_jobs; i < num_subs; i++) begin
         if (subs[i].is_cmd)
-          $display("%s: migration %0d recorded at cycle %0d, load ends at %0d", test_name, i,
-                   rec_cycle[i], load_end);
+          $display(
+              "%s: migration %0d recorded at cycle %0d, load ends at %0d",
+              test_name,
+              i,
+              rec_cycle[i],
+              load_end
+          );
         if (subs[i].is_cmd && rec_cycle[i] > load_end / 4)
           fail($sformatf(
                "migration %0d took until cycle %0d of a load ending at %0d",
@@ -1944,8 +1962,7 @@ module tb_sched;
                               table_ctx[c].host_tag != ref_ctx[c].host_tag)) begin
         bit raced;
         raced = 0;
-        for (int i = 0; i < num_subs; i++)
-        if (subs[i].may_abort && ctx_of(i) == c) raced = 1;
+        for (int i = 0; i < num_subs; i++) if (subs[i].may_abort && ctx_of(i) == c) raced = 1;
         if (!raced) fail($sformatf("context %0d differs from the reference", c));
       end
     end
