@@ -11,6 +11,15 @@ release.
 
    * - Item
      - Reason
+   * - A state read error breaks an operand slot count in mel_fmap
+     - top_fault_write_error_seed268 fails, and so does state_read_error
+       when run with seed 231 instead of its registered seed. In both, a
+       two-head job at d = 64 gets SLVERR on one line of head 1's state,
+       and from that job's failure to the end of the run the mel_fmap
+       assertion a_slots of page 2 fires on every cycle. Records, states
+       and outputs still match the reference model. The fault follows the
+       memory timing of the seed, not the random start state, and the same
+       tests pass with their other seeds.
    * - Migrations starve under the prefill load
      - In the reconfiguration run (``make targets``, target_reconfig) the
        prefill contexts lose 0.58% against the load alone, within the 1%

@@ -99,7 +99,7 @@ does not fire. Errors are injected on the named transaction only.
        the error, then RESUME and a resubmission.
      - The third job completes with CTX_FAULTED, and after RESUME the
        resubmitted jobs commit with consecutive host tags.
-   * - top_fault_write_error
+   * - top_fault_write_error, top_fault_write_error_seed268
      - A job whose state read gets SLVERR and whose FAULTED table write
        also gets SLVERR, beside traffic of another context. Then a job,
        INVALIDATE of the context, two more jobs, RESUME and a last job.
