@@ -296,6 +296,23 @@ module mel_sched_jobs
       .grant  (start_idx)
   );
 
+  // the context fields arrive one cycle after their line is named
+  logic                   read_named_q;
+  logic [MEL_CSLOT_W-1:0] read_cslot_q;
+  logic                   read_held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_named_q <= 1'b0;
+      read_cslot_q <= '0;
+    end else begin
+      read_named_q <= start_any;
+      read_cslot_q <= ctx_read_cslot;
+    end
+  end
+
+  assign read_held = read_named_q && (read_cslot_q == ctx_read_cslot);
+
   alloc_t          start_alloc;
   /* verilator lint_off UNUSEDSIGNAL */  // read in parts
   mel_desc_t       start_desc;
@@ -308,7 +325,7 @@ module mel_sched_jobs
   assign start_alloc    = alloc_q[start_idx];
   assign start_desc     = desc_q[start_idx];
   assign ctx_read_cslot = cslot_q[start_idx];
-  assign start_fire     = start_any && (ctx_read_valid || key_global_q[start_idx]);
+  assign start_fire     = start_any && ((read_held && ctx_read_valid) || key_global_q[start_idx]);
 
   mel_sched_start #(
       .alloc_t(alloc_t)
@@ -604,7 +621,7 @@ module mel_sched_jobs
       update_ptr_q <= '0;
       record_ptr_q <= '0;
     end else begin
-      if (start_any) begin
+      if (start_fire || (start_any && read_held)) begin
         start_ptr_q <= start_idx + 1'b1;
       end
       if (disp_fire) begin
