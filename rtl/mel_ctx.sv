@@ -56,21 +56,15 @@ module mel_ctx
 
   localparam int unsigned Entries = MEL_CACHE_ENTRIES;
   localparam int unsigned Jobs = CFG.num_jobs;
-  localparam int unsigned CountW = 6;
   localparam int unsigned JobIndexW = (Jobs > 1) ? $clog2(Jobs) : 1;
+  localparam int unsigned DataSlots = 2;
 
   typedef logic [MEL_CSLOT_W-1:0] cslot_t;
+  typedef logic [MEL_CTX_W-1:0] ctx_t;
   typedef logic [MEL_JOB_W-1:0] job_t;
   typedef logic [JobIndexW-1:0] job_index_t;
-  typedef logic [CountW-1:0] count_t;
   typedef logic [Entries-1:0] line_vec_t;
   typedef logic [Jobs-1:0] job_vec_t;
-
-  typedef enum logic [1:0] {
-    LINE_INVALID = 2'd0,
-    LINE_FILLING = 2'd1,
-    LINE_VALID   = 2'd2
-  } line_state_e;
 
   // table entry layout
   function automatic mel_ctx_entry_t to_entry(input mel_ctx_fields_t fields);
@@ -106,26 +100,17 @@ module mel_ctx
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic mel_ctx_fields_t with_fault(input mel_ctx_fields_t fields, input logic fault);
-    mel_ctx_fields_t shown;
-    shown = fields;
+  // A failed table write leaves the stored fields as they were and is shown through the
+  // line flags, so the store needs no read-modify-write.
+  function automatic mel_ctx_fields_t shown(input mel_ctx_fields_t fields, input logic fault,
+                                            input logic table_err);
+    mel_ctx_fields_t result;
+    result = fields;
     if (fault) begin
-      shown.state = MEL_CTX_FAULTED;
+      result.state = MEL_CTX_FAULTED;
     end
-    return shown;
-  endfunction
-
-  // lowest set bit at or above start, wrapping
-  function automatic logic [MEL_CSLOT_W:0] pick_line(input line_vec_t candidates,
-                                                     input cslot_t start);
-    logic [MEL_CSLOT_W:0] result;
-    cslot_t index;
-    result = '0;
-    for (int step = Entries - 1; step >= 0; step--) begin
-      index = start + cslot_t'(step);
-      if (candidates[index]) begin
-        result = {1'b1, index};
-      end
+    if (table_err) begin
+      result.fault_code = MEL_ERR_TABLE_WRITE;
     end
     return result;
   endfunction
@@ -147,447 +132,296 @@ module mel_ctx
     return result;
   endfunction
 
-  function automatic cslot_t line_index(input line_vec_t onehot);
-    cslot_t index;
-    index = '0;
-    for (int line = 0; line < Entries; line++) begin
-      if (onehot[line]) begin
-        index = index | cslot_t'(line);
-      end
-    end
-    return index;
-  endfunction
+  // inbound events
+  logic done_valid;
+  cslot_t done_line;
+  logic beat_valid;
+  cslot_t beat_line;
+  logic bevt_table;
+  job_index_t bevt_job;
 
-  // cache lines
-  line_state_e                     line_state     [Entries];
-  logic            [MEL_CTX_W-1:0] line_tag       [Entries];
-  count_t                          line_pins      [Entries];
-  count_t                          line_waits     [Entries];
-  job_t                            line_fill_job  [Entries];
-  job_t                            line_refill_job[Entries];
-  mel_ctx_fields_t                 line_fields    [Entries];
-  line_vec_t                       line_write;
-  line_vec_t                       line_fill_req;
-  line_vec_t                       line_refill;
-  line_vec_t                       line_fence;
-  line_vec_t                       line_fault;
-  cslot_t                          victim_ptr;
-
-  // waiting lookups, one per job
-  job_vec_t                        wait_valid;
-  job_vec_t                        wait_ready;
-  job_vec_t                        wait_err;
-  cslot_t                          wait_cslot     [   Jobs];
-  job_t                            wait_ptr;
+  assign done_valid = rd_done_valid && (rd_done.dst == MEL_RD_CTXE);
+  assign done_line  = cslot_t'(rd_done.dst_idx);
+  assign beat_valid = rd_beat_valid && (rd_beat.dst == MEL_RD_CTXE) && !rd_beat.err;
+  assign beat_line  = cslot_t'(rd_beat.dst_idx);
+  assign bevt_table = bevt_valid && (bevt.src == MEL_WR_TABLE) && bevt.last;
+  assign bevt_job   = job_index_t'(bevt.job);
 
   // table writes and update answers, one per job
-  job_vec_t                        write_valid;
-  job_vec_t                        write_clears;
-  cslot_t                          write_cslot    [   Jobs];
-  mel_ctx_fields_t                 write_fields   [   Jobs];
-  job_vec_t                        answer_pending;
-  job_vec_t                        answer_err;
-  job_t                            answer_ptr;
+  job_vec_t write_valid;
+  job_vec_t write_clears;
+  cslot_t write_line[Jobs];
+  ctx_t write_ctx[Jobs];
+  mel_ctx_fields_t write_fields[Jobs];
+  job_vec_t commit_pending;
+  job_vec_t commit_ok;
+  job_vec_t answer_pending;
+  job_vec_t answer_err;
+  job_t answer_ptr;
 
-  logic            [MEL_CSLOT_W:0] fill_pick;
-  logic                            fill_take;
-  cslot_t                          fill_line;
-  logic                            write_push;
-  logic                            all_busy;
-  logic                            all_err;
-  job_t                            all_job;
-  logic                            active;
+  // line state, lookups and fills
+  logic ctxu_fire;
+  logic ctxu_line_invalid;
+  ctx_t ctxu_tag;
+  logic write_push;
+  logic result_valid;
+  cslot_t result_line;
+  logic result_clears;
+  logic release_valid;
+  cslot_t release_line;
+  logic refill_answer_valid;
+  job_t refill_answer_job;
+  logic all_answer_valid;
+  job_t all_answer_job;
+  logic all_answer_err;
+  logic fill_fault_valid;
+  ctx_t fill_fault_ctx;
+  logic update_fault_valid;
+  ctx_t update_fault_ctx;
+  ctx_t fault_read_ctx;
+  logic fault_read_fault;
+  line_vec_t line_valid;
+  line_vec_t line_fault;
+  line_vec_t line_table_err;
+  logic lines_idle;
 
-  // ports come up one cycle after reset
+  assign ctxu_fire = ctxu_valid && ctxu_ready;
+
+  mel_ctx_lines #(
+      .CFG         (CFG),
+      .lookup_t    (lookup_t),
+      .lookup_rsp_t(lookup_rsp_t),
+      .ctxu_t      (ctxu_t),
+      .rd_req_t    (rd_req_t)
+  ) u_lines (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .table_base         (ctrl.ctx_table_base),
+      .lookup_valid       (lookup_valid),
+      .lookup_ready       (lookup_ready),
+      .lookup             (lookup),
+      .lookup_rsp_valid   (lookup_rsp_valid),
+      .lookup_rsp         (lookup_rsp),
+      .unpin_valid        (unpin_valid),
+      .unpin_cslot        (unpin_cslot),
+      .ctxu_valid         (ctxu_valid),
+      .ctxu_ready         (ctxu_ready),
+      .ctxu               (ctxu),
+      .ctxu_line_invalid  (ctxu_line_invalid),
+      .ctxu_tag           (ctxu_tag),
+      .write_push         (write_push),
+      .rd_req_valid       (rd_req_valid),
+      .rd_req_ready       (rd_req_ready),
+      .rd_req             (rd_req),
+      .done_valid         (done_valid),
+      .done_line          (done_line),
+      .done_err           (rd_done.err),
+      .beat_valid         (beat_valid),
+      .beat_line          (beat_line),
+      .result_valid       (result_valid),
+      .result_line        (result_line),
+      .result_err         (bevt.err),
+      .result_clears      (result_clears),
+      .release_valid      (release_valid),
+      .release_line       (release_line),
+      .refill_answer_valid(refill_answer_valid),
+      .refill_answer_job  (refill_answer_job),
+      .all_answer_valid   (all_answer_valid),
+      .all_answer_job     (all_answer_job),
+      .all_answer_err     (all_answer_err),
+      .fill_fault_valid   (fill_fault_valid),
+      .fill_fault_ctx     (fill_fault_ctx),
+      .update_fault_valid (update_fault_valid),
+      .update_fault_ctx   (update_fault_ctx),
+      .fault_read_ctx     (fault_read_ctx),
+      .fault_read_fault   (fault_read_fault),
+      .line_valid         (line_valid),
+      .line_fault         (line_fault),
+      .line_table_err     (line_table_err),
+      .idle               (lines_idle)
+  );
+
+  // cached fields, port 0 for the read port and port 1 for updates
+  localparam int unsigned ReadPorts = 2;
+
+  logic store_write;
+  cslot_t store_write_line;
+  mel_ctx_fields_t store_write_fields;
+  cslot_t store_read_line[ReadPorts];
+  mel_ctx_fields_t store_read_fields[ReadPorts];
+
+  assign store_read_line[0] = read_cslot;
+  assign store_read_line[1] = ctxu.cslot;
+
+  mel_ctx_store #(
+      .fields_t (mel_ctx_fields_t),
+      .ReadPorts(ReadPorts)
+  ) u_store (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .write_valid (store_write),
+      .write_line  (store_write_line),
+      .write_fields(store_write_fields),
+      .read_line   (store_read_line),
+      .read_fields (store_read_fields)
+  );
+
+  // update stage, one cycle behind acceptance while the old fields are read
+  logic update_valid;
+  job_index_t update_job;
+  cslot_t update_line;
+  ctxu_t update_request;
+  mel_ctx_fields_t update_old_fields;
+  mel_ctx_fields_t update_new_fields;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active <= 1'b0;
+      update_valid <= 1'b0;
     end else begin
-      active <= 1'b1;
+      update_valid <= write_push;
     end
   end
 
-  // line summaries
-  line_vec_t tag_hit;
-  line_vec_t line_filling;
-  line_vec_t line_free;
-  line_vec_t line_evictable;
-
-  always_comb begin
-    for (int line = 0; line < Entries; line++) begin
-      tag_hit[line] = (line_state[line] != LINE_INVALID) && (line_tag[line] == lookup.ctx);
-      line_filling[line] = (line_state[line] == LINE_FILLING);
-      line_free[line] = (line_state[line] == LINE_INVALID) && (line_pins[line] == '0) &&
-          !line_write[line];
-      line_evictable[line] = (line_state[line] == LINE_VALID) && (line_pins[line] == '0) &&
-          !line_write[line];
+  always_ff @(posedge clk) begin
+    if (write_push) begin
+      update_request <= ctxu;
     end
   end
 
-  // inbound events
-  logic   done_line_valid;
-  cslot_t done_line;
-  logic   beat_line_valid;
-  cslot_t beat_line;
-  logic   bevt_table;
-  job_t   bevt_job;
-  cslot_t bevt_line;
-
-  assign done_line_valid = rd_done_valid && (rd_done.dst == MEL_RD_CTXE);
-  assign done_line = cslot_t'(rd_done.dst_idx);
-  assign beat_line_valid = rd_beat_valid && (rd_beat.dst == MEL_RD_CTXE) && !rd_beat.err;
-  assign beat_line = cslot_t'(rd_beat.dst_idx);
-  assign bevt_table = bevt_valid && (bevt.src == MEL_WR_TABLE) && bevt.last;
-  assign bevt_job = bevt.job;
-  assign bevt_line = write_cslot[job_index_t'(bevt_job)];
-
-  // update acceptance
-  logic   ctxu_fire;
-  logic   ctxu_is_write;
-  logic   ctxu_is_refill;
-  logic   ctxu_is_all;
-  logic   ctxu_is_bad;
-  cslot_t ctxu_line;
-  logic   ctxu_line_done;
-
-  assign ctxu_line = ctxu.cslot;
-  assign ctxu_is_write = (ctxu.op == MEL_CTXU_COMMIT) || (ctxu.op == MEL_CTXU_FAULT) ||
-      (ctxu.op == MEL_CTXU_WRITE);
-  assign ctxu_is_refill = (ctxu.op == MEL_CTXU_REFILL);
-  assign ctxu_is_all = (ctxu.op == MEL_CTXU_REFILL_ALL);
-  assign ctxu_is_bad = !ctxu_is_write && !ctxu_is_refill && !ctxu_is_all;
-  assign ctxu_line_done = done_line_valid && (done_line == ctxu_line);
+  assign update_job = job_index_t'(update_request.job);
+  assign update_line = update_request.cslot;
+  assign update_old_fields = shown(
+      store_read_fields[1], line_fault[update_line], line_table_err[update_line]
+  );
 
   always_comb begin
-    ctxu_ready = 1'b0;
-    if (active && !all_busy) begin
-      if (ctxu_is_write) begin
-        ctxu_ready = (line_state[ctxu_line] != LINE_FILLING) && !line_write[ctxu_line];
-      end else if (ctxu_is_refill) begin
-        ctxu_ready = !line_write[ctxu_line] && !line_refill[ctxu_line] && !ctxu_line_done;
-      end else if (ctxu_is_all) begin
-        ctxu_ready = (line_write == '0) && !done_line_valid;
-      end else begin
-        ctxu_ready = 1'b1;
-      end
-    end
-  end
-
-  assign ctxu_fire  = ctxu_valid && ctxu_ready;
-
-  // an update of a line lost to a failed refill is answered with an error and not written,
-  // because the line holds no table entry to build it from
-  assign write_push = ctxu_fire && ctxu_is_write && (line_state[ctxu_line] == LINE_VALID);
-
-  // new entry value for a write
-  mel_ctx_fields_t ctxu_old_fields;
-  mel_ctx_fields_t ctxu_new_fields;
-
-  assign ctxu_old_fields = with_fault(line_fields[ctxu_line], line_fault[ctxu_line]);
-
-  always_comb begin
-    ctxu_new_fields = ctxu_old_fields;
-    case (ctxu.op)
+    update_new_fields = update_old_fields;
+    case (update_request.op)
       MEL_CTXU_COMMIT: begin
-        ctxu_new_fields.select = ctxu_old_fields.select ^ ctxu.head_mask;
-        ctxu_new_fields.fresh = ctxu_old_fields.fresh & ~ctxu.head_mask;
-        ctxu_new_fields.host_tag = ctxu.host_tag;
-        ctxu_new_fields.commit_count = ctxu_old_fields.commit_count + 32'd1;
+        update_new_fields.select = update_old_fields.select ^ update_request.head_mask;
+        update_new_fields.fresh = update_old_fields.fresh & ~update_request.head_mask;
+        update_new_fields.host_tag = update_request.host_tag;
+        update_new_fields.commit_count = update_old_fields.commit_count + 32'd1;
       end
       MEL_CTXU_FAULT: begin
-        ctxu_new_fields.state = MEL_CTX_FAULTED;
-        ctxu_new_fields.fault_code = ctxu.fault_code;
+        update_new_fields.state = MEL_CTX_FAULTED;
+        update_new_fields.fault_code = update_request.fault_code;
       end
       MEL_CTXU_WRITE: begin
-        ctxu_new_fields = ctxu.fields;
+        update_new_fields = update_request.fields;
       end
       default: begin
       end
     endcase
   end
 
-  // lookup hit, free line or victim
-  logic hit_any;
-  cslot_t hit_line;
-  logic hit_filling;
-  logic [MEL_CSLOT_W:0] free_pick;
-  logic [MEL_CSLOT_W:0] evict_pick;
-  logic victim_found;
-  cslot_t victim_line;
-  logic victim_evicts;
-  logic lookup_fire;
-
-  assign hit_any = |tag_hit;
-  assign hit_line = line_index(tag_hit);
-  assign hit_filling = line_filling[hit_line];
-  assign free_pick = pick_line(line_free, '0);
-  assign evict_pick = pick_line(line_evictable, victim_ptr);
-  assign victim_found = free_pick[MEL_CSLOT_W] || evict_pick[MEL_CSLOT_W];
-  assign victim_evicts = !free_pick[MEL_CSLOT_W];
-  assign victim_line = free_pick[MEL_CSLOT_W] ? free_pick[MEL_CSLOT_W-1:0] :
-      evict_pick[MEL_CSLOT_W-1:0];
-
-  // a lookup waits out an update or a fill landing on its line in the same cycle, to keep
-  // pins, waits and state to one source per cycle
-  assign lookup_ready = active && !ctxu_fire &&
-      (hit_any ? !(done_line_valid && (done_line == hit_line)) : victim_found);
-  assign lookup_fire = lookup_valid && lookup_ready;
-
-  // line state
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int line = 0; line < Entries; line++) begin
-        line_state[line]      <= LINE_INVALID;
-        line_tag[line]        <= '0;
-        line_pins[line]       <= '0;
-        line_waits[line]      <= '0;
-        line_fill_job[line]   <= '0;
-        line_refill_job[line] <= '0;
-      end
-      line_write    <= '0;
-      line_fill_req <= '0;
-      line_refill   <= '0;
-      line_fence    <= '0;
-      victim_ptr    <= '0;
-      all_busy      <= 1'b0;
-      all_err       <= 1'b0;
-      all_job       <= '0;
-    end else begin
-      for (int line = 0; line < Entries; line++) begin
-        automatic cslot_t index = cslot_t'(line);
-        automatic count_t pins = line_pins[line];
-
-        // lookup
-        if (lookup_fire && hit_any && (hit_line == index)) begin
-          if (hit_filling) begin
-            line_waits[line] <= line_waits[line] + 1'b1;
-          end else begin
-            pins = pins + 1'b1;
-          end
-        end
-        if (lookup_fire && !hit_any && (victim_line == index)) begin
-          line_state[line]    <= LINE_FILLING;
-          line_tag[line]      <= lookup.ctx;
-          line_waits[line]    <= count_t'(1);
-          line_fill_req[line] <= 1'b1;
-          line_fill_job[line] <= lookup.job;
-        end
-
-        if (unpin_valid && (unpin_cslot == index)) begin
-          pins = pins - 1'b1;
-        end
-
-        // fill lands
-        if (done_line_valid && (done_line == index)) begin
-          line_waits[line]  <= '0;
-          line_refill[line] <= 1'b0;
-          line_fence[line]  <= 1'b0;
-          if (rd_done.err) begin
-            line_state[line] <= LINE_INVALID;
-          end else begin
-            line_state[line] <= LINE_VALID;
-            pins = pins + line_waits[line];
-          end
-        end
-
-        // updates
-        if (write_push && (ctxu_line == index)) begin
-          line_write[line] <= 1'b1;
-        end
-        if (bevt_table && (bevt_line == index)) begin
-          line_write[line] <= 1'b0;
-        end
-        if (ctxu_fire && ctxu_is_refill && (ctxu_line == index)) begin
-          if (line_state[line] == LINE_VALID) begin
-            line_state[line]    <= LINE_FILLING;
-            line_fill_req[line] <= 1'b1;
-            line_fill_job[line] <= ctxu.job;
-          end
-          if (line_state[line] != LINE_INVALID) begin
-            line_refill[line]     <= 1'b1;
-            line_refill_job[line] <= ctxu.job;
-          end
-        end
-        if (ctxu_fire && ctxu_is_all) begin
-          if (line_state[line] == LINE_VALID && line_pins[line] != '0) begin
-            line_state[line]    <= LINE_FILLING;
-            line_fill_req[line] <= 1'b1;
-            line_fill_job[line] <= ctxu.job;
-            line_fence[line]    <= 1'b1;
-          end else if (line_state[line] == LINE_VALID) begin
-            line_state[line] <= LINE_INVALID;
-          end else if (line_state[line] == LINE_FILLING) begin
-            line_fence[line] <= 1'b1;
-          end
-        end
-
-        // fill request leaves
-        if (fill_take && (fill_line == index)) begin
-          line_fill_req[line] <= 1'b0;
-        end
-
-        line_pins[line] <= pins;
-      end
-
-      if (lookup_fire && !hit_any && victim_evicts) begin
-        victim_ptr <= victim_line + 1'b1;
-      end
-
-      // refill of every line
-      if (ctxu_fire && ctxu_is_all) begin
-        all_busy <= 1'b1;
-        all_err  <= 1'b0;
-        all_job  <= ctxu.job;
-      end else if (all_busy) begin
-        if (done_line_valid && line_fence[done_line] && rd_done.err) begin
-          all_err <= 1'b1;
-        end
-        if (line_fence == '0) begin
-          all_busy <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // cached fields, no reset
   always_ff @(posedge clk) begin
-    if (beat_line_valid) begin
-      line_fields[beat_line] <= from_entry(mel_ctx_entry_t'(rd_beat.data));
-    end
-    if (bevt_table) begin
-      if (bevt.err) begin
-        line_fields[bevt_line].state <= MEL_CTX_FAULTED;
-        line_fields[bevt_line].fault_code <= MEL_ERR_TABLE_WRITE;
-      end else begin
-        line_fields[bevt_line] <= write_fields[job_index_t'(bevt_job)];
-      end
+    if (update_valid) begin
+      write_fields[update_job] <= update_new_fields;
     end
   end
 
-  assign read_fields = with_fault(line_fields[read_cslot], line_fault[read_cslot]);
-  assign read_valid  = (line_state[read_cslot] == LINE_VALID);
-
-  // lookup answers
-  logic [MEL_JOB_W:0] wait_pick;
-  job_t wait_job;
-
-  assign wait_pick = pick_job(wait_valid & wait_ready, wait_ptr);
-  assign wait_job = wait_pick[MEL_JOB_W-1:0];
-  assign lookup_rsp_valid = wait_pick[MEL_JOB_W];
-
-  always_comb begin
-    lookup_rsp       = '0;
-    lookup_rsp.job   = wait_job;
-    lookup_rsp.cslot = wait_cslot[job_index_t'(wait_job)];
-    lookup_rsp.err   = wait_err[job_index_t'(wait_job)];
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wait_valid <= '0;
-      wait_ready <= '0;
-      wait_err   <= '0;
-      wait_ptr   <= '0;
-      for (int job = 0; job < Jobs; job++) begin
-        wait_cslot[job] <= '0;
-      end
-    end else begin
-      for (int job = 0; job < Jobs; job++) begin
-        if (done_line_valid && wait_valid[job] && !wait_ready[job] &&
-            (wait_cslot[job] == done_line)) begin
-          wait_ready[job] <= 1'b1;
-          wait_err[job]   <= rd_done.err;
-        end
-        if (lookup_rsp_valid && (wait_job == job_t'(job))) begin
-          wait_valid[job] <= 1'b0;
-        end
-        if (lookup_fire && (lookup.job == job_t'(job))) begin
-          wait_valid[job] <= 1'b1;
-          wait_ready[job] <= hit_any && !hit_filling;
-          wait_err[job]   <= 1'b0;
-          wait_cslot[job] <= hit_any ? hit_line : victim_line;
-        end
-      end
-      if (lookup_rsp_valid) begin
-        wait_ptr <= (wait_job == job_t'(Jobs - 1)) ? '0 : wait_job + 1'b1;
-      end
-    end
-  end
-
-  // fill requests
-  assign fill_pick = pick_line(line_fill_req, '0);
-  assign fill_line = fill_pick[MEL_CSLOT_W-1:0];
-  assign fill_take = fill_pick[MEL_CSLOT_W] && (!rd_req_valid || rd_req_ready);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_req_valid <= 1'b0;
-      rd_req       <= '0;
-    end else if (fill_take) begin
-      rd_req_valid   <= 1'b1;
-      rd_req         <= '0;
-      rd_req.addr    <= ctrl.ctx_table_base + MEL_ADDR_W'({line_tag[fill_line], 6'b0});
-      rd_req.beats   <= MEL_BEATS_W'(1);
-      rd_req.dst     <= MEL_RD_CTXE;
-      rd_req.dst_idx <= MEL_DSTIDX_W'(fill_line);
-      rd_req.job     <= line_fill_job[fill_line];
-    end else if (rd_req_ready) begin
-      rd_req_valid <= 1'b0;
-    end
-  end
-
-  // table writes
+  // table write requests, issued from a register
   logic issue_push_ready;
   logic issue_valid;
   job_index_t issue_job;
+  logic issue_take;
+  logic [$clog2(Jobs+1)-1:0] unused_issue_count;
+  logic [$clog2(DataSlots+1)-1:0] data_credit;
+  logic wr_req_fire;
+  logic wr_data_fire;
   logic data_push_ready;
   job_index_t data_job;
-  logic wr_req_fire;
-  logic [$clog2(Jobs+1)-1:0] unused_issue_count;
-  logic [1:0] unused_data_count;
+  logic [$clog2(DataSlots+1)-1:0] unused_data_count;
 
   mel_fifo #(
-      .T(job_index_t),
+      .T    (job_index_t),
       .DEPTH(Jobs)
   ) u_issue_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push_valid(write_push),
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(update_valid),
       .push_ready(issue_push_ready),
-      .push_data(job_index_t'(ctxu.job)),
-      .pop_valid(issue_valid),
-      .pop_ready(wr_req_fire),
-      .pop_data(issue_job),
-      .count(unused_issue_count)
+      .push_data (update_job),
+      .pop_valid (issue_valid),
+      .pop_ready (issue_take),
+      .pop_data  (issue_job),
+      .count     (unused_issue_count)
   );
 
-  assign wr_req_valid = issue_valid && data_push_ready;
+  // a request takes its data slot when it enters the register, so the data always has room
+  assign issue_take   = issue_valid && (data_credit != '0) && (!wr_req_valid || wr_req_ready);
   assign wr_req_fire  = wr_req_valid && wr_req_ready;
+  assign wr_data_fire = wr_data_valid && wr_data_ready;
 
-  always_comb begin
-    wr_req       = '0;
-    wr_req.addr  = ctrl.ctx_table_base + MEL_ADDR_W'({line_tag[write_cslot[issue_job]], 6'b0});
-    wr_req.beats = MEL_BEATS_W'(1);
-    wr_req.job   = job_t'(issue_job);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_req_valid <= 1'b0;
+      wr_req       <= '0;
+      data_credit  <= ($clog2(DataSlots + 1))'(DataSlots);
+    end else begin
+      if (issue_take) begin
+        wr_req_valid <= 1'b1;
+        wr_req       <= '0;
+        wr_req.addr  <= ctrl.ctx_table_base + MEL_ADDR_W'({write_ctx[issue_job], 6'b0});
+        wr_req.beats <= MEL_BEATS_W'(1);
+        wr_req.job   <= job_t'(issue_job);
+      end else if (wr_req_ready) begin
+        wr_req_valid <= 1'b0;
+      end
+      if (issue_take && !wr_data_fire) begin
+        data_credit <= data_credit - 1'b1;
+      end else if (wr_data_fire && !issue_take) begin
+        data_credit <= data_credit + 1'b1;
+      end
+    end
   end
 
   mel_fifo #(
-      .T(job_index_t),
-      .DEPTH(2)
+      .T    (job_index_t),
+      .DEPTH(DataSlots)
   ) u_data_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
+      .clk       (clk),
+      .rst_n     (rst_n),
       .push_valid(wr_req_fire),
       .push_ready(data_push_ready),
-      .push_data(issue_job),
-      .pop_valid(wr_data_valid),
-      .pop_ready(wr_data_ready),
-      .pop_data(data_job),
-      .count(unused_data_count)
+      .push_data (job_index_t'(wr_req.job)),
+      .pop_valid (wr_data_valid),
+      .pop_ready (wr_data_ready),
+      .pop_data  (data_job),
+      .count     (unused_data_count)
   );
 
-  assign wr_data.data = to_entry(write_fields[data_job]);
-  assign wr_data.strb = '1;
+  always_comb begin
+    wr_data      = '0;
+    wr_data.data = to_entry(write_fields[data_job]);
+    wr_data.strb = '1;
+  end
+
+  // write results, shown at once through the line flags
+  assign result_valid  = bevt_table;
+  assign result_line   = write_line[bevt_job];
+  assign result_clears = !bevt.err && write_clears[bevt_job];
+
+  // Accepted fields enter the store one result at a time and never in a cycle that lands a
+  // fill beat. Until then the read port takes them from write_fields.
+  logic [MEL_JOB_W:0] commit_pick;
+  job_index_t commit_job;
+  logic commit_go;
+  logic commit_write;
+
+  assign commit_pick = pick_job(commit_pending & (beat_valid ? ~commit_ok : '1), '0);
+  assign commit_job = job_index_t'(commit_pick[MEL_JOB_W-1:0]);
+  assign commit_go = commit_pick[MEL_JOB_W];
+  assign commit_write = commit_go && commit_ok[commit_job];
+  assign release_valid = commit_go;
+  assign release_line = write_line[commit_job];
+
+  assign store_write = beat_valid || commit_write;
+  assign store_write_line = beat_valid ? beat_line : write_line[commit_job];
+  assign store_write_fields = beat_valid ? from_entry(
+      mel_ctx_entry_t'(rd_beat.data)
+  ) : write_fields[commit_job];
 
   // pending writes and update answers
   logic [MEL_JOB_W:0] answer_pick;
@@ -607,11 +441,14 @@ module mel_ctx
     if (!rst_n) begin
       write_valid    <= '0;
       write_clears   <= '0;
+      commit_pending <= '0;
+      commit_ok      <= '0;
       answer_pending <= '0;
       answer_err     <= '0;
       answer_ptr     <= '0;
       for (int job = 0; job < Jobs; job++) begin
-        write_cslot[job] <= '0;
+        write_line[job] <= '0;
+        write_ctx[job]  <= '0;
       end
     end else begin
       for (int job = 0; job < Jobs; job++) begin
@@ -625,29 +462,37 @@ module mel_ctx
           write_valid[job] <= 1'b1;
           write_clears[job] <= (ctxu.op == MEL_CTXU_WRITE) &&
               ((ctxu.fields.state == MEL_CTX_ACTIVE) || (ctxu.fields.state == MEL_CTX_INVALID));
-          write_cslot[job] <= ctxu_line;
+          write_line[job] <= ctxu.cslot;
+          write_ctx[job] <= ctxu_tag;
         end
-        if (bevt_table && (bevt_job == index)) begin
+        if (bevt_table && (bevt_job == job_index_t'(job))) begin
+          commit_pending[job] <= 1'b1;
+          commit_ok[job]      <= !bevt.err;
+        end
+        if (commit_go && (commit_job == job_index_t'(job))) begin
           write_valid[job]    <= 1'b0;
+          commit_pending[job] <= 1'b0;
           answer_pending[job] <= 1'b1;
-          answer_err[job]     <= bevt.err;
+          answer_err[job]     <= !commit_ok[job];
         end
 
         // refill answers
-        if (done_line_valid && line_refill[done_line] && (line_refill_job[done_line] == index)) begin
+        if (refill_answer_valid && (refill_answer_job == index)) begin
           answer_pending[job] <= 1'b1;
           answer_err[job]     <= rd_done.err;
         end
-        if (all_busy && (line_fence == '0) && (all_job == index)) begin
+        if (all_answer_valid && (all_answer_job == index)) begin
           answer_pending[job] <= 1'b1;
-          answer_err[job]     <= all_err;
+          answer_err[job]     <= all_answer_err;
+        end
+        if (ctxu_fire && (ctxu.job == index) && ctxu_line_invalid &&
+            (ctxu.op inside {MEL_CTXU_COMMIT, MEL_CTXU_FAULT, MEL_CTXU_WRITE, MEL_CTXU_REFILL})) begin
+          answer_pending[job] <= 1'b1;
+          answer_err[job]     <= (ctxu.op != MEL_CTXU_REFILL);
         end
         if (ctxu_fire && (ctxu.job == index) &&
-            (line_state[ctxu_line] == LINE_INVALID) && (ctxu_is_refill || ctxu_is_write)) begin
-          answer_pending[job] <= 1'b1;
-          answer_err[job]     <= ctxu_is_write;
-        end
-        if (ctxu_fire && (ctxu.job == index) && ctxu_is_bad) begin
+            !(ctxu.op inside {MEL_CTXU_COMMIT, MEL_CTXU_FAULT, MEL_CTXU_WRITE, MEL_CTXU_REFILL,
+                             MEL_CTXU_REFILL_ALL})) begin
           answer_pending[job] <= 1'b1;
           answer_err[job]     <= 1'b1;
         end
@@ -658,84 +503,67 @@ module mel_ctx
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (write_push) begin
-      write_fields[job_index_t'(ctxu.job)] <= ctxu_new_fields;
-    end
-  end
-
   // context fault bits
   localparam int unsigned FaultSets = 3;
 
   logic [FaultSets-1:0] fault_set_valid;
-  logic [MEL_CTX_W-1:0] fault_set_ctx[FaultSets];
+  ctx_t fault_set_ctx[FaultSets];
   logic fault_clear_valid;
-  logic fault_accept;
-  logic [MEL_CTX_W-1:0] fault_accept_ctx;
-  logic [MEL_CTX_W-1:0] fill_ctx;
-  logic fill_fault;
-  line_vec_t fault_accept_match;
 
-  assign fault_accept = ctxu_fire && (ctxu.op == MEL_CTXU_FAULT);
-  assign fault_accept_ctx = line_tag[ctxu_line];
-  assign fill_ctx = line_tag[done_line];
-
-  assign fault_set_valid[0] = done_line_valid && rd_done.err;
-  assign fault_set_ctx[0] = fill_ctx;
-  assign fault_set_valid[1] = fault_accept;
-  assign fault_set_ctx[1] = fault_accept_ctx;
+  assign fault_set_valid[0] = fill_fault_valid;
+  assign fault_set_ctx[0]   = fill_fault_ctx;
+  assign fault_set_valid[1] = update_fault_valid;
+  assign fault_set_ctx[1]   = update_fault_ctx;
   assign fault_set_valid[2] = bevt_table && bevt.err;
-  assign fault_set_ctx[2] = line_tag[bevt_line];
-  assign fault_clear_valid = bevt_table && !bevt.err && write_clears[job_index_t'(bevt_job)];
+  assign fault_set_ctx[2]   = write_ctx[bevt_job];
+  assign fault_clear_valid  = bevt_table && result_clears;
 
   mel_ctx_fault #(
-      .CFG(CFG),
+      .CFG     (CFG),
       .SetPorts(FaultSets)
   ) u_fault (
-      .clk(clk),
-      .rst_n(rst_n),
-      .set_valid(fault_set_valid),
-      .set_ctx(fault_set_ctx),
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .set_valid  (fault_set_valid),
+      .set_ctx    (fault_set_ctx),
       .clear_valid(fault_clear_valid),
-      .clear_ctx(line_tag[bevt_line]),
-      .read_ctx(fill_ctx),
-      .read_fault(fill_fault)
+      .clear_ctx  (write_ctx[bevt_job]),
+      .read_ctx   (fault_read_ctx),
+      .read_fault (fault_read_fault)
   );
 
-  // a FAULT update can arrive through a line lost to a failed refill after the context was
-  // cached again in another line, so all lines of that context take the bit
-  always_comb begin
-    for (int line = 0; line < Entries; line++) begin
-      fault_accept_match[line] = fault_accept && (line_tag[line] == fault_accept_ctx);
+  // read port, one cycle behind its line number
+  cslot_t read_line_q;
+  job_vec_t read_commit_match;
+  logic read_commit_hit;
+  job_index_t read_commit_job;
+  mel_ctx_fields_t read_stored;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_line_q <= '0;
+    end else begin
+      read_line_q <= read_cslot;
     end
   end
 
-  // line copies, loaded when a fill lands
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      line_fault <= '0;
-    end else begin
-      for (int line = 0; line < Entries; line++) begin
-        automatic cslot_t index = cslot_t'(line);
-
-        if (done_line_valid && (done_line == index)) begin
-          line_fault[line] <= fill_fault;
-        end
-        if (bevt_table && (bevt_line == index)) begin
-          if (bevt.err) begin
-            line_fault[line] <= 1'b1;
-          end else if (fault_clear_valid) begin
-            line_fault[line] <= 1'b0;
-          end
-        end
-        if (fault_accept_match[line]) begin
-          line_fault[line] <= 1'b1;
-        end
+  always_comb begin
+    read_commit_job = '0;
+    for (int job = 0; job < Jobs; job++) begin
+      read_commit_match[job] = commit_pending[job] && commit_ok[job] &&
+          (write_line[job] == read_line_q);
+      if (read_commit_match[job]) begin
+        read_commit_job = job_index_t'(job);
       end
     end
   end
 
-  assign idle = (line_filling == '0) && (line_write == '0) && !rd_req_valid;
+  assign read_commit_hit = |read_commit_match;
+  assign read_stored = read_commit_hit ? write_fields[read_commit_job] : store_read_fields[0];
+  assign read_fields = shown(read_stored, line_fault[read_line_q], line_table_err[read_line_q]);
+  assign read_valid = line_valid[read_line_q];
+
+  assign idle = lines_idle && (write_valid == '0);
 
   logic unused_inputs;
   assign unused_inputs = ^{
@@ -747,20 +575,15 @@ module mel_ctx
     rd_done.job,
     rd_done.resp,
     bevt.cq,
-    bevt.resp
+    bevt.resp,
+    unused_issue_count,
+    unused_data_count
   };
 
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */  // rst_n also gates the assertions, which is no logic
 
   // handshakes
-  a_rd_req_held :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_req_valid && !rd_req_ready |=>
-      rd_req_valid && $stable(
-      rd_req
-  ))
-  else $error("mel_ctx: fill request dropped or changed while stalled");
-
   a_wr_req_held :
   assert property (@(posedge clk) disable iff (!rst_n) wr_req_valid && !wr_req_ready |=>
       wr_req_valid && $stable(
@@ -775,105 +598,38 @@ module mel_ctx
   ))
   else $error("mel_ctx: table write data dropped or changed while stalled");
 
-  a_lookup_held :
-  assert property (@(posedge clk) disable iff (!rst_n) lookup_valid && !lookup_ready |=>
-      lookup_valid && $stable(
-      lookup
-  ))
-  else $error("mel_ctx: lookup dropped or changed while stalled");
-
-  a_ctxu_held :
-  assert property (@(posedge clk) disable iff (!rst_n) ctxu_valid && !ctxu_ready |=>
-      ctxu_valid && $stable(
-      ctxu
-  ))
-  else $error("mel_ctx: update dropped or changed while stalled");
-
-  a_no_ready_in_reset :
-  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !lookup_ready && !ctxu_ready)
-  else $error("mel_ctx: port ready during reset");
-
   // one request per job
-  a_lookup_job_range :
-  assert property (@(posedge clk) disable iff (!rst_n) lookup_valid |-> int'(lookup.job) < int'(Jobs))
-  else $error("mel_ctx: lookup job %0d out of range", lookup.job);
-
-  a_lookup_once :
-  assert property (@(posedge clk) disable iff (!rst_n) lookup_fire |-> !wait_valid[job_index_t'(lookup.job)])
-  else $error("mel_ctx: second lookup from job %0d", lookup.job);
-
   a_ctxu_job_range :
   assert property (@(posedge clk) disable iff (!rst_n) ctxu_valid |-> int'(ctxu.job) < int'(Jobs))
   else $error("mel_ctx: update job %0d out of range", ctxu.job);
 
   a_ctxu_once :
   assert property (@(posedge clk) disable iff (!rst_n) ctxu_fire |->
-      !write_valid[job_index_t'(ctxu.job)] && !answer_pending[job_index_t'(ctxu.job)] && !(all_busy && all_job == ctxu.job))
+      !write_valid[job_index_t'(ctxu.job)] && !answer_pending[job_index_t'(ctxu.job)])
   else $error("mel_ctx: second update from job %0d", ctxu.job);
 
-  a_unpin_pinned :
-  assert property (@(posedge clk) disable iff (!rst_n) unpin_valid |-> line_pins[unpin_cslot] != '0)
-  else $error("mel_ctx: unpin of unpinned line %0d", unpin_cslot);
-
-  // events land where expected
-  a_fill_lands_on_filling :
-  assert property (@(posedge clk) disable iff (!rst_n) done_line_valid |->
-      line_filling[done_line] && !line_fill_req[done_line])
-  else $error("mel_ctx: fill done for line %0d that is not reading", done_line);
-
-  a_beat_lands_on_filling :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_line_valid |-> line_filling[beat_line])
-  else $error("mel_ctx: fill beat for line %0d that is not reading", beat_line);
-
+  // table writes
   a_bevt_matches_write :
   assert property (@(posedge clk) disable iff (!rst_n) bevt_valid && bevt.src == MEL_WR_TABLE |->
-      bevt.last && int'(bevt.job) < int'(Jobs) && write_valid[job_index_t'(bevt.job)] && line_write[bevt_line])
+      bevt.last && int'(bevt.job) < int'(Jobs) && write_valid[bevt_job] && !commit_pending[bevt_job])
   else $error("mel_ctx: table write response for job %0d with no write", bevt.job);
 
   a_issue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) write_push |-> issue_push_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) update_valid |-> issue_push_ready)
   else $error("mel_ctx: write issue queue overflow");
 
-  // victims
-  a_victim_free :
-  assert property (@(posedge clk) disable iff (!rst_n) lookup_fire && !hit_any |->
-      line_pins[victim_line] == '0 && line_waits[victim_line] == '0 && !line_write[victim_line] &&
-      line_state[victim_line] != LINE_FILLING && !line_refill[victim_line] &&
-      !line_fence[victim_line])
-  else $error("mel_ctx: line %0d evicted while in use", victim_line);
+  a_data_room :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_req_fire |-> data_push_ready)
+  else $error("mel_ctx: table write data queue overflow");
 
-  // line invariants
-  logic duplicate_tag;
-  logic line_conflict;
+  a_data_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(data_credit) + 32'(wr_req_valid) + 32'(unused_data_count) == DataSlots)
+  else $error("mel_ctx: table write data slots miscounted");
 
-  always_comb begin
-    duplicate_tag = 1'b0;
-    line_conflict = 1'b0;
-    for (int first = 0; first < Entries; first++) begin
-      if (line_write[first] && line_state[first] != LINE_VALID) begin
-        line_conflict = 1'b1;
-      end
-      if (line_state[first] != LINE_FILLING &&
-          (line_waits[first] != '0 || line_fill_req[first] || line_refill[first] ||
-           line_fence[first])) begin
-        line_conflict = 1'b1;
-      end
-      for (int second = first + 1; second < Entries; second++) begin
-        if (line_state[first] != LINE_INVALID && line_state[second] != LINE_INVALID &&
-            line_tag[first] == line_tag[second]) begin
-          duplicate_tag = 1'b1;
-        end
-      end
-    end
-  end
-
-  a_unique_tags :
-  assert property (@(posedge clk) disable iff (!rst_n) !duplicate_tag)
-  else $error("mel_ctx: one context cached in two lines");
-
-  a_line_consistent :
-  assert property (@(posedge clk) disable iff (!rst_n) !line_conflict)
-  else $error("mel_ctx: line holds a write during a fill or a stale fill flag");
+  a_one_commit_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(read_commit_match))
+  else $error("mel_ctx: two pending results for line %0d", read_line_q);
 
   // fault bits
   localparam int unsigned FaultIndexW = (CFG.num_ctx > 1) ? $clog2(CFG.num_ctx) : 1;
@@ -883,8 +639,8 @@ module mel_ctx
   always_comb begin
     fault_copy_stale = 1'b0;
     for (int line = 0; line < Entries; line++) begin
-      if (line_state[line] == LINE_VALID && 32'(line_tag[line]) < CFG.num_ctx &&
-          line_fault[line] != u_fault.fault_bits[FaultIndexW'(line_tag[line])]) begin
+      if (line_valid[line] && 32'(u_lines.line_tag[line]) < CFG.num_ctx &&
+          line_fault[line] != u_fault.fault_bits[FaultIndexW'(u_lines.line_tag[line])]) begin
         fault_copy_stale = 1'b1;
       end
     end
@@ -896,41 +652,13 @@ module mel_ctx
 
   a_fault_shown :
   assert property (@(posedge clk) disable iff (!rst_n)
-      read_valid && line_fault[read_cslot] |-> read_fields.state == MEL_CTX_FAULTED)
-  else $error("mel_ctx: faulted context %0d shown as not faulted", line_tag[read_cslot]);
-
-  // back-to-back lookups
-  logic last_alloc;
-  cslot_t last_alloc_line;
-  logic [MEL_CTX_W-1:0] last_alloc_ctx;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      last_alloc <= 1'b0;
-    end else begin
-      last_alloc <= lookup_fire && !hit_any;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    last_alloc_line <= victim_line;
-    last_alloc_ctx  <= lookup.ctx;
-  end
-
-  a_one_line_per_context :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      lookup_fire && last_alloc && lookup.ctx == last_alloc_ctx |-> hit_any && hit_line == last_alloc_line)
-  else $error("mel_ctx: context %0d given a second line", lookup.ctx);
-
-  a_victim_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      lookup_fire && !hit_any && last_alloc |-> victim_line != last_alloc_line)
-  else $error("mel_ctx: line %0d allocated twice", victim_line);
+      read_valid && line_fault[read_line_q] |-> read_fields.state == MEL_CTX_FAULTED)
+  else $error("mel_ctx: faulted line %0d shown as not faulted", read_line_q);
 
   a_answer_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(bevt_table && answer_pending[job_index_t'(bevt_job)] && !(ctxu_rsp_valid && answer_job == bevt_job)))
-  else $error("mel_ctx: second answer for job %0d", bevt_job);
+      !(commit_go && answer_pending[commit_job] && !(ctxu_rsp_valid && answer_job == job_t'(commit_job))))
+  else $error("mel_ctx: second answer for job %0d", commit_job);
 
   /* verilator lint_on SYNCASYNCNET */
 `endif

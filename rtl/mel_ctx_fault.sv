@@ -41,23 +41,18 @@ module mel_ctx_fault
     end
   end
 
-  // value after this cycle's events
-  logic read_set;
-  logic read_clear;
-  logic read_stored;
+  // registered read, the bit as of the end of the request cycle
+  logic [MEL_CTX_W-1:0] read_ctx_q;
 
-  always_comb begin
-    read_set = 1'b0;
-    for (int port = 0; port < SetPorts; port++) begin
-      if (set_valid[port] && set_ctx[port] == read_ctx) begin
-        read_set = 1'b1;
-      end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_ctx_q <= '0;
+    end else begin
+      read_ctx_q <= read_ctx;
     end
   end
 
-  assign read_clear  = clear_valid && (clear_ctx == read_ctx);
-  assign read_stored = in_range(read_ctx) && fault_bits[index_t'(read_ctx)];
-  assign read_fault  = read_set || (read_stored && !read_clear);
+  assign read_fault = in_range(read_ctx_q) && fault_bits[index_t'(read_ctx_q)];
 
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */  // rst_n also gates the assertions, which is no logic

@@ -23,6 +23,8 @@ rtl/mel_csr_fetch.sv
 rtl/mel_csr.sv
 rtl/mel_prof.sv
 rtl/mel_ctx_fault.sv
+rtl/mel_ctx_store.sv
+rtl/mel_ctx_lines.sv
 rtl/mel_ctx.sv
 rtl/mel_sched_rr.sv
 rtl/mel_sched_admit.sv

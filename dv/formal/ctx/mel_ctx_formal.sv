@@ -132,9 +132,10 @@ module mel_ctx_formal
   logic rsp_line_ok;
   logic [MEL_CTX_W-1:0] rsp_line_tag;
   logic prev_read_valid;
-  logic [MEL_CSLOT_W-1:0] prev_read_cslot;
+  logic [MEL_CSLOT_W-1:0] shown_line;
+  logic [MEL_CSLOT_W-1:0] prev_shown_line;
   logic [31:0] prev_select;
-  logic prev_okay_write;
+  logic okay_open;
 
   mel_ctx_track #(
       .JOBS(JOBS)
@@ -191,9 +192,10 @@ module mel_ctx_formal
       .rsp_line_ok(rsp_line_ok),
       .rsp_line_tag(rsp_line_tag),
       .prev_read_valid(prev_read_valid),
-      .prev_read_cslot(prev_read_cslot),
+      .shown_line(shown_line),
+      .prev_shown_line(prev_shown_line),
       .prev_select(prev_select),
-      .prev_okay_write(prev_okay_write)
+      .okay_open(okay_open)
   );
 
   // reset in the first cycle
@@ -305,8 +307,8 @@ module mel_ctx_formal
 
   a_select_on_okay :
   assert property (@(posedge clk) !rst_n || !read_valid || !prev_read_valid ||
-                   read_cslot != prev_read_cslot || read_fields.select == prev_select ||
-                   prev_okay_write);
+                   shown_line != prev_shown_line || read_fields.select == prev_select ||
+                   okay_open);
 
   // reachability
   c_select_flips :
@@ -315,5 +317,9 @@ module mel_ctx_formal
 
   c_second_pin :
   cover property (@(posedge clk) rst_n && line_pins[read_cslot] == 4'd2);
+
+  c_select_on_read :
+  cover property (@(posedge clk) rst_n && read_valid && prev_read_valid && okay_open &&
+                  read_fields.select != prev_select);
 
 endmodule

@@ -61,9 +61,10 @@ module mel_ctx_sva
   logic rsp_line_ok;
   logic [MEL_CTX_W-1:0] rsp_line_tag;
   logic prev_read_valid;
-  logic [MEL_CSLOT_W-1:0] prev_read_cslot;
+  logic [MEL_CSLOT_W-1:0] shown_line;
+  logic [MEL_CSLOT_W-1:0] prev_shown_line;
   logic [31:0] prev_select;
-  logic prev_okay_write;
+  logic okay_open;
 
   mel_ctx_track #(
       .JOBS(JOBS)
@@ -120,9 +121,10 @@ module mel_ctx_sva
       .rsp_line_ok(rsp_line_ok),
       .rsp_line_tag(rsp_line_tag),
       .prev_read_valid(prev_read_valid),
-      .prev_read_cslot(prev_read_cslot),
+      .shown_line(shown_line),
+      .prev_shown_line(prev_shown_line),
       .prev_select(prev_select),
-      .prev_okay_write(prev_okay_write)
+      .okay_open(okay_open)
   );
 
   logic [JobIndexW-1:0] rsp_job;
@@ -175,8 +177,8 @@ module mel_ctx_sva
   // cached select
   a_select_on_okay :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   read_valid && prev_read_valid && read_cslot == prev_read_cslot &&
-                   read_fields.select != prev_select |-> prev_okay_write)
+                   read_valid && prev_read_valid && shown_line == prev_shown_line &&
+                   read_fields.select != prev_select |-> okay_open)
   else $error("mel_ctx_sva: select of line %0d changed without an OKAY table write", read_cslot);
 
   /* verilator lint_on SYNCASYNCNET */

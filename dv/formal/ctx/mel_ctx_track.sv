@@ -62,9 +62,10 @@ module mel_ctx_track
     output logic rsp_line_ok,
     output logic [MEL_CTX_W-1:0] rsp_line_tag,
     output logic prev_read_valid,
-    output logic [MEL_CSLOT_W-1:0] prev_read_cslot,
+    output logic [MEL_CSLOT_W-1:0] shown_line,
+    output logic [MEL_CSLOT_W-1:0] prev_shown_line,
     output logic [31:0] prev_select,
-    output logic prev_okay_write
+    output logic okay_open
 );
 
   localparam int unsigned Lines = MEL_CACHE_ENTRIES;
@@ -229,30 +230,45 @@ module mel_ctx_track
     rsp_line_tag = line_tag[lookup_rsp.cslot];
   end
 
-  // the watched line of the read port, one cycle back
-  logic okay_write_now;
+  // The read port shows a line one cycle after it is named. Its select may change once an OKAY
+  // table write of the line is back, up to the cycle that answers the update.
+  logic [Lines-1:0] okay_lines;
+  logic [MEL_JOB_W-1:0] okay_job[Lines];
 
-  always_comb begin
-    okay_write_now = 1'b0;
-    for (int job = 0; job < JOBS; job++) begin
-      if (bevt_table && !bevt.err && int'(bevt.job) == job && write_out[job] &&
-          line_holds[read_cslot] && write_tag[job] == line_tag[read_cslot]) begin
-        okay_write_now = 1'b1;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      okay_lines <= '0;
+      for (int line = 0; line < Lines; line++) begin
+        okay_job[line] <= '0;
+      end
+    end else begin
+      for (int line = 0; line < Lines; line++) begin
+        if (okay_lines[line] && ctxu_rsp_valid && ctxu_rsp.job == okay_job[line]) begin
+          okay_lines[line] <= 1'b0;
+        end
+      end
+      for (int job = 0; job < JOBS; job++) begin
+        if (bevt_table && !bevt.err && int'(bevt.job) == job && write_out[job]) begin
+          okay_lines[write_line[job]] <= 1'b1;
+          okay_job[write_line[job]]   <= MEL_JOB_W'(job);
+        end
       end
     end
   end
 
+  assign okay_open = okay_lines[shown_line];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      shown_line <= '0;
+      prev_shown_line <= '0;
       prev_read_valid <= 1'b0;
-      prev_read_cslot <= '0;
       prev_select <= '0;
-      prev_okay_write <= 1'b0;
     end else begin
+      shown_line <= read_cslot;
+      prev_shown_line <= shown_line;
       prev_read_valid <= read_valid;
-      prev_read_cslot <= read_cslot;
       prev_select <= read_fields.select;
-      prev_okay_write <= okay_write_now;
     end
   end
 

@@ -58,6 +58,7 @@ module tb_ctx;
   logic lookup_rsp_valid;
   mel_ctx_lookup_rsp_t lookup_rsp;
   logic [MEL_CSLOT_W-1:0] read_cslot;
+  logic [MEL_CSLOT_W-1:0] read_cslot_prev;
   mel_ctx_fields_t read_fields;
   logic read_valid;
   logic ctxu_valid;
@@ -438,7 +439,8 @@ module tb_ctx;
       unpin_cslot = MEL_CSLOT_W'((job < 0) ? -job - 1 : job_line[job]);
     end
 
-    // check port, on some pinned job
+    // check port, on some pinned job; the fields come a cycle after the line number
+    read_cslot_prev = read_cslot;
     begin
       int job;
       job = (check_job >= 0) ? check_job : $urandom_range(Jobs - 1);
@@ -534,7 +536,7 @@ module tb_ctx;
   function automatic void check_outputs();
     int line;
     mel_ctx_fields_t expected;
-    line = int'(read_cslot);
+    line = int'(read_cslot_prev);
     for (int job = 0; job < Jobs; job++) begin
       if ((job_state[job] == JOB_PINNED || job_state[job] == JOB_UPDATE) && job_line[job] == line &&
           !line_reading[line]) begin
@@ -942,6 +944,7 @@ module tb_ctx;
     unpin_cslot = '0;
     unpin_held = 1'b0;
     read_cslot = '0;
+    read_cslot_prev = '0;
     rd_req_ready = 1'b0;
     rd_beat_valid = 1'b0;
     rd_beat = '0;
@@ -1027,7 +1030,7 @@ module tb_ctx;
       fail("not idle after drain");
     end
     for (int line = 0; line < Lines; line++) begin
-      if (dut.line_pins[line] != 0 || dut.line_waits[line] != 0) begin
+      if (dut.u_lines.line_pins[line] != 0 || dut.u_lines.line_waits[line] != 0) begin
         fail($sformatf("line %0d left with pins after drain", line));
       end
     end
@@ -1197,6 +1200,7 @@ module tb_ctx;
 
   task automatic expect_state(input int job, input mel_ctx_state_e state, input string text);
     check_job = job;
+    step();
     step();
     if (!read_valid || read_fields.state != state) begin
       fail($sformatf(
@@ -1398,32 +1402,32 @@ module tb_ctx;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (lookup_valid && prev_fire_miss && !dut.hit_any) begin
+      if (lookup_valid && prev_fire_miss && !dut.u_lines.hit_any) begin
         if (int'(lookup.ctx) == prev_ctx) begin
           cov_same_b2b++;
         end else begin
           cov_two_b2b++;
         end
       end
-      if (lookup_valid && prev_fire_miss && dut.hit_any && int'(lookup.ctx) == prev_ctx) begin
+      if (lookup_valid && prev_fire_miss && dut.u_lines.hit_any && int'(lookup.ctx) == prev_ctx) begin
         cov_same_b2b++;
       end
-      if (lookup_valid && dut.ctxu_fire && dut.line_tag[dut.ctxu_line] == lookup.ctx) begin
+      if (lookup_valid && dut.u_lines.ctxu_fire && dut.u_lines.line_tag[dut.u_lines.ctxu_line] == lookup.ctx) begin
         cov_update_same++;
       end
-      if (lookup_valid && dut.hit_any && dut.done_line_valid && dut.done_line == dut.hit_line) begin
+      if (lookup_valid && dut.u_lines.hit_any && dut.u_lines.done_valid && dut.u_lines.done_line == dut.u_lines.hit_line) begin
         cov_fill_same++;
       end
-      if (lookup_valid && dut.hit_any && prev_done && prev_done_line == int'(dut.hit_line)) begin
+      if (lookup_valid && dut.u_lines.hit_any && prev_done && prev_done_line == int'(dut.u_lines.hit_line)) begin
         cov_fill_prev++;
       end
-      if (lookup_valid && !dut.hit_any && !dut.victim_found) begin
+      if (lookup_valid && !dut.u_lines.hit_any && !dut.u_lines.victim_found) begin
         cov_no_victim++;
       end
-      prev_fire_miss = dut.lookup_fire && !dut.hit_any;
+      prev_fire_miss = dut.u_lines.lookup_fire && !dut.u_lines.hit_any;
       prev_ctx = int'(lookup.ctx);
-      prev_done = dut.done_line_valid;
-      prev_done_line = int'(dut.done_line);
+      prev_done = dut.u_lines.done_valid;
+      prev_done_line = int'(dut.u_lines.done_line);
     end else begin
       prev_fire_miss = 1'b0;
       prev_done = 1'b0;
@@ -1498,12 +1502,14 @@ module tb_ctx;
     for (int line = 0; line < Lines; line++) begin
       free_lines += (line_pins[line] == 0);
     end
-    if (free_lines != 1 || $countones(dut.line_free | dut.line_evictable) != 1) begin
+    if (free_lines != 1 || $countones(
+            dut.u_lines.line_free | dut.u_lines.line_evictable
+        ) != 1) begin
       fail($sformatf(
            "setup: %0d unpinned lines (dut %0d), expected 1",
            free_lines,
            $countones(
-               dut.line_free | dut.line_evictable
+               dut.u_lines.line_free | dut.u_lines.line_evictable
            )
            ));
     end
