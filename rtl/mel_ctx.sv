@@ -152,7 +152,10 @@ module mel_ctx
   job_vec_t write_clears;
   cslot_t write_line[Jobs];
   ctx_t write_ctx[Jobs];
-  mel_ctx_fields_t write_fields[Jobs];
+
+  // New entries stay in flops, not a RAM, because the table write data, the store copy and the
+  // read port each take one in the same cycle.
+  mel_ctx_fields_t [Jobs-1:0] write_fields;
   job_vec_t commit_pending;
   job_vec_t commit_ok;
   job_vec_t answer_pending;
