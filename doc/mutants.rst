@@ -25,7 +25,7 @@ named test fails when that line is wrong. None of them is a change to the design
      - wr_random_1
    * - M02
      - mel_ctx
-     - rtl/mel_ctx.sv:512
+     - rtl/mel_ctx_lines.sv:475
      - control
      - ``wait_ptr <= (wait_job == job_t'(Jobs - 1)) ? '0 : wait_job + 1'b1;``
      - ``wait_ptr <= (wait_job == job_t'(Jobs + 1)) ? '0 : wait_job + 1'b1;``
@@ -39,10 +39,10 @@ named test fails when that line is wrong. None of them is a change to the design
      - csr_traffic_1
    * - M04
      - mel_ctx
-     - rtl/mel_ctx.sv:218
+     - rtl/mel_ctx_lines.sv:171
      - control
-     - ``tag_hit[line] = (line_state[line] != LINE_INVALID) && (line_tag[line] == lookup.ctx);``
-     - ``tag_hit[line] = (line_state[line] != LINE_INVALID) || (line_tag[line] == lookup.ctx);``
+     - ``tag_hit[line] = (line_state[line] != LINE_INVALID) && (line_tag[line] == held.ctx);``
+     - ``tag_hit[line] = (line_state[line] != LINE_INVALID) || (line_tag[line] == held.ctx);``
      - ctx_directed
    * - M05
      - mel_sched

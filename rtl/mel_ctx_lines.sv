@@ -156,6 +156,10 @@ module mel_ctx_lines
     end
   end
 
+  // a lookup waits in a register, so the tag compares start from a flop
+  logic      held_valid;
+  lookup_t   held;
+
   // line summaries
   line_vec_t tag_hit;
   line_vec_t line_filling;
@@ -164,7 +168,7 @@ module mel_ctx_lines
 
   always_comb begin
     for (int line = 0; line < Entries; line++) begin
-      tag_hit[line] = (line_state[line] != LINE_INVALID) && (line_tag[line] == lookup.ctx);
+      tag_hit[line] = (line_state[line] != LINE_INVALID) && (line_tag[line] == held.ctx);
       line_filling[line] = (line_state[line] == LINE_FILLING);
       line_valid[line] = (line_state[line] == LINE_VALID);
       line_free[line] = (line_state[line] == LINE_INVALID) && (line_pins[line] == '0) &&
@@ -222,6 +226,7 @@ module mel_ctx_lines
   cslot_t victim_line;
   logic victim_evicts;
   logic lookup_fire;
+  logic lookup_take;
   logic alloc;
 
   assign hit_any = |tag_hit;
@@ -236,10 +241,23 @@ module mel_ctx_lines
 
   // a lookup waits out an update or a fill landing on its line in the same cycle, to keep
   // pins, waits and state to one source per cycle
-  assign lookup_ready = active && !ctxu_fire &&
+  assign lookup_take = held_valid && !ctxu_fire &&
       (hit_any ? !(done_valid && (done_line == hit_line)) : victim_found);
+  assign lookup_ready = active && (!held_valid || lookup_take);
   assign lookup_fire = lookup_valid && lookup_ready;
-  assign alloc = lookup_fire && !hit_any;
+  assign alloc = lookup_take && !hit_any;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_valid <= 1'b0;
+      held       <= '0;
+    end else if (lookup_fire) begin
+      held_valid <= 1'b1;
+      held       <= lookup;
+    end else if (lookup_take) begin
+      held_valid <= 1'b0;
+    end
+  end
 
   // fill requests, picked into a stage ahead of the request register
   logic [MEL_CSLOT_W:0] fill_pick;
@@ -314,7 +332,7 @@ module mel_ctx_lines
         automatic count_t pins = line_pins[line];
 
         // lookup
-        if (lookup_fire && hit_any && (hit_line == index)) begin
+        if (lookup_take && hit_any && (hit_line == index)) begin
           if (hit_filling) begin
             line_waits[line] <= line_waits[line] + 1'b1;
           end else begin
@@ -323,10 +341,10 @@ module mel_ctx_lines
         end
         if (alloc && (victim_line == index)) begin
           line_state[line]    <= LINE_FILLING;
-          line_tag[line]      <= lookup.ctx;
+          line_tag[line]      <= held.ctx;
           line_waits[line]    <= count_t'(1);
           line_fill_req[line] <= 1'b1;
-          line_fill_job[line] <= lookup.job;
+          line_fill_job[line] <= held.job;
         end
 
         if (unpin_valid && (unpin_cslot == index)) begin
@@ -446,7 +464,7 @@ module mel_ctx_lines
         if (lookup_rsp_valid && (wait_job == job_t'(job))) begin
           wait_valid[job] <= 1'b0;
         end
-        if (lookup_fire && (lookup.job == job_t'(job))) begin
+        if (lookup_take && (held.job == job_t'(job))) begin
           wait_valid[job] <= 1'b1;
           wait_ready[job] <= hit_any && !hit_filling;
           wait_err[job]   <= 1'b0;
@@ -482,7 +500,7 @@ module mel_ctx_lines
   logic   alloc_q;
   cslot_t alloc_line_q;
 
-  assign fault_read_ctx = lookup.ctx;
+  assign fault_read_ctx = held.ctx;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -530,7 +548,8 @@ module mel_ctx_lines
     end
   end
 
-  assign idle = (line_filling == '0) && (line_write == '0) && !stage_valid && !rd_req_valid;
+  assign idle = !held_valid && (line_filling == '0) && (line_write == '0) && !stage_valid &&
+      !rd_req_valid;
 
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */  // rst_n also gates the assertions, which is no logic
@@ -567,7 +586,8 @@ module mel_ctx_lines
   else $error("mel_ctx_lines: lookup job %0d out of range", lookup.job);
 
   a_lookup_once :
-  assert property (@(posedge clk) disable iff (!rst_n) lookup_fire |-> !wait_valid[job_index_t'(lookup.job)])
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_fire |->
+      !wait_valid[job_index_t'(lookup.job)] && !(held_valid && held.job == lookup.job))
   else $error("mel_ctx_lines: second lookup from job %0d", lookup.job);
 
   a_refill_all_once :
@@ -663,13 +683,13 @@ module mel_ctx_lines
 
   always_ff @(posedge clk) begin
     last_alloc_line <= victim_line;
-    last_alloc_ctx  <= lookup.ctx;
+    last_alloc_ctx  <= held.ctx;
   end
 
   a_one_line_per_context :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lookup_fire && last_alloc && lookup.ctx == last_alloc_ctx |-> hit_any && hit_line == last_alloc_line)
-  else $error("mel_ctx_lines: context %0d given a second line", lookup.ctx);
+      lookup_take && last_alloc && held.ctx == last_alloc_ctx |-> hit_any && hit_line == last_alloc_line)
+  else $error("mel_ctx_lines: context %0d given a second line", held.ctx);
 
   a_victim_once :
   assert property (@(posedge clk) disable iff (!rst_n)

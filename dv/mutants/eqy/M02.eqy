@@ -4,13 +4,13 @@
 # on states reachable from reset.
 
 [gold]
-read_slang -D SYNTHESIS --top mel_ctx --blackboxed-module mel_ctx_fault gold/mel_pkg.sv gold/mel_fifo.sv gold/mel_ctx_fault.sv gold/mel_ctx.sv
-prep -top mel_ctx
+read_slang -D SYNTHESIS --top mel_ctx_lines gold/mel_pkg.sv gold/mel_ctx_lines.sv
+prep -top mel_ctx_lines
 setattr -set init 5'b00000 w:wait_ptr
 
 [gate]
-read_slang -D SYNTHESIS --top mel_ctx --blackboxed-module mel_ctx_fault gate/mel_pkg.sv gate/mel_fifo.sv gate/mel_ctx_fault.sv gate/mel_ctx.sv
-prep -top mel_ctx
+read_slang -D SYNTHESIS --top mel_ctx_lines gate/mel_pkg.sv gate/mel_ctx_lines.sv
+prep -top mel_ctx_lines
 setattr -set init 5'b00000 w:wait_ptr
 
 [match *]
@@ -36,27 +36,20 @@ gate-nomatch fault_accept_match
 
 # one partition per bus instead of one per bit
 [collect *]
-group wr_data
-group wr_req
-group fault_set_ctx
-group write_cslot
+group rd_req
 group wait_cslot
-group u_issue_fifo.push_data
-group u_issue_fifo.pop_data
-group u_data_fifo.push_data
-group u_data_fifo.pop_data
 group lookup_rsp
 
 # the partitions that hold the pointer pair need a proof from reset
 [strategy pdr]
 use sby
 engine abc pdr
-apply mel_ctx.lookup_rsp_valid
-apply mel_ctx.lookup_rsp
+apply mel_ctx_lines.lookup_rsp_valid
+apply mel_ctx_lines.lookup_rsp
 noapply *
 
 [strategy sat]
 use sat
 depth 2
-noapply mel_ctx.lookup_rsp_valid
-noapply mel_ctx.lookup_rsp
+noapply mel_ctx_lines.lookup_rsp_valid
+noapply mel_ctx_lines.lookup_rsp

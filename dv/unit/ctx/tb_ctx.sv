@@ -1054,10 +1054,13 @@ module tb_ctx;
 
   task automatic directed();
     int line;
+    int errors_before;
     rd_err_pct = 0;
     wr_err_pct = 0;
 
-    // fill error seen by three waiting lookups
+    // Fill error seen by three waiting lookups. The errors are counted from here, because the
+    // first access after reset runs at the default error rate and may already have failed.
+    errors_before = lookup_errs;
     hold_rd_ctx = 5;
     force_rd_err_ctx = 5;
     queue_lookup(0, 5);
@@ -1068,8 +1071,8 @@ module tb_ctx;
     wait_job(0, JOB_IDLE, 500);
     wait_job(1, JOB_IDLE, 500);
     wait_job(2, JOB_IDLE, 500);
-    if (lookup_errs != 3) begin
-      fail($sformatf("fill error: %0d of 3 lookups answered err", lookup_errs));
+    if (lookup_errs != errors_before + 3) begin
+      fail($sformatf("fill error: %0d of 3 lookups answered err", lookup_errs - errors_before));
     end
     force_rd_err_ctx = -1;
     pin(0, 5);
@@ -1388,7 +1391,8 @@ module tb_ctx;
     unpin(7);
   endtask
 
-  // Lookup race cases. The counters record which cycle-level coincidences the stimulus reached.
+  // Lookup race cases. The counters record which cycle-level coincidences the stimulus reached
+  // where the held lookup is decided.
   int cov_same_b2b = 0;
   int cov_two_b2b = 0;
   int cov_update_same = 0;
@@ -1402,30 +1406,30 @@ module tb_ctx;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (lookup_valid && prev_fire_miss && !dut.u_lines.hit_any) begin
-        if (int'(lookup.ctx) == prev_ctx) begin
+      if (dut.u_lines.held_valid && prev_fire_miss && !dut.u_lines.hit_any) begin
+        if (int'(dut.u_lines.held.ctx) == prev_ctx) begin
           cov_same_b2b++;
         end else begin
           cov_two_b2b++;
         end
       end
-      if (lookup_valid && prev_fire_miss && dut.u_lines.hit_any && int'(lookup.ctx) == prev_ctx) begin
+      if (dut.u_lines.held_valid && prev_fire_miss && dut.u_lines.hit_any && int'(dut.u_lines.held.ctx) == prev_ctx) begin
         cov_same_b2b++;
       end
-      if (lookup_valid && dut.u_lines.ctxu_fire && dut.u_lines.line_tag[dut.u_lines.ctxu_line] == lookup.ctx) begin
+      if (dut.u_lines.held_valid && dut.u_lines.ctxu_fire && dut.u_lines.line_tag[dut.u_lines.ctxu_line] == dut.u_lines.held.ctx) begin
         cov_update_same++;
       end
-      if (lookup_valid && dut.u_lines.hit_any && dut.u_lines.done_valid && dut.u_lines.done_line == dut.u_lines.hit_line) begin
+      if (dut.u_lines.held_valid && dut.u_lines.hit_any && dut.u_lines.done_valid && dut.u_lines.done_line == dut.u_lines.hit_line) begin
         cov_fill_same++;
       end
-      if (lookup_valid && dut.u_lines.hit_any && prev_done && prev_done_line == int'(dut.u_lines.hit_line)) begin
+      if (dut.u_lines.held_valid && dut.u_lines.hit_any && prev_done && prev_done_line == int'(dut.u_lines.hit_line)) begin
         cov_fill_prev++;
       end
-      if (lookup_valid && !dut.u_lines.hit_any && !dut.u_lines.victim_found) begin
+      if (dut.u_lines.held_valid && !dut.u_lines.hit_any && !dut.u_lines.victim_found) begin
         cov_no_victim++;
       end
-      prev_fire_miss = dut.u_lines.lookup_fire && !dut.u_lines.hit_any;
-      prev_ctx = int'(lookup.ctx);
+      prev_fire_miss = dut.u_lines.lookup_take && !dut.u_lines.hit_any;
+      prev_ctx = int'(dut.u_lines.held.ctx);
       prev_done = dut.u_lines.done_valid;
       prev_done_line = int'(dut.u_lines.done_line);
     end else begin
@@ -1552,8 +1556,9 @@ module tb_ctx;
     // INVALIDATE of a pinned line as two lookups of its context arrive
     fills = ctx_fills[41];
     hold_rd_ctx = 41;
-    queue_update(0, MEL_CTXU_REFILL);
     queue_lookup(4, 41);
+    step();
+    queue_update(0, MEL_CTXU_REFILL);
     queue_lookup(5, 41);
     run(30);
     hold_rd_ctx = -1;
@@ -1565,8 +1570,9 @@ module tb_ctx;
 
     // commit write outstanding as two lookups of its context arrive
     hold_b_ctx = 41;
-    queue_update(0, MEL_CTXU_COMMIT);
     queue_lookup(6, 41);
+    step();
+    queue_update(0, MEL_CTXU_COMMIT);
     queue_lookup(7, 41);
     wait_job(6, JOB_PINNED, 500);
     wait_job(7, JOB_PINNED, 500);
