@@ -4,8 +4,9 @@ cover
 
 [options]
 bmc: mode bmc
+bmc: depth 12
 cover: mode cover
-depth 12
+cover: depth 18
 
 [engines]
 bmc: abc bmc3

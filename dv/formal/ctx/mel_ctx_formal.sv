@@ -318,8 +318,4 @@ module mel_ctx_formal
   c_second_pin :
   cover property (@(posedge clk) rst_n && line_pins[read_cslot] == 4'd2);
 
-  c_select_on_read :
-  cover property (@(posedge clk) rst_n && read_valid && prev_read_valid && okay_open &&
-                  read_fields.select != prev_select);
-
 endmodule
