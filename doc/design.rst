@@ -109,6 +109,53 @@ The readout of a column tile is a 16-input balanced tree of FP32 adds per
 column. The row-tile partials of a column tile arrive every d/16 cycles, so
 one accumulator per column lane suffices with a three-stage adder.
 
+Context cache
+-------------
+
+mel_ctx keeps the tag, state, pin count and write flag of each of its 64
+lines in flops, so a lookup compares every tag in one cycle. A lookup is
+taken into a register first and decided in the next cycle, which keeps the
+tag compares off the port. The cached fields of a line (273 bits) are held
+in a 64-word RAM behind ``mel_ram_1r1w``. The RAM is built twice and both
+copies are written alike: one copy serves the read port of mel_sched and the
+other serves updates. A fill beat writes the line it lands on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - File
+     - Contents
+   * - mel_ctx.sv
+     - update stage, table write requests and data, write results, update
+       answers and the read port
+   * - mel_ctx_lines.sv
+     - line state, lookups and their answers, victim choice, fill requests
+       and update acceptance
+   * - mel_ctx_store.sv
+     - the RAM copies and the forwarding of a write to a read of the same
+       line in one cycle
+   * - mel_ctx_fault.sv
+     - the per-context fault bits with a registered read
+
+The read port answers one cycle after its line number. The fields and valid
+flag seen in cycle t+1 describe the line named in cycle t as it stands at
+the end of that cycle, a write in cycle t included. mel_sched holds the line
+number through both cycles.
+
+An update reads the old fields in the cycle it is accepted and builds the
+new entry in the next cycle, in a register of its job. The table write
+request and the fill request leave mel_ctx from registers. On an OKAY write
+response the entry is copied into the RAM in the first cycle that lands no
+fill beat, and the update is answered then. Until the copy, the read port
+takes the entry from the job's register. A failed write leaves the RAM as
+it was and sets two line flags, which show the line as FAULTED with the
+TABLE_WRITE code.
+
+The fault bit of a context is read when a lookup takes a line for it, one
+cycle later through a registered port. The copy in the line then follows
+every set and clear of the bit, so no fill reads the 4,096 bits.
+
 Budgets
 -------
 

@@ -33,18 +33,22 @@ release.
        select, checks them and feeds the per-context blockers in one cycle;
        the dispatch choice, which computes four 64-bit addresses in the
        same cycle; the admission checks with the same-cycle profile
-       answer; the table-write address of mel_ctx, which reaches the
-       burst split of mel_wr combinationally; the lookup and update ports
-       of mel_ctx, which compare 64 tags after a 64-way select; the fault
-       bit read (a 4,096-way select after a 64-way one); and the R-channel
-       ID lookup of mel_rd, two chained selects from the port.
-   * - Context lines held in flops
-     - The 64 cached context entries of mel_ctx (17,472 bits) are flops
-       with several wide read ports, not a RAM behind a wrapper, and
-       synthesis refuses them as a memory above its 4,096-bit limit.
+       answer; and the R-channel ID lookup of mel_rd, two chained selects
+       from the port.
+   * - Lookup path of mel_ctx
+     - mel_ctx synthesized alone, with its RAM wrapper as a black box,
+       meets 333 MHz with 306 ps of setup slack. Its worst path runs from
+       the lookup port through the 64 tag compares to the pin counts, and
+       the layout estimate of synthesis leaves it only 3 ps. A register
+       after the lookup port would add a cycle to every lookup.
+   * - Pending table entries held in flops
+     - The 16 new entries that mel_ctx holds per job for its table writes
+       (4,368 bits) are flops, not a RAM, because the write data, the copy
+       into the cache and the read port can each take one in the same
+       cycle.
    * - Units above the size guide
-     - mel_sched_jobs, mel_fmap, mel_ctx and mel_norm each hold 690 to 850
-       lines of logic, past the 600 at which a unit is split.
+     - mel_sched_jobs, mel_fmap and mel_norm each hold 690 to 850 lines of
+       logic, past the 600 at which a unit is split.
    * - Tests not yet written
      - top_reset_recovery (a reset aimed between a table write and its
        record), top_migrate_starve (a migration under the full prefill
