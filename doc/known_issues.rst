@@ -35,12 +35,13 @@ release.
        same cycle; the admission checks with the same-cycle profile
        answer; and the R-channel ID lookup of mel_rd, two chained selects
        from the port.
-   * - Lookup path of mel_ctx
-     - mel_ctx synthesized alone, with its RAM wrapper as a black box,
-       meets 333 MHz with 306 ps of setup slack. Its worst path runs from
-       the lookup port through the 64 tag compares to the pin counts, and
-       the layout estimate of synthesis leaves it only 3 ps. A register
-       after the lookup port would add a cycle to every lookup.
+   * - mel_ctx timed with an assumed RAM
+     - mel_ctx synthesized alone meets 333 MHz with 174 ps of setup slack,
+       but its RAM wrapper was a black box with assumed pin times. The
+       closest path in the layout estimate of synthesis (42 ps) runs from
+       the read-beat port to the read enable of a RAM copy, which drops a
+       read that meets a write of the same line. It has to be timed again
+       against the register file macro.
    * - Pending table entries held in flops
      - The 16 new entries that mel_ctx holds per job for its table writes
        (4,368 bits) are flops, not a RAM, because the write data, the copy
@@ -64,10 +65,9 @@ release.
    * - Coverage not in CI
      - ``make coverage`` builds every test in Verilator and checks 90% of
        lines and branches, but it does not pass yet. The csr, err and prof
-       unit testbenches report a failure after passing in Verilator,
-       ctx_directed fails in Verilator only, and the top-level testbench
-       takes over 20 minutes to compile there, so no top-level figure has
-       been taken. The units measured so far reach 94.2% of lines and
+       unit testbenches report a failure after passing in Verilator, and
+       the top-level testbench takes over 20 minutes to compile there, so
+       no top-level figure has been taken. The units measured so far reach 94.2% of lines and
        97.5% of branches. CI runs lint, tests, the elaboration check, the
        mutants and the formal proofs, but not coverage.
    * - Formal proofs bounded and partial
