@@ -157,6 +157,7 @@ described in the consistency protocol page.
        stage can likewise be changed by the update ahead of it.
      - high
      - mel_ctx decides a lookup in one stage on the registered line state,
-       and refuses a lookup in a cycle in which an update is accepted or a
-       fill lands on its line, so no line is allocated twice.
+       and holds the lookup in its register in a cycle in which an update
+       is accepted or a fill lands on its line, so no line is allocated
+       twice.
      - ctx_pin_race (unit), ctx_pipe run

@@ -51,9 +51,10 @@ A lookup must not use line tables that a request ahead of it is about to
 change. The cycle model has separate lookup and update stages and needs a
 one-cycle hold of the lookup when the update stage has the same context,
 allocates a line, or when the lookup itself needs a victim. mel_ctx
-reaches the same rule in one stage: it decides a lookup on the line state
-registered at the last edge and refuses a lookup in any cycle in which an
-update is accepted or a fill lands on its line.
+reaches the same rule in one stage: it takes a lookup into a register,
+decides it in the next cycle on the line state registered at the last
+edge, and holds it there in any cycle in which an update is accepted or a
+fill lands on its line.
 
 Commit and faults
 -----------------
