@@ -42,17 +42,23 @@ release.
        select, checks them and feeds the per-context blockers in one cycle;
        the dispatch choice, which computes four 64-bit addresses in the
        same cycle; the admission checks with the same-cycle profile
-       answer; the table-write address of mel_ctx, which reaches the
-       burst split of mel_wr combinationally; the lookup and update ports
-       of mel_ctx, which compare 64 tags after a 64-way select; and the fault
-       bit read (a 4,096-way select after a 64-way one).
-   * - Context lines held in flops
-     - The 64 cached context entries of mel_ctx (17,472 bits) are flops
-       with several wide read ports, not a RAM behind a wrapper, and
-       synthesis refuses them as a memory above its 4,096-bit limit.
+       answer; and the R-channel ID lookup of mel_rd, two chained selects
+       from the port.
+   * - mel_ctx timed with an assumed RAM
+     - mel_ctx synthesized alone meets 333 MHz with 174 ps of setup slack,
+       but its RAM wrapper was a black box with assumed pin times. The
+       closest path in the layout estimate of synthesis (42 ps) runs from
+       the read-beat port to the read enable of a RAM copy, which drops a
+       read that meets a write of the same line. It has to be timed again
+       against the register file macro.
+   * - Pending table entries held in flops
+     - The 16 new entries that mel_ctx holds per job for its table writes
+       (4,368 bits) are flops, not a RAM, because the write data, the copy
+       into the cache and the read port can each take one in the same
+       cycle.
    * - Units above the size guide
-     - mel_sched_jobs, mel_fmap, mel_ctx and mel_norm each hold 690 to 850
-       lines of logic, past the 600 at which a unit is split.
+     - mel_sched_jobs, mel_fmap and mel_norm each hold 690 to 850 lines of
+       logic, past the 600 at which a unit is split.
    * - Migration tests ahead of the copy buffer
      - mig_read_error, mig_read_error_d128 and mig_write_error_h32 fail
        because a failed copy still faults the context and writes the table.
@@ -67,10 +73,9 @@ release.
    * - Coverage not in CI
      - ``make coverage`` builds every test in Verilator and checks 90% of
        lines and branches, but it does not pass yet. The csr, err and prof
-       unit testbenches report a failure after passing in Verilator,
-       ctx_directed fails in Verilator only, and the top-level testbench
-       takes over 20 minutes to compile there, so no top-level figure has
-       been taken. The units measured so far reach 94.2% of lines and
+       unit testbenches report a failure after passing in Verilator, and
+       the top-level testbench takes over 20 minutes to compile there, so
+       no top-level figure has been taken. The units measured so far reach 94.2% of lines and
        97.5% of branches. CI runs lint, tests, the elaboration check, the
        mutants and the formal proofs, but not coverage.
    * - Formal proofs bounded and partial
