@@ -98,12 +98,10 @@ module mel_top
 
   // write engine
   logic [MEL_WR_CLIENTS-1:0] wr_req_valid;
-  /* verilator lint_off UNUSEDSIGNAL */  // the copy client has no driver yet
   logic [MEL_WR_CLIENTS-1:0] wr_req_ready;
   mel_wr_req_t wr_req[MEL_WR_CLIENTS];
   logic [MEL_WR_CLIENTS-1:0] wr_data_valid;
   logic [MEL_WR_CLIENTS-1:0] wr_data_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
   mel_wr_data_t wr_data[MEL_WR_CLIENTS];
   logic bevt_valid;
   mel_wr_bevt_t bevt;
@@ -393,6 +391,15 @@ module mel_top
       .fill_req_valid       (rd_req_valid[MEL_RDC_FILL]),
       .fill_req_ready       (rd_req_ready[MEL_RDC_FILL]),
       .fill_req             (rd_req[MEL_RDC_FILL]),
+      .copy_rd_req_valid    (rd_req_valid[MEL_RDC_COPY]),
+      .copy_rd_req_ready    (rd_req_ready[MEL_RDC_COPY]),
+      .copy_rd_req          (rd_req[MEL_RDC_COPY]),
+      .copy_wr_req_valid    (wr_req_valid[MEL_WR_COPY]),
+      .copy_wr_req_ready    (wr_req_ready[MEL_WR_COPY]),
+      .copy_wr_req          (wr_req[MEL_WR_COPY]),
+      .copy_wr_data_valid   (wr_data_valid[MEL_WR_COPY]),
+      .copy_wr_data_ready   (wr_data_ready[MEL_WR_COPY]),
+      .copy_wr_data         (wr_data[MEL_WR_COPY]),
       .page_setup_valid     (page_setup_valid),
       .page_setup           (page_setup),
       .task_valid           (task_valid),
@@ -616,14 +623,6 @@ module mel_top
       .spill_done_valid(norm_spill_done_valid),
       .spill_done_page (norm_spill_done_page)
   );
-
-  // copy clients, idle until the copy engine drives them
-  assign rd_req_valid[MEL_RDC_COPY]  = 1'b0;
-  assign rd_req[MEL_RDC_COPY]        = '0;
-  assign wr_req_valid[MEL_WR_COPY]   = 1'b0;
-  assign wr_req[MEL_WR_COPY]         = '0;
-  assign wr_data_valid[MEL_WR_COPY]  = 1'b0;
-  assign wr_data[MEL_WR_COPY]        = '0;
 
   // errors, records and watchdog
   mel_err #(
