@@ -98,12 +98,10 @@ module mel_top
 
   // write engine
   logic [MEL_WR_CLIENTS-1:0] wr_req_valid;
-  /* verilator lint_off UNUSEDSIGNAL */  // the copy client has no driver yet
   logic [MEL_WR_CLIENTS-1:0] wr_req_ready;
   mel_wr_req_t wr_req[MEL_WR_CLIENTS];
   logic [MEL_WR_CLIENTS-1:0] wr_data_valid;
   logic [MEL_WR_CLIENTS-1:0] wr_data_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
   mel_wr_data_t wr_data[MEL_WR_CLIENTS];
   logic bevt_valid;
   mel_wr_bevt_t bevt;
