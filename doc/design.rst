@@ -117,9 +117,10 @@ into an adder or a table write.
        for two cycles and uses the fields in the second, so a start takes
        three cycles
    * - mel_sched_disp
-     - picks a running entry and registers its next head task with the
-       four tensor addresses, the output address and both areas. A task of
-       a job that has stopped is dropped from the register
+     - picks a running entry and registers the operands of its next head,
+       then adds up the four tensor addresses and the output address into
+       the task register a cycle later. A task of a job that has stopped
+       is dropped from the register
    * - mel_sched_pages
      - page states, fills, the pass arbiter and spills
    * - mel_sched_copy

@@ -32,30 +32,36 @@ module mel_sched_disp
 
   localparam int unsigned NumJobs = CFG.num_jobs;
   localparam int unsigned EntryW = NumJobs > 1 ? $clog2(NumJobs) : 1;
+  localparam int unsigned OffsetW = 32 + MEL_HEAD_W;
 
   typedef logic [EntryW-1:0] job_idx_t;
   typedef logic [NumJobs-1:0] job_vec_t;
 
   logic     [MEL_HCNT_W-1:0] sent_q       [NumJobs];
-  logic     [MEL_ADDR_W-1:0] head_offset_q[NumJobs];
+  logic     [   OffsetW-1:0] head_offset_q[NumJobs];
   logic     [          31:0] gate_offset_q[NumJobs];
   job_vec_t                  stop_q;
 
-  // choice among running entries, on last cycle's stop so that no input reaches the adders
+  // choice among running entries on last cycle's stop, with its operands registered
+  // ahead of the adders
   job_vec_t                  cand;
   logic                      pick_any;
   job_idx_t                  pick_idx;
   job_idx_t                  pick_ptr_q;
+  logic                      picked_q;
+  job_idx_t                  picked_idx_q;
   logic                      out_valid_q;
   job_idx_t                  out_job_q;
+  logic                      pick;
   logic                      load;
   logic                      out_drop;
 
   always_comb begin
     for (int j = 0; j < NumJobs; j++) begin
-      cand[j]       = run[j] && !stop_q[j] && sent_q[j] != desc_q[j].head_count;
+      cand[j] = run[j] && !stop_q[j] && sent_q[j] != desc_q[j].head_count;
       heads_done[j] = sent_q[j] == desc_q[j].head_count;
-      pending[j]    = out_valid_q && out_job_q == job_idx_t'(j);
+      pending[j]    = (out_valid_q && out_job_q == job_idx_t'(j)) ||
+          (picked_q && picked_idx_q == job_idx_t'(j));
     end
   end
 
@@ -69,42 +75,75 @@ module mel_sched_disp
       .grant  (pick_idx)
   );
 
-  assign load       = pick_any && !out_valid_q;
+  assign pick       = pick_any && !picked_q && !out_valid_q;
+  assign load       = picked_q && run[picked_idx_q] && !stop_q[picked_idx_q];
   assign out_drop   = out_valid_q && job_stop[out_job_q];
   assign disp_valid = out_valid_q && !job_stop[out_job_q];
 
-  // task of the chosen head
+  // operands of the chosen head
   /* verilator lint_off UNUSEDSIGNAL */  // read in parts
   mel_desc_t                        desc;
   mel_ctx_fields_t                  fields;
+  mel_desc_t                        op_desc_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic            [MEL_HEAD_W-1:0] head;
-  logic            [MEL_ADDR_W-1:0] offset;
   logic                             select;
+  logic            [MEL_HCNT_W-1:0] op_sent_q;
+  logic            [MEL_HEAD_W-1:0] op_head_q;
+  logic            [   OffsetW-1:0] op_offset_q;
+  logic            [          31:0] op_gate_q;
+  logic            [   OffsetW-1:0] op_gate_step_q;
+  logic                             op_clear_q;
+  logic                             op_dim128_q;
+  logic            [ MEL_BUF_W-1:0] op_buf_q;
+  logic            [MEL_ADDR_W-1:0] op_fill_area_q;
+  logic            [MEL_ADDR_W-1:0] op_spill_area_q;
 
   assign desc   = desc_q[pick_idx];
   assign fields = fields_q[pick_idx];
   assign head   = desc.head0 + MEL_HEAD_W'(sent_q[pick_idx]);
-  assign offset = head_offset_q[pick_idx];
   assign select = fields.select[head];
+
+  always_ff @(posedge clk) begin
+    if (pick) begin
+      op_desc_q <= desc;
+      op_sent_q <= sent_q[pick_idx];
+      op_head_q <= head;
+      op_offset_q <= head_offset_q[pick_idx];
+      op_gate_q <= gate_offset_q[pick_idx];
+      op_gate_step_q  <= gating[pick_idx] == MEL_GATE_SCALAR ?
+          OffsetW'(gate_offset_q[pick_idx]) : head_offset_q[pick_idx];
+      op_clear_q <= fields.fresh[head];
+      op_dim128_q <= prof_dim128[pick_idx];
+      op_buf_q <= buf_idx[pick_idx];
+      op_fill_area_q <= select ? fields.area_b : fields.area_a;
+      op_spill_area_q <= select ? fields.area_a : fields.area_b;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_valid_q <= 1'b0;
-      out_job_q   <= '0;
-      pick_ptr_q  <= '0;
-      stop_q      <= '0;
+      out_valid_q  <= 1'b0;
+      out_job_q    <= '0;
+      picked_q     <= 1'b0;
+      picked_idx_q <= '0;
+      pick_ptr_q   <= '0;
+      stop_q       <= '0;
       for (int j = 0; j < NumJobs; j++) begin
         sent_q[j]        <= '0;
         head_offset_q[j] <= '0;
         gate_offset_q[j] <= '0;
       end
     end else begin
-      stop_q <= job_stop;
+      stop_q   <= job_stop;
+      picked_q <= pick;
+      if (pick) begin
+        picked_idx_q <= pick_idx;
+        pick_ptr_q   <= pick_idx + 1'b1;
+      end
       if (load) begin
         out_valid_q <= 1'b1;
-        out_job_q   <= pick_idx;
-        pick_ptr_q  <= pick_idx + 1'b1;
+        out_job_q   <= picked_idx_q;
       end else if ((disp_valid && disp_ready) || out_drop) begin
         out_valid_q <= 1'b0;
       end
@@ -113,33 +152,33 @@ module mel_sched_disp
           sent_q[j]        <= '0;
           head_offset_q[j] <= '0;
           gate_offset_q[j] <= '0;
-        end else if (load && pick_idx == job_idx_t'(j)) begin
-          sent_q[j]        <= sent_q[j] + 1'b1;
-          head_offset_q[j] <= offset + MEL_ADDR_W'(desc.head_stride);
-          gate_offset_q[j] <= gate_offset_q[pick_idx] + {18'd0, desc.tokens, 1'b0};
+        end else if (load && picked_idx_q == job_idx_t'(j)) begin
+          sent_q[j]        <= op_sent_q + 1'b1;
+          head_offset_q[j] <= op_offset_q + OffsetW'(op_desc_q.head_stride);
+          gate_offset_q[j] <= op_gate_q + {18'd0, op_desc_q.tokens, 1'b0};
         end
       end
     end
   end
 
+  // head task, added up from registered operands
   always_ff @(posedge clk) begin
     if (load) begin
       disp_task <= '0;
-      disp_task.job <= MEL_JOB_W'(pick_idx);
-      disp_task.buf_idx <= buf_idx[pick_idx];
-      disp_task.head <= head;
-      disp_task.tokens <= desc.tokens;
-      disp_task.q_addr <= desc.q_addr + offset;
-      disp_task.k_addr <= desc.k_addr + offset;
-      disp_task.v_addr <= desc.v_addr + offset;
-      disp_task.g_addr       <= gating[pick_idx] == MEL_GATE_SCALAR ?
-          desc.g_addr + MEL_ADDR_W'(gate_offset_q[pick_idx]) : desc.g_addr + offset;
-      disp_task.token_stride <= desc.token_stride;
-      disp_dim128 <= prof_dim128[pick_idx];
-      disp_clear <= fields.fresh[head];
-      disp_fill_area <= select ? fields.area_b : fields.area_a;
-      disp_spill_area <= select ? fields.area_a : fields.area_b;
-      disp_out_addr <= desc.o_addr + offset;
+      disp_task.job <= MEL_JOB_W'(picked_idx_q);
+      disp_task.buf_idx <= op_buf_q;
+      disp_task.head <= op_head_q;
+      disp_task.tokens <= op_desc_q.tokens;
+      disp_task.q_addr <= op_desc_q.q_addr + MEL_ADDR_W'(op_offset_q);
+      disp_task.k_addr <= op_desc_q.k_addr + MEL_ADDR_W'(op_offset_q);
+      disp_task.v_addr <= op_desc_q.v_addr + MEL_ADDR_W'(op_offset_q);
+      disp_task.g_addr <= op_desc_q.g_addr + MEL_ADDR_W'(op_gate_step_q);
+      disp_task.token_stride <= op_desc_q.token_stride;
+      disp_dim128 <= op_dim128_q;
+      disp_clear <= op_clear_q;
+      disp_fill_area <= op_fill_area_q;
+      disp_spill_area <= op_spill_area_q;
+      disp_out_addr <= op_desc_q.o_addr + MEL_ADDR_W'(op_offset_q);
     end
   end
 

@@ -284,14 +284,16 @@ module mel_sched_pages
   always_comb begin
     spill_page = '0;
     for (int p = NumPages - 1; p >= 0; p--) begin
-      spill_cand[p] = state_q[p] == P_SPILL && !stop_vec[p];
+      spill_cand[p] = state_q[p] == P_SPILL;
       if (spill_cand[p]) begin
         spill_page = page_idx_t'(p);
       end
     end
   end
 
-  assign spill_valid = |spill_cand && sbuf_spill_ready && norm_spill_ready && !fatal;
+  // the stop of a job gates the strobe only, so that no input reaches the spill addresses
+  assign spill_valid = |spill_cand && !stop_vec[spill_page] && sbuf_spill_ready &&
+      norm_spill_ready && !fatal;
   assign spill.page = MEL_PAGE_W'(spill_page);
   assign spill.dim128 = dim128_q[spill_page];
   assign spill.job = job_q[spill_page];
