@@ -11,16 +11,14 @@ release.
 
    * - Item
      - Reason
-   * - Migrations starve under the prefill load
+   * - Migrations cost the prefill load 4.70%
      - In the reconfiguration run (``make targets``, target_reconfig) the
-       prefill contexts lose 0.58% against the load alone, within the 1%
-       target, but the eight migrations posted during the load finish
-       99,186 cycles after it. Every page is held by a head for about
-       250,000 cycles, so a copy gets a page only where heads finish, and
-       the bounded wait of four grants gives it about two pages there. The
-       first measurement, which waited for the migrations as part of the
-       load, gave 5.22%. Finishing migrations inside such a load needs a
-       page share for copies, which the page rules do not give yet.
+       prefill contexts lose 4.70% against the load alone, above the 1%
+       limit. The nine migrations complete inside the load and every
+       profile commit becomes current at most 21 cycles after its old bank
+       drains, but each copy still takes state pages from the load.
+       Without the eight migrations of idle contexts the same run loses
+       0.22%. The copy buffer removes the copy from the pages.
    * - Full design not synthesized, timed or laid out
      - ``make synth`` has not been run on mel_top, and ``make pnr`` has no
        flow yet. Only the FP32 primitives, one array cell and one readout

@@ -342,6 +342,7 @@ module mel_tests_target;
     int unsigned superseded;
     int unsigned measured;
     int unsigned late_migrations = 0;
+    int unsigned posted_after = 0;
     int last_load_order = -1;
     int unsigned prefill_migrate;
     longint worst;
@@ -381,6 +382,7 @@ module mel_tests_target;
         int unsigned tag;
         while (tb_top.cycle < start + quiet_cycles * (m + 1) / (migrations + 2))
           @(posedge tb_top.clk);
+        if (!running) posted_after++;
         post_migrate(first_idle + m, tag);
         migrate_tags.push_back(tag);
       end
@@ -415,6 +417,8 @@ module mel_tests_target;
              measured, worst);
     $display("reconfiguration: %0d migrations posted during the load, %0d completed after its last record",
              migrate_tags.size(), late_migrations);
+    if (posted_after != 0)
+      host.fail($sformatf("%0d migrations were posted after the load had ended", posted_after));
     if (waited == 0 || superseded == 0)
       host.fail("no commit waited for a drain or none was queued behind a pending one");
     if (measured == 0) host.fail("no commit retirement was measured");
