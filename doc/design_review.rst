@@ -4,7 +4,8 @@ Design review
 The architecture was reviewed against the requirements before design work
 started. Rows R1 to R10 are the first review, S1 to S6 the second review of
 the consistency protocol, M1, M2 and P1 were found by the protocol
-models, and C1 to C3 come from the review of the migration copy buffer. The tests are specified in the test plan. The model runs are
+models, and C1 to C3 come from the review of the migration copy buffer.
+The tests are specified in the test plan. The model runs are
 described in the consistency protocol page.
 
 .. list-table::
@@ -116,7 +117,7 @@ described in the consistency protocol page.
        a head waiting.
      - medium
      - After being passed over for 4 page grants the copy takes the next
-       freed page. The copy buffer later removed the page from the copy.
+       freed page. The copy buffer has since taken the copy off the pages.
      - top_migrate_starve, target_reconfig in ``make targets``
    * - S5
      - After a descriptor read error, the context's next job on that ring
