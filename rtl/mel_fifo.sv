@@ -15,6 +15,7 @@ module mel_fifo #(
 
   localparam int unsigned CountWidth = $clog2(DEPTH + 1);
   localparam int unsigned PtrWidth = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam int unsigned RamMinBits = 4096;
 
   typedef logic [CountWidth-1:0] count_t;
   typedef logic [PtrWidth-1:0] ptr_t;
@@ -52,6 +53,64 @@ module mel_fifo #(
     end
 
     assign pop_data = entry;
+  end else if ($bits(T) * DEPTH > RamMinBits) begin : g_ram
+    ptr_t wr_ptr;
+    ptr_t rd_ptr;
+    ptr_t rd_ptr_next;
+    logic bypass;
+    logic bypass_q;
+    T bypass_data;
+    logic [$bits(T)-1:0] ram_data;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wr_ptr   <= '0;
+        rd_ptr   <= '0;
+        bypass_q <= 1'b0;
+      end else begin
+        if (push_fire) begin
+          wr_ptr <= (wr_ptr == PtrLast) ? '0 : wr_ptr + 1'b1;
+        end
+        rd_ptr   <= rd_ptr_next;
+        bypass_q <= bypass;
+      end
+    end
+
+    // The RAM reads the next head every cycle so that pop_data is ready when count rises. A push
+    // that becomes the head at once goes around the RAM, because the RAM does not forward a write.
+    assign rd_ptr_next = !pop_fire ? rd_ptr : (rd_ptr == PtrLast) ? '0 : rd_ptr + 1'b1;
+    assign bypass = push_fire && wr_ptr == rd_ptr_next;
+
+    always_ff @(posedge clk) begin
+      if (bypass) begin
+        bypass_data <= push_data;
+      end
+    end
+
+    mel_ram_1r1w #(
+        .WIDTH($bits(T)),
+        .DEPTH(DEPTH)
+    ) u_ram (
+        .clk(clk),
+        .wr_en(push_fire),
+        .wr_addr(wr_ptr),
+        .wr_data(push_data),
+        .rd_en(!bypass),
+        .rd_addr(rd_ptr_next),
+        .rd_data(ram_data)
+    );
+
+    assign pop_data = bypass_q ? bypass_data : T'(ram_data);
+
+`ifndef SYNTHESIS
+    /* verilator lint_off SYNCASYNCNET */  // rst_n also gates the assertions, which is no logic
+    if (DEPTH != 2 ** PtrWidth) begin : g_ptr_check
+      a_ptr_range :
+      assert property (@(posedge clk) disable iff (!rst_n) wr_ptr <= PtrLast && rd_ptr <= PtrLast)
+      else $error("mel_fifo: pointer out of range");
+    end
+    /* verilator lint_on SYNCASYNCNET */
+`endif
   end else begin : g_ring
     T storage[DEPTH];
     ptr_t wr_ptr;

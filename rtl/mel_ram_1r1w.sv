@@ -11,6 +11,8 @@ module mel_ram_1r1w #(
     output logic [WIDTH-1:0] rd_data
 );
 
+  localparam int unsigned AddrW = $clog2(DEPTH);
+
 `ifdef MEL_ASAP7_MACROS
   localparam int unsigned MacroMinBits = 4096;
   localparam bit UseMacro = (WIDTH * DEPTH > MacroMinBits);
@@ -18,8 +20,183 @@ module mel_ram_1r1w #(
   localparam bit UseMacro = 1'b0;
 `endif
 
+  // register file macros: 0 is 32x46, 1 is 64x64, 2 is 128x64
+  localparam int unsigned MacroKinds = 3;
+
+  function automatic int unsigned macro_depth(int unsigned kind);
+    case (kind)
+      0: return 32;
+      1: return 64;
+      default: return 128;
+    endcase
+  endfunction
+
+  function automatic int unsigned macro_width(int unsigned kind);
+    case (kind)
+      0: return 46;
+      default: return 64;
+    endcase
+  endfunction
+
+  // area in thousandths of a square micron
+  function automatic longint unsigned macro_area(int unsigned kind);
+    case (kind)
+      0: return 82413;
+      1: return 229324;
+      default: return 275188;
+    endcase
+  endfunction
+
+  // Narrow words are folded, several to a macro word, and written under the bit mask. The layout
+  // of least area wins, encoded as kind * 16 + log2(fold).
+  function automatic int unsigned pick_layout(int unsigned width, int unsigned depth);
+    longint unsigned best_area = '1;
+    int unsigned best = 0;
+    for (int unsigned kind = 0; kind < MacroKinds; kind++) begin
+      for (int unsigned fold_bits = 0; fold_bits < 8; fold_bits++) begin
+        int unsigned fold = 1 << fold_bits;
+        int unsigned words = (depth + fold - 1) >> fold_bits;
+        int unsigned rows = (words + macro_depth(kind) - 1) / macro_depth(kind);
+        int unsigned cols = (width * fold + macro_width(kind) - 1) / macro_width(kind);
+        longint unsigned area = longint'(rows * cols) * macro_area(kind);
+        if ((fold == 1 || width * fold <= macro_width(kind)) && area < best_area) begin
+          best_area = area;
+          best = kind * 16 + fold_bits;
+        end
+      end
+    end
+    return best;
+  endfunction
+
   if (UseMacro) begin : g_macro
-    $fatal(1, "mel_ram_1r1w: no macro mapping for %0d x %0d", DEPTH, WIDTH);
+    localparam int unsigned Layout = pick_layout(WIDTH, DEPTH);
+    localparam int unsigned Kind = Layout / 16;
+    localparam int unsigned FoldBits = Layout % 16;
+    localparam int unsigned Fold = 1 << FoldBits;
+    localparam int unsigned MacroDepth = macro_depth(Kind);
+    localparam int unsigned MacroWidth = macro_width(Kind);
+    localparam int unsigned MacroAddrW = $clog2(MacroDepth);
+    localparam int unsigned Words = (DEPTH + Fold - 1) / Fold;
+    localparam int unsigned Rows = (Words + MacroDepth - 1) / MacroDepth;
+    localparam int unsigned Cols = (WIDTH * Fold + MacroWidth - 1) / MacroWidth;
+    localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
+    localparam int unsigned LaneW = (Fold > 1) ? FoldBits : 1;
+    localparam int unsigned SplitW = FoldBits + MacroAddrW + RowW;
+    localparam int unsigned SliceW = Cols * MacroWidth;
+
+    typedef logic [MacroAddrW-1:0] macro_addr_t;
+    typedef logic [SliceW-1:0] slice_t;
+
+    logic [SplitW-1:0] wr_split;
+    logic [SplitW-1:0] rd_split;
+    logic [LaneW-1:0] wr_lane;
+    logic [RowW-1:0] wr_row;
+    logic [RowW-1:0] rd_row;
+    logic [RowW-1:0] rd_row_q;
+    macro_addr_t wr_word;
+    macro_addr_t rd_word;
+    slice_t wr_slice;
+    slice_t wr_mask;
+    slice_t rd_slice[2**RowW];
+    logic [WIDTH*Fold-1:0] rd_lanes;
+
+    // address split
+    assign wr_split = SplitW'(wr_addr);
+    assign rd_split = SplitW'(rd_addr);
+    assign wr_word  = wr_split[FoldBits+:MacroAddrW];
+    assign rd_word  = rd_split[FoldBits+:MacroAddrW];
+    assign wr_row   = wr_split[FoldBits+MacroAddrW+:RowW];
+    assign rd_row   = rd_split[FoldBits+MacroAddrW+:RowW];
+
+    // write data and mask
+    always_comb begin
+      wr_slice = '0;
+      wr_mask  = '0;
+      for (int unsigned lane = 0; lane < Fold; lane++) begin
+        wr_slice[lane*WIDTH+:WIDTH] = wr_data;
+        wr_mask[lane*WIDTH+:WIDTH]  = {WIDTH{LaneW'(lane) == wr_lane}};
+      end
+    end
+
+    // read select, held with the data
+    always_ff @(posedge clk) begin
+      if (rd_en) begin
+        rd_row_q <= rd_row;
+      end
+    end
+
+    assign rd_lanes = rd_slice[rd_row_q][WIDTH*Fold-1:0];
+
+    if (Fold > 1) begin : g_fold
+      logic [FoldBits-1:0] rd_lane_q;
+
+      assign wr_lane = wr_split[FoldBits-1:0];
+
+      always_ff @(posedge clk) begin
+        if (rd_en) begin
+          rd_lane_q <= rd_split[FoldBits-1:0];
+        end
+      end
+
+      assign rd_data = rd_lanes[rd_lane_q*WIDTH+:WIDTH];
+    end else begin : g_no_fold
+      assign wr_lane = '0;
+      assign rd_data = rd_lanes;
+    end
+
+    // rows past the last read as zero so that the select never runs off the end
+    for (genvar row = Rows; row < 2 ** RowW; row++) begin : g_row_pad
+      assign rd_slice[row] = '0;
+    end
+
+    // macro tiles
+    for (genvar row = 0; row < Rows; row++) begin : g_row
+      logic row_wr_en;
+      logic row_rd_en;
+
+      assign row_wr_en = wr_en && wr_row == RowW'(row);
+      assign row_rd_en = rd_en && rd_row == RowW'(row);
+
+      for (genvar col = 0; col < Cols; col++) begin : g_col
+        if (Kind == 0) begin : g_32x46
+          fakeregfile_32x46 u_macro (
+              .rclk(clk),
+              .ren_in(row_rd_en),
+              .raddr_in(rd_word),
+              .rdata_out(rd_slice[row][col*MacroWidth+:MacroWidth]),
+              .wclk(clk),
+              .wen_in(row_wr_en),
+              .waddr_in(wr_word),
+              .wdata_in(wr_slice[col*MacroWidth+:MacroWidth]),
+              .wmask_in(wr_mask[col*MacroWidth+:MacroWidth])
+          );
+        end else if (Kind == 1) begin : g_64x64
+          fakeregfile_64x64 u_macro (
+              .rclk(clk),
+              .ren_in(row_rd_en),
+              .raddr_in(rd_word),
+              .rdata_out(rd_slice[row][col*MacroWidth+:MacroWidth]),
+              .wclk(clk),
+              .wen_in(row_wr_en),
+              .waddr_in(wr_word),
+              .wdata_in(wr_slice[col*MacroWidth+:MacroWidth]),
+              .wmask_in(wr_mask[col*MacroWidth+:MacroWidth])
+          );
+        end else begin : g_128x64
+          fakeregfile_128x64 u_macro (
+              .rclk(clk),
+              .ren_in(row_rd_en),
+              .raddr_in(rd_word),
+              .rdata_out(rd_slice[row][col*MacroWidth+:MacroWidth]),
+              .wclk(clk),
+              .wen_in(row_wr_en),
+              .waddr_in(wr_word),
+              .wdata_in(wr_slice[col*MacroWidth+:MacroWidth]),
+              .wmask_in(wr_mask[col*MacroWidth+:MacroWidth])
+          );
+        end
+      end
+    end
   end else begin : g_model
     logic [WIDTH-1:0] storage[DEPTH];
 
@@ -39,7 +216,7 @@ module mel_ram_1r1w #(
   assert property (@(posedge clk) wr_en && rd_en |-> wr_addr != rd_addr)
   else $error("mel_ram_1r1w: read and write of address %0d in one cycle", wr_addr);
 
-  if (DEPTH != 2 ** $clog2(DEPTH)) begin : g_addr_check
+  if (DEPTH != 2 ** AddrW) begin : g_addr_check
     a_wr_addr_range :
     assert property (@(posedge clk) wr_en |-> 32'(wr_addr) < DEPTH)
     else $error("mel_ram_1r1w: write address %0d past depth", wr_addr);

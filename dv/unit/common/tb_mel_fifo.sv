@@ -1,19 +1,25 @@
 module tb_mel_fifo;
 
-  typedef logic [15:0] word_t;
-
-  localparam int unsigned NumLanes = 3;
+  localparam int unsigned NumLanes = 5;
   localparam int unsigned NumCycles = 6000;
   localparam int unsigned ResetCycle = 2500;
   localparam int unsigned WatchdogCycles = 20000;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n;
   int unsigned cycle = 0;
   int unsigned errors = 0;
   logic [NumLanes-1:0] traffic_ok;
 
   always #5 clk = ~clk;
+
+  function automatic logic [1023:0] random_bits();
+    logic [1023:0] bits;
+    for (int unsigned chunk = 0; chunk < 32; chunk++) begin
+      bits[32*chunk+:32] = $urandom;
+    end
+    return bits;
+  endfunction
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -23,9 +29,13 @@ module tb_mel_fifo;
     end
   end
 
-  // one lane per depth: single entry, power of two, and neither
+  // one lane per depth: single entry, power of two, and neither, then two past 4,096 bits that
+  // are kept in a RAM
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
-    localparam int unsigned Depth = (lane == 0) ? 1 : (lane == 1) ? 4 : 5;
+    localparam int unsigned Depth = (lane == 0) ? 1 : (lane == 1) ? 4 : (lane == 2) ? 5 : (lane == 3) ? 6 : 8;
+    localparam int unsigned Width = (lane < 3) ? 16 : (lane == 3) ? 700 : 1024;
+
+    typedef logic [Width-1:0] word_t;
 
     logic push_valid = 1'b0;
     logic push_ready;
@@ -93,7 +103,7 @@ module tb_mel_fifo;
       end
       if (!push_valid || push_ready) begin
         push_valid <= ($urandom_range(0, 3) < push_rate);
-        push_data  <= word_t'($urandom);
+        push_data  <= word_t'(random_bits());
       end
       pop_ready <= ($urandom_range(0, 3) < pop_rate);
     end
@@ -101,8 +111,10 @@ module tb_mel_fifo;
     assign traffic_ok[lane] = (pops >= NumCycles / 8) && (full_seen != 0);
   end
 
-  // reset at start and once in mid-traffic
+  // reset at start and once in mid-traffic, with a falling edge at time 0 so that the RAM lanes
+  // read from reset pointers at the first clock
   initial begin
+    rst_n = 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     while (cycle < ResetCycle) @(posedge clk);

@@ -1,0 +1,7 @@
++define+MEL_ASAP7_MACROS
+-f rtl/asap7/asap7.f
+rtl/mel_fifo.sv
+rtl/mel_ram_1r1w.sv
+rtl/mel_ram_1p.sv
+dv/unit/common/tb_mel_fifo.sv
+dv/unit/common/tb_mel_ram_macro.sv
