@@ -7,6 +7,13 @@ foreach group {AO INVBUF OA SEQ SIMPLE} {
   lappend corner_libs {*}[glob $lib_dir/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib*]
 }
 
+# The memory macros have one typical corner only, so they are timed there beside slow cells. They
+# are read after the cells, which set the time unit.
+set macro_libs [lsort [glob $lib_dir/fakeregfile_*.lib $lib_dir/fakeram7_*.lib]]
+
+# units kept apart in mel_top for the per-unit report
+set units {mel_csr mel_prof mel_ctx mel_sched mel_rd mel_wr mel_sbuf mel_fmap mel_array mel_norm mel_err}
+
 # expand a file list: sources, +define+, +incdir+ and nested -f, paths from the current folder
 proc read_filelist {path} {
   set fh [open $path]
@@ -35,9 +42,13 @@ proc read_filelist {path} {
 
 file mkdir $outdir
 read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} $corner_libs
+read_liberty $macro_libs
 read_filelist $filelist
 read_rtl -top $top
 set_design_rules -same_polarity
+if {$top eq "mel_top"} {
+  set_keep_hierarchy $units
+}
 set_thread_count $threads
 link_design $top
 read_sdc $sdc
@@ -45,6 +56,68 @@ synthesize
 
 write_netlist $outdir/$top.v
 report_cell_usage > $outdir/cells.rpt
+report_memories > $outdir/memories.rpt
 report_checks -path_count 20 -path_delay max > $outdir/timing_max.rpt
+report_checks -path_count 10 -format end > $outdir/worst_paths.rpt
+
+# slack, cells and area by unit
+proc read_usage {path} {
+  set usage {}
+  set module ""
+  set fh [open $path]
+  foreach line [split [read $fh] "\n"] {
+    if {[regexp {^=== (\S+) ===} $line -> name]} {
+      set module $name
+    } elseif {$module ne "" && [regexp {^\s+(\d+)\s+([0-9.]+) cells} $line -> cells area]} {
+      dict set usage $module [list $cells $area]
+    }
+  }
+  close $fh
+  return $usage
+}
+
+proc endpoint_slacks {path} {
+  set slacks {}
+  set fh [open $path]
+  foreach line [split [read $fh] "\n"] {
+    if {[regexp {slack (-?[0-9.]+)} $line -> slack]} {
+      lappend slacks $slack
+    }
+  }
+  close $fh
+  return $slacks
+}
+
+set usage [read_usage $outdir/cells.rpt]
+set summary [open $outdir/units.rpt w]
+puts $summary [format "%-12s %10s %12s %8s %12s" unit wns_ps tns_ps cells area_um2]
+if {$top eq "mel_top"} {
+  foreach unit $units {
+    set instance u_[string range $unit 4 end]
+    set ends [get_cells -quiet $instance/*]
+    if {[llength $ends] == 0} {
+      continue
+    }
+    report_checks -path_count 1 -format end -to $ends > $outdir/unit_worst.tmp
+    report_checks -path_count 1000000 -slack_max 0 -format end -to $ends > $outdir/unit_failing.tmp
+    set wns [lindex [endpoint_slacks $outdir/unit_worst.tmp] 0]
+    set tns 0.0
+    foreach slack [endpoint_slacks $outdir/unit_failing.tmp] {
+      set tns [expr {$tns + $slack}]
+    }
+    set figures {"" ""}
+    dict for {module counts} $usage {
+      if {$module eq $unit || [string match ${unit}__* $module] || [string match ${unit}\$* $module]} {
+        set figures $counts
+      }
+    }
+    puts $summary [format "%-12s %10s %12.1f %8s %12s" $unit $wns $tns {*}$figures]
+  }
+  file delete $outdir/unit_worst.tmp $outdir/unit_failing.tmp
+}
+report_cell_usage -flat > $outdir/cells_flat.rpt
+puts $summary [format "%-12s %10.1f %12.1f %8s %12s" $top [worst_slack -max] [total_negative_slack -max] \
+  {*}[lindex [read_usage $outdir/cells_flat.rpt] 1]]
+close $summary
 report_wns -max
 report_tns -max
