@@ -4,11 +4,11 @@ SHELL := /bin/bash
 
 include tools/tools.mk
 
-BUILDS := rtl/mel.f rtl/mel_p4.f rtl/mel_p16.f rtl/mel_c256.f rtl/mel_j4.f rtl/mel_j32.f
+BUILDS := rtl/mel.f rtl/mel_p4.f rtl/mel_p16.f rtl/mel_c256.f rtl/mel_j4.f rtl/mel_j32.f rtl/mel_asap7_sim.f
 TOP := mel_top
 LINT_BUILDS := $(BUILDS:rtl/%.f=lint-%)
 ELAB_BUILDS := $(BUILDS:rtl/%.f=elab-%)
-FILELIST ?= rtl/mel.f
+FILELIST ?= rtl/mel_asap7.f
 JOBS ?= $(shell nproc)
 TESTS ?=
 UNIT ?=
@@ -58,7 +58,7 @@ model:
 	done
 
 synth:
-	$(call SYNTH,mel_top,rtl/mel.f,build/synth/mel_top)
+	$(call SYNTH,mel_top,rtl/mel_asap7.f,build/synth/mel_top)
 
 synth-unit:
 	@test -n "$(filter-out mel_top,$(TOP))" || { echo "synth-unit needs TOP=unit"; exit 1; }
