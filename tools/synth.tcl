@@ -52,6 +52,10 @@ if {$top eq "mel_top"} {
 set_thread_count $threads
 link_design $top
 read_sdc $sdc
+
+# Buffer trees are built for nets that reach four or more register or macro data pins, as the
+# router's repair would, because a macro pin loads about ten times a cell input.
+set_layout_estimate -figures {pin_trees 4}
 synthesize
 
 write_netlist $outdir/$top.v
