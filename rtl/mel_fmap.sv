@@ -66,7 +66,6 @@ module mel_fmap
   assign beat_unused  = rd_beat;
   assign pass_unused  = pass;
   typedef logic [TaskCountW-1:0] count_t;
-  typedef logic [MEL_QUAD_SEGMENTS-1:0][95:0] quad_table_t;
 
   typedef enum logic [1:0] {
     REGION_Q = 2'd0,
@@ -121,7 +120,6 @@ module mel_fmap
   logic [NumPages-1:0] table_loaded;
   logic [4:0] prep_inflight[NumPages];
   fp32_t scalar_a[NumPages][2];
-  quad_table_t quad_tables[NumPages];
 
   // derived per-page values
   logic [4:0] slot_count[NumPages];
@@ -255,11 +253,6 @@ module mel_fmap
         (load_resp_valid && load_resp_page == page_t'(p));
   end
 
-  always_ff @(posedge clk) begin
-    if (load_resp_valid) begin
-      quad_tables[load_resp_page][load_resp_seg] <= tbl_rd_data;
-    end
-  end
 
   // raw input buffer
   logic beat_take;
@@ -474,7 +467,9 @@ module mel_fmap
   logic lane_exp_op;
   mel_fmap_e lane_fmap;
   fp32_t lane_y[Lanes];
-  quad_table_t active_table;
+  logic [Lanes-1:0] table_rd;
+  logic [5:0] table_segment[Lanes];
+  logic [95:0] quad_row[Lanes];
 
   assign step_beat  = raw_rd_data[step_region];
   assign step_slice = step_half ? step_beat[511:256] : step_beat[255:0];
@@ -485,8 +480,24 @@ module mel_fmap
     end
     if (step_scalar) lane_x[0] <= widen(step_beat[16*step_element+:16]);
     lane_exp_op <= (step_region == REGION_G);
-    lane_fmap <= step_fmap;
-    active_table <= quad_tables[ctrl_pipe[TableLoadAt].page];
+    lane_fmap   <= step_fmap;
+  end
+
+  // Every lane keeps its own copy of the page tables, so that all sixteen can look up a segment
+  // in the same cycle. The page of a step reaches TableLoadAt as its lanes read.
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_table
+    mel_ram_1r1w #(
+        .WIDTH(96),
+        .DEPTH(NumPages * MEL_QUAD_SEGMENTS)
+    ) u_table (
+        .clk(clk),
+        .wr_en(load_resp_valid),
+        .wr_addr({load_resp_page, load_resp_seg}),
+        .wr_data(tbl_rd_data),
+        .rd_en(ctrl_pipe[TableLoadAt].valid && table_rd[lane]),
+        .rd_addr({ctrl_pipe[TableLoadAt].page, table_segment[lane]}),
+        .rd_data(quad_row[lane])
+    );
   end
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
@@ -495,7 +506,9 @@ module mel_fmap
         .x(lane_x[lane]),
         .exp_op(lane_exp_op),
         .fmap(lane_fmap),
-        .quad_table(active_table),
+        .table_rd(table_rd[lane]),
+        .table_segment(table_segment[lane]),
+        .quad_row(quad_row[lane]),
         .y(lane_y[lane])
     );
   end

@@ -1,12 +1,14 @@
 module mel_fmap_lane
   import mel_pkg::*;
 (
-    input  logic                                    clk,
-    input  fp32_t                                   x,
-    input  logic                                    exp_op,
-    input  mel_fmap_e                               fmap,
-    input  logic      [MEL_QUAD_SEGMENTS-1:0][95:0] quad_table,
-    output fp32_t                                   y
+    input  logic             clk,
+    input  fp32_t            x,
+    input  logic             exp_op,
+    input  mel_fmap_e        fmap,
+    output logic             table_rd,
+    output logic      [ 5:0] table_segment,
+    input  logic      [95:0] quad_row,
+    output fp32_t            y
 );
 
   localparam int unsigned Latency = 17;
@@ -201,6 +203,10 @@ module mel_fmap_lane
     s1_f <= f_fixed;
   end
 
+  // the table row is read in step 1 and arrives with step 2
+  assign table_rd = s1_quad;
+  assign table_segment = s1_segment;
+
   // exp step 2: i and t
   logic f_negative;
   logic [FracBits-1:0] f_magnitude;
@@ -216,7 +222,6 @@ module mel_fmap_lane
 
   logic s2_quad;
   logic s2_exp;
-  logic [5:0] s2_segment;
   fp32_t s2_direct;
   fp32_t s2_offset_sum;
   fp32_t s2_y;
@@ -230,7 +235,6 @@ module mel_fmap_lane
   always_ff @(posedge clk) begin
     s2_quad <= s1_quad;
     s2_exp <= s1_exp;
-    s2_segment <= s1_segment;
     s2_direct <= s1_direct;
     s2_offset_sum <= s1_offset_sum;
     s2_y <= s1_y;
@@ -246,7 +250,6 @@ module mel_fmap_lane
   logic [4:0] t_lead;
   fp32_t t_exp;
   logic [6:0] row;
-  logic [95:0] quad_row;
 
   mel_fp_lzc #(
       .WIDTH(24)
@@ -285,7 +288,6 @@ module mel_fmap_lane
       assign e2_rows[n] = '0;
     end
   end
-  assign quad_row = quad_table[s2_segment];
 
   fp32_t s3_t;
   fp32_t s3_c2;
