@@ -89,6 +89,7 @@ module mel_ram_1p #(
     localparam int unsigned Rows = (DEPTH + MacroDepth - 1) / MacroDepth;
     localparam int unsigned Cols = (WIDTH + MacroWidth - 1) / MacroWidth;
     localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
+    localparam int unsigned SelectRows = (Rows > 1) ? 2 ** RowW : 1;
     localparam int unsigned SplitW = MacroAddrW + RowW;
     localparam int unsigned SliceW = Cols * MacroWidth;
 
@@ -97,9 +98,8 @@ module mel_ram_1p #(
     logic [SplitW-1:0] split;
     logic [MacroAddrW-1:0] word;
     logic [RowW-1:0] row_sel;
-    logic [RowW-1:0] rd_row_q;
     slice_t wr_slice;
-    slice_t rd_slice[2**RowW];
+    slice_t rd_slice[SelectRows];
 
     assign split = SplitW'(addr);
     assign word = split[MacroAddrW-1:0];
@@ -107,16 +107,22 @@ module mel_ram_1p #(
     assign wr_slice = SliceW'(wr_data);
 
     // read select, held with the data
-    always_ff @(posedge clk) begin
-      if (en && !wr_en) begin
-        rd_row_q <= row_sel;
+    if (Rows > 1) begin : g_row_select
+      logic [RowW-1:0] rd_row_q;
+
+      always_ff @(posedge clk) begin
+        if (en && !wr_en) begin
+          rd_row_q <= row_sel;
+        end
       end
+
+      assign rd_data = rd_slice[rd_row_q][WIDTH-1:0];
+    end else begin : g_row_direct
+      assign rd_data = rd_slice[0][WIDTH-1:0];
     end
 
-    assign rd_data = rd_slice[rd_row_q][WIDTH-1:0];
-
     // rows past the last read as zero so that the select never runs off the end
-    for (genvar row = Rows; row < 2 ** RowW; row++) begin : g_row_pad
+    for (genvar row = Rows; row < SelectRows; row++) begin : g_row_pad
       assign rd_slice[row] = '0;
     end
 

@@ -80,6 +80,7 @@ module mel_ram_1r1w #(
     localparam int unsigned Rows = (Words + MacroDepth - 1) / MacroDepth;
     localparam int unsigned Cols = (WIDTH * Fold + MacroWidth - 1) / MacroWidth;
     localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
+    localparam int unsigned SelectRows = (Rows > 1) ? 2 ** RowW : 1;
     localparam int unsigned LaneW = (Fold > 1) ? FoldBits : 1;
     localparam int unsigned SplitW = FoldBits + MacroAddrW + RowW;
     localparam int unsigned SliceW = Cols * MacroWidth;
@@ -92,12 +93,11 @@ module mel_ram_1r1w #(
     logic [LaneW-1:0] wr_lane;
     logic [RowW-1:0] wr_row;
     logic [RowW-1:0] rd_row;
-    logic [RowW-1:0] rd_row_q;
     macro_addr_t wr_word;
     macro_addr_t rd_word;
     slice_t wr_slice;
     slice_t wr_mask;
-    slice_t rd_slice[2**RowW];
+    slice_t rd_slice[SelectRows];
     logic [WIDTH*Fold-1:0] rd_lanes;
 
     // address split
@@ -119,13 +119,19 @@ module mel_ram_1r1w #(
     end
 
     // read select, held with the data
-    always_ff @(posedge clk) begin
-      if (rd_en) begin
-        rd_row_q <= rd_row;
-      end
-    end
+    if (Rows > 1) begin : g_row_select
+      logic [RowW-1:0] rd_row_q;
 
-    assign rd_lanes = rd_slice[rd_row_q][WIDTH*Fold-1:0];
+      always_ff @(posedge clk) begin
+        if (rd_en) begin
+          rd_row_q <= rd_row;
+        end
+      end
+
+      assign rd_lanes = rd_slice[rd_row_q][WIDTH*Fold-1:0];
+    end else begin : g_row_direct
+      assign rd_lanes = rd_slice[0][WIDTH*Fold-1:0];
+    end
 
     if (Fold > 1) begin : g_fold
       logic [FoldBits-1:0] rd_lane_q;
@@ -145,7 +151,7 @@ module mel_ram_1r1w #(
     end
 
     // rows past the last read as zero so that the select never runs off the end
-    for (genvar row = Rows; row < 2 ** RowW; row++) begin : g_row_pad
+    for (genvar row = Rows; row < SelectRows; row++) begin : g_row_pad
       assign rd_slice[row] = '0;
     end
 
