@@ -60,7 +60,7 @@ named test fails when that line is wrong. None of them is a change to the design
      - rd_random_1
    * - M07
      - mel_fmap
-     - rtl/mel_fmap.sv:231
+     - rtl/mel_fmap.sv:227
      - control
      - ``load_resp_valid <= 1'b0;``
      - ``load_resp_valid <= 1'b1;``
@@ -74,7 +74,7 @@ named test fails when that line is wrong. None of them is a change to the design
      - wr_random_1
    * - M09
      - mel_fmap
-     - rtl/mel_fmap.sv:370
+     - rtl/mel_fmap.sv:363
      - control
      - ``if (prep_v_busy) begin``
      - ``if (!(prep_v_busy)) begin``
@@ -88,10 +88,10 @@ named test fails when that line is wrong. None of them is a change to the design
      - prof_random_1
    * - M11
      - mel_norm
-     - rtl/mel_norm.sv:418
+     - rtl/mel_norm_den.sv:179
      - control
-     - ``for (int stage = 1; stage < RecipLat; stage++) recip_slot[stage] <= recip_slot[stage-1];``
-     - ``for (int stage = 1; stage <= RecipLat; stage++) recip_slot[stage] <= recip_slot[stage-1];``
+     - ``for (int stage = 1; stage < RecipLat; stage++)``
+     - ``for (int stage = 1; stage <= RecipLat; stage++)``
      - norm_random_1
    * - M12
      - mel_rd
@@ -102,7 +102,7 @@ named test fails when that line is wrong. None of them is a change to the design
      - rd_serial
    * - M13
      - mel_fmap
-     - rtl/mel_fmap.sv:591
+     - rtl/mel_fmap_stream.sv:111
      - control
      - ``if (stream_busy) begin``
      - ``if (!(stream_busy)) begin``
@@ -116,7 +116,7 @@ named test fails when that line is wrong. None of them is a change to the design
      - rd_random_1
    * - M15
      - mel_norm
-     - rtl/mel_norm.sv:222
+     - rtl/mel_norm.sv:208
      - control
      - ``zin_ctrl.first <= (opnd.row_tile == '0);``
      - ``zin_ctrl.first <= (opnd.row_tile != '0);``
@@ -130,7 +130,7 @@ named test fails when that line is wrong. None of them is a change to the design
      - rd_random_1
    * - M17
      - mel_fmap
-     - rtl/mel_fmap_lane.sv:147
+     - rtl/mel_fmap_lane.sv:149
      - data
      - ``assign at_add_elu_positive = early_elu_positive[MEL_FP_ADD_LAT-1];``
      - ``assign at_add_elu_positive = early_elu_positive[MEL_FP_ADD_LAT-2];``
@@ -200,7 +200,7 @@ named test fails when that line is wrong. None of them is a change to the design
      - fp_random_1
    * - M27
      - mel_fmap
-     - rtl/mel_fmap_lane.sv:363
+     - rtl/mel_fmap_lane.sv:365
      - data
      - ``late_n[0] <= s3_n;``
      - ``late_n[1] <= s3_n;``
@@ -214,14 +214,14 @@ named test fails when that line is wrong. None of them is a change to the design
      - array_d128
    * - M29
      - mel_fmap
-     - rtl/mel_fmap_lane.sv:56
+     - rtl/mel_fmap_lane.sv:58
      - data
      - ``if (x[30:23] < 8'd125) begin``
      - ``if (!(x[30:23] < 8'd125)) begin``
      - fmap_maps_1
    * - M30
      - mel_fmap
-     - rtl/mel_fmap_lane.sv:67
+     - rtl/mel_fmap_lane.sv:69
      - data
      - ``segment = 6'(7'd32 + 7'(quarter_floor));``
      - ``segment = 6'(7'd32 - 7'(quarter_floor));``

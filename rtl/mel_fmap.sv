@@ -44,14 +44,11 @@ module mel_fmap
   localparam int unsigned RegionBeats = 32;
   localparam int unsigned RawDepth = NumPages * RegionBeats;
   localparam int unsigned RawAddrW = $clog2(RawDepth);
-  localparam int unsigned OpndDepth = NumPages * 2 * 8;
-  localparam int unsigned OpndAddrW = $clog2(OpndDepth);
   localparam int unsigned GRing = 4;
   localparam int unsigned LaneLat = 17;
   localparam int unsigned PrepLat = LaneLat + 2;
   localparam int unsigned TableLoadAt = 5;
   localparam int unsigned TaskCountW = MEL_TOK_W + 1;
-  localparam fp32_t One = 32'h3F80_0000;
 
   typedef logic [PageW-1:0] page_t;
 
@@ -144,6 +141,7 @@ module mel_fmap
   mel_prof_params_t task_params;
   logic [NumPages-1:0] page_busy;
   logic [NumPages-1:0] stream_on_page;
+  logic [NumPages-1:0] stream_end;
   logic [NumPages-1:0] loading_page;
   logic [NumPages-1:0] abort;
   logic [NumPages-1:0] fetch_busy;
@@ -460,220 +458,68 @@ module mel_fmap
     v_step_tile <= prep_v_tile;
   end
 
-  // lane inputs
-  mel_beat_t step_beat;
-  logic [255:0] step_slice;
-  fp32_t lane_x[Lanes];
-  logic lane_exp_op;
-  mel_fmap_e lane_fmap;
-  fp32_t lane_y[Lanes];
-  logic [Lanes-1:0] table_rd;
-  logic [5:0] table_segment[Lanes];
-  logic [95:0] quad_row[Lanes];
-
-  assign step_beat  = raw_rd_data[step_region];
-  assign step_slice = step_half ? step_beat[511:256] : step_beat[255:0];
-
-  always_ff @(posedge clk) begin
-    for (int lane = 0; lane < Lanes; lane++) begin
-      lane_x[lane] <= widen(step_slice[16*lane+:16]);
-    end
-    if (step_scalar) lane_x[0] <= widen(step_beat[16*step_element+:16]);
-    lane_exp_op <= (step_region == REGION_G);
-    lane_fmap   <= step_fmap;
-  end
-
-  // Every lane keeps its own copy of the page tables, so that all sixteen can look up a segment
-  // in the same cycle. The page of a step reaches TableLoadAt as its lanes read.
-  for (genvar lane = 0; lane < Lanes; lane++) begin : g_table
-    mel_ram_1r1w #(
-        .WIDTH(96),
-        .DEPTH(NumPages * MEL_QUAD_SEGMENTS)
-    ) u_table (
-        .clk(clk),
-        .wr_en(load_resp_valid),
-        .wr_addr({load_resp_page, load_resp_seg}),
-        .wr_data(tbl_rd_data),
-        .rd_en(ctrl_pipe[TableLoadAt].valid && table_rd[lane]),
-        .rd_addr({ctrl_pipe[TableLoadAt].page, table_segment[lane]}),
-        .rd_data(quad_row[lane])
-    );
-  end
-
-  for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
-    mel_fmap_lane u_lane (
-        .clk(clk),
-        .x(lane_x[lane]),
-        .exp_op(lane_exp_op),
-        .fmap(lane_fmap),
-        .table_rd(table_rd[lane]),
-        .table_segment(table_segment[lane]),
-        .quad_row(quad_row[lane]),
-        .y(lane_y[lane])
-    );
-  end
-
-  // operand slots
-  prep_ctrl_t done_ctrl;
+  // feature maps
   mel_beat_t lane_word;
-  mel_beat_t v_word;
-  logic [OpndAddrW-1:0] done_addr;
-  logic [OpndAddrW-1:0] v_addr;
-  logic [3:0] opnd_wr_en;
-  logic [OpndAddrW-1:0] opnd_wr_addr[4];
-  mel_beat_t opnd_wr_data[4];
-  logic stream_rd_en;
-  logic [OpndAddrW-1:0] stream_row_addr;
-  logic [OpndAddrW-1:0] stream_col_addr;
-  mel_beat_t opnd_rd_data[4];
-  logic done_live;
 
-  assign done_ctrl = ctrl_pipe[PrepLat-1];
-  assign done_live = done_ctrl.valid && active[done_ctrl.page];
-  assign done_addr = {done_ctrl.page, done_ctrl.oslot, done_ctrl.tile};
-  assign v_addr = {v_step_page, v_step_oslot, v_step_tile};
+  mel_fmap_map #(
+      .PAGES(NumPages)
+  ) u_map (
+      .clk(clk),
+      .step_beat(raw_rd_data[step_region]),
+      .step_half(step_half),
+      .step_scalar(step_scalar),
+      .step_element(step_element),
+      .step_exp(step_region == REGION_G),
+      .step_fmap(step_fmap),
+      .table_wr_en(load_resp_valid),
+      .table_wr_page(load_resp_page),
+      .table_wr_seg(load_resp_seg),
+      .table_wr_data(tbl_rd_data),
+      .table_rd_valid(ctrl_pipe[TableLoadAt].valid),
+      .table_rd_page(ctrl_pipe[TableLoadAt].page),
+      .lane_word(lane_word)
+  );
+
+  // operand slots and stream
+  prep_ctrl_t done_ctrl;
+  mel_beat_t v_word;
+  logic done_live;
+  page_t start_page;
+
+  assign done_ctrl  = ctrl_pipe[PrepLat-1];
+  assign done_live  = done_ctrl.valid && active[done_ctrl.page];
+  assign start_page = page_t'(pass.page);
 
   always_comb begin
-    for (int lane = 0; lane < Lanes; lane++) lane_word[32*lane+:32] = lane_y[lane];
     for (int element = 0; element < Lanes; element++) begin
       v_word[32*element+:32] = widen(raw_rd_data[REGION_V][256*v_step_tile[0]+16*element+:16]);
     end
   end
 
-  always_comb begin
-    opnd_wr_en = '0;
-    for (int bank = 0; bank < 4; bank++) begin
-      opnd_wr_addr[bank] = done_addr;
-      opnd_wr_data[bank] = lane_word;
-    end
-    if (done_ctrl.valid && done_ctrl.dest != DEST_SCALAR) begin
-      opnd_wr_en[done_ctrl.dest] = 1'b1;
-    end
-    opnd_wr_en[3]   = v_step_valid;
-    opnd_wr_addr[3] = v_addr;
-    opnd_wr_data[3] = v_word;
-  end
-
-  for (genvar bank = 0; bank < 4; bank++) begin : g_opnd
-    mel_ram_1r1w #(
-        .WIDTH(MEL_AXI_DATA_W),
-        .DEPTH(OpndDepth)
-    ) u_opnd (
-        .clk(clk),
-        .wr_en(opnd_wr_en[bank]),
-        .wr_addr(opnd_wr_addr[bank]),
-        .wr_data(opnd_wr_data[bank]),
-        .rd_en(stream_rd_en),
-        .rd_addr((bank == 3) ? stream_col_addr : stream_row_addr),
-        .rd_data(opnd_rd_data[bank])
-    );
-  end
-
-  // operand stream
-  logic stream_busy;
-  page_t stream_page;
-  logic stream_oslot;
-  logic [2:0] stream_row;
-  logic [2:0] stream_col;
-  logic [2:0] stream_last_tile;
-  mel_gate_e stream_gating;
-  fp32_t stream_scalar;
-  logic stream_last;
-  page_t start_page;
-
-  assign start_page = page_t'(pass.page);
-  assign stream_last = stream_busy && stream_row == stream_last_tile &&
-      stream_col == stream_last_tile;
-  assign stream_rd_en = stream_busy;
-  assign stream_row_addr = {stream_page, stream_oslot, stream_row};
-  assign stream_col_addr = {stream_page, stream_oslot, stream_col};
-
-  for (genvar p = 0; p < NumPages; p++) begin : g_stream_page
-    assign stream_on_page[p] = stream_busy && stream_page == page_t'(p);
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stream_busy <= 1'b0;
-      stream_page <= '0;
-      stream_oslot <= 1'b0;
-      stream_row <= '0;
-      stream_col <= '0;
-      stream_last_tile <= '0;
-      stream_gating <= MEL_GATE_NONE;
-      stream_scalar <= '0;
-    end else begin
-      if (stream_busy) begin
-        if (stream_col == stream_last_tile) begin
-          stream_col <= '0;
-          stream_row <= stream_row + 3'd1;
-          if (stream_row == stream_last_tile) stream_busy <= 1'b0;
-        end else begin
-          stream_col <= stream_col + 3'd1;
-        end
-      end
-      if (pass_start) begin
-        stream_busy <= 1'b1;
-        stream_page <= start_page;
-        stream_oslot <= slot_rd_ptr[start_page];
-        stream_row <= '0;
-        stream_col <= '0;
-        stream_last_tile <= page_dim128[start_page] ? 3'd7 : 3'd3;
-        stream_gating <= page_gating[start_page];
-        stream_scalar <= scalar_a[start_page][slot_rd_ptr[start_page]];
-      end
-    end
-  end
-
-  logic out_valid;
-  page_t out_page;
-  logic [2:0] out_row;
-  logic [2:0] out_col;
-  logic out_first;
-  logic out_last;
-  mel_gate_e out_gating;
-  fp32_t out_scalar;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_valid <= 1'b0;
-      out_page <= '0;
-      out_row <= '0;
-      out_col <= '0;
-      out_first <= 1'b0;
-      out_last <= 1'b0;
-      out_gating <= MEL_GATE_NONE;
-      out_scalar <= '0;
-    end else begin
-      out_valid <= stream_busy;
-      out_page <= stream_page;
-      out_row <= stream_row;
-      out_col <= stream_col;
-      out_first <= stream_busy && stream_row == '0 && stream_col == '0;
-      out_last <= stream_last;
-      out_gating <= stream_gating;
-      out_scalar <= stream_scalar;
-    end
-  end
-
-  always_comb begin
-    opnd = '0;
-    opnd.page = MEL_PAGE_W'(out_page);
-    opnd.row_tile = out_row;
-    opnd.col_tile = out_col;
-    opnd.first = out_first;
-    opnd.last = out_last;
-    opnd.q = opnd_rd_data[DEST_Q];
-    opnd.k = opnd_rd_data[DEST_K];
-    opnd.v = opnd_rd_data[3];
-    case (out_gating)
-      MEL_GATE_VECTOR: opnd.a = opnd_rd_data[DEST_A];
-      MEL_GATE_SCALAR: opnd.a = {Lanes{out_scalar}};
-      default: opnd.a = {Lanes{One}};
-    endcase
-  end
-
-  assign opnd_valid = out_valid;
+  mel_fmap_stream #(
+      .PAGES (NumPages),
+      .opnd_t(opnd_t)
+  ) u_stream (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lane_wr_valid(done_ctrl.valid && done_ctrl.dest != DEST_SCALAR),
+      .lane_wr_bank(done_ctrl.dest),
+      .lane_wr_addr({done_ctrl.page, done_ctrl.oslot, done_ctrl.tile}),
+      .lane_wr_data(lane_word),
+      .v_wr_valid(v_step_valid),
+      .v_wr_addr({v_step_page, v_step_oslot, v_step_tile}),
+      .v_wr_data(v_word),
+      .pass_start(pass_start),
+      .start_page(start_page),
+      .start_oslot(slot_rd_ptr[start_page]),
+      .start_dim128(page_dim128[start_page]),
+      .start_gating(page_gating[start_page]),
+      .start_scalar(scalar_a[start_page][slot_rd_ptr[start_page]]),
+      .stream_on_page(stream_on_page),
+      .stream_end(stream_end),
+      .opnd_valid(opnd_valid),
+      .opnd(opnd)
+  );
 
   // per-page bookkeeping
 
@@ -747,7 +593,7 @@ module mel_fmap
           tok_passed[p]  <= tok_passed[p] + 1'b1;
           if (tok_passed[p] + 1'b1 == count_t'(task_info[p].tokens)) active[p] <= 1'b0;
         end
-        if (stream_last && stream_page == page_t'(p)) begin
+        if (stream_end[p]) begin
           used_next = used_next - 2'd1;
         end
 
@@ -790,7 +636,7 @@ module mel_fmap
 
   always_ff @(posedge clk) begin
     if (done_live && done_ctrl.dest == DEST_SCALAR) begin
-      scalar_a[done_ctrl.page][done_ctrl.oslot] <= lane_y[0];
+      scalar_a[done_ctrl.page][done_ctrl.oslot] <= lane_word[31:0];
     end
   end
 
@@ -814,10 +660,6 @@ module mel_fmap
   a_start_ready :
   assert property (@(posedge clk) disable iff (!rst_n) pass_start |-> opnd_ready[pass.page])
   else $error("mel_fmap: pass start on page %0d without operands", start_page);
-
-  a_start_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) pass_start |-> !stream_busy || stream_last)
-  else $error("mel_fmap: pass start while the previous stream has more than one tile left");
 
   a_tbl_no_overlap :
   assert property (@(posedge clk) disable iff (!rst_n)

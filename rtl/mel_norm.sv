@@ -60,9 +60,6 @@ module mel_norm
   localparam int unsigned ReadoutCreditW = $clog2(ReadoutDepth + 1);
   localparam int unsigned DataDepth = 4;
   localparam int unsigned ReqDepth = 4;
-  localparam int unsigned TreeLat = 4 * MEL_FP_ADD_LAT;
-  localparam int unsigned DenLat = MEL_FP_FMA_LAT + MEL_FP_MUL_LAT + TreeLat;
-  localparam int unsigned RecipLat = 1 + 4 * MEL_FP_FMA_LAT;
 
   typedef logic [PageW-1:0] page_t;
   typedef logic [PassW:0] pass_ptr_t;
@@ -90,17 +87,6 @@ module mel_norm
     wr_data_t beat;
     logic     last;
   } out_beat_t;
-
-  function automatic logic fp_less(input fp32_t a, input fp32_t b);
-    logic a_zero;
-    logic b_zero;
-    a_zero = (a[30:0] == 31'd0);
-    b_zero = (b[30:0] == 31'd0);
-    if (a_zero && b_zero) return 1'b0;
-    if (a[31] != b[31]) return a[31];
-    if (a[31]) return a[30:0] > b[30:0];
-    return a[30:0] < b[30:0];
-  endfunction
 
   /* verilator lint_off UNUSEDSIGNAL */  // the low half of the rounded pattern is dropped by design
   function automatic bf16_t narrow(input fp32_t f, input logic round_tz);
@@ -276,151 +262,32 @@ module mel_norm
   assign z_wb_row   = zctrl_line[MEL_FP_FMA_LAT-1].row;
   assign z_wb_data  = z_new;
 
-  // denominator tree over the 16 rows
-  fp32_t tree[5][16];
-  den_ctrl_t den_line[DenLat];
-
-  for (genvar lane = 0; lane < Lanes; lane++) begin : g_leaf
-    assign tree[0][lane] = u[lane];
-  end
-
-  for (genvar level = 0; level < 4; level++) begin : g_level
-    for (genvar node = 0; node < (8 >> level); node++) begin : g_node
-      mel_fp_add u_add (
-          .clk(clk),
-          .a  (tree[level][2*node]),
-          .b  (tree[level][2*node+1]),
-          .y  (tree[level+1][node])
-      );
-    end
-    for (genvar node = (8 >> level); node < 16; node++) begin : g_unused
-      assign tree[level+1][node] = '0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int stage = 0; stage < DenLat; stage++) den_line[stage] <= '0;
-    end else begin
-      den_line[0] <= zin_ctrl;
-      for (int stage = 1; stage < DenLat; stage++) den_line[stage] <= den_line[stage-1];
-    end
-  end
-
-  // row-tile sum in order
-  /* verilator lint_off UNUSEDSIGNAL */  // page and row are not needed past the tree
-  den_ctrl_t group_ctrl;
-  /* verilator lint_on UNUSEDSIGNAL */
-  fp32_t group_sum;
-  fp32_t running;
-  fp32_t running_next;
-  logic [MEL_FP_ADD_LAT-1:0] acc_valid;
-  logic [MEL_FP_ADD_LAT-1:0] acc_last;
-  logic [PassW-1:0] acc_slot[MEL_FP_ADD_LAT];
-
-  assign group_ctrl = den_line[DenLat-1];
-  assign group_sum  = tree[4][0];
-
-  mel_fp_add u_accumulate (
-      .clk(clk),
-      .a  (running),
-      .b  (group_sum),
-      .y  (running_next)
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      acc_valid <= '0;
-      acc_last  <= '0;
-      for (int stage = 0; stage < MEL_FP_ADD_LAT; stage++) acc_slot[stage] <= '0;
-    end else begin
-      acc_valid <= {acc_valid[MEL_FP_ADD_LAT-2:0], group_ctrl.valid && !group_ctrl.first};
-      acc_last <= {acc_last[MEL_FP_ADD_LAT-2:0], group_ctrl.last};
-      acc_slot[0] <= group_ctrl.slot;
-      for (int stage = 1; stage < MEL_FP_ADD_LAT; stage++) acc_slot[stage] <= acc_slot[stage-1];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (group_ctrl.valid && group_ctrl.first) begin
-      running <= group_sum;
-    end else if (acc_valid[MEL_FP_ADD_LAT-1]) begin
-      running <= running_next;
-    end
-  end
-
-  // epsilon and the epsilon rule
-  logic sum_done;
+  // denominator and reciprocal
   logic [PassW-1:0] sum_slot;
-  fp32_t with_eps;
-  logic [MEL_FP_ADD_LAT-1:0] eps_valid;
-  logic [PassW-1:0] eps_slot[MEL_FP_ADD_LAT];
-  fp32_t eps_line[MEL_FP_ADD_LAT];
-  fp32_t denominator;
-  logic den_valid;
-  logic [PassW-1:0] den_slot;
-
-  assign sum_done = acc_valid[MEL_FP_ADD_LAT-1] && acc_last[MEL_FP_ADD_LAT-1];
-  assign sum_slot = acc_slot[MEL_FP_ADD_LAT-1];
-
-  mel_fp_add u_eps (
-      .clk(clk),
-      .a  (running_next),
-      .b  (passes[sum_slot].eps),
-      .y  (with_eps)
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      eps_valid <= '0;
-      for (int stage = 0; stage < MEL_FP_ADD_LAT; stage++) eps_slot[stage] <= '0;
-      den_valid <= 1'b0;
-      den_slot  <= '0;
-    end else begin
-      eps_valid   <= {eps_valid[MEL_FP_ADD_LAT-2:0], sum_done};
-      eps_slot[0] <= sum_slot;
-      for (int stage = 1; stage < MEL_FP_ADD_LAT; stage++) eps_slot[stage] <= eps_slot[stage-1];
-      den_valid <= eps_valid[MEL_FP_ADD_LAT-1];
-      den_slot  <= eps_slot[MEL_FP_ADD_LAT-1];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    eps_line[0] <= passes[sum_slot].eps;
-    for (int stage = 1; stage < MEL_FP_ADD_LAT; stage++) eps_line[stage] <= eps_line[stage-1];
-    if (!((with_eps[30:23] == 8'hFF) && (with_eps[22:0] != 23'd0)) && fp_less(
-            with_eps, eps_line[MEL_FP_ADD_LAT-1]
-        )) begin
-      denominator <= eps_line[MEL_FP_ADD_LAT-1];
-    end else begin
-      denominator <= with_eps;
-    end
-  end
-
-  // reciprocal
   fp32_t recip;
-  logic [RecipLat-1:0] recip_valid;
-  logic [PassW-1:0] recip_slot[RecipLat];
+  logic recip_valid;
+  logic [PassW-1:0] recip_slot;
 
-  mel_norm_recip u_recip (
+  mel_norm_den #(
+      .SLOT_W  (PassW),
+      .CTRL_LAT(MEL_FP_FMA_LAT + MEL_FP_MUL_LAT)
+  ) u_den (
       .clk(clk),
-      .d  (denominator),
-      .r  (recip)
+      .rst_n(rst_n),
+      .row_valid(zin_ctrl.valid),
+      .row_first(zin_ctrl.first),
+      .row_last(zin_ctrl.last),
+      .row_slot(zin_ctrl.slot),
+      .u(u),
+      .sum_slot(sum_slot),
+      .sum_eps(passes[sum_slot].eps),
+      .recip_valid(recip_valid),
+      .recip_slot(recip_slot),
+      .recip(recip)
   );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      recip_valid <= '0;
-      for (int stage = 0; stage < RecipLat; stage++) recip_slot[stage] <= '0;
-    end else begin
-      recip_valid   <= {recip_valid[RecipLat-2:0], den_valid};
-      recip_slot[0] <= den_slot;
-      for (int stage = 1; stage < RecipLat; stage++) recip_slot[stage] <= recip_slot[stage-1];
-    end
-  end
-
   always_ff @(posedge clk) begin
-    if (recip_valid[RecipLat-1]) recip_of[recip_slot[RecipLat-1]] <= recip;
+    if (recip_valid) recip_of[recip_slot] <= recip;
   end
 
   // readout queue
@@ -623,7 +490,7 @@ module mel_norm
       end
       if (opnd_valid && opnd.last) stream_ptr <= stream_ptr + 1'b1;
       if (z_wb_valid && zctrl_line[MEL_FP_FMA_LAT-1].last) zdone_ptr <= zdone_ptr + 1'b1;
-      if (recip_valid[RecipLat-1]) recip_ready[recip_slot[RecipLat-1]] <= 1'b1;
+      if (recip_valid) recip_ready[recip_slot] <= 1'b1;
       if (readout_pop && readout_head.last) out_ptr <= out_ptr + 1'b1;
       if (out_req_valid && out_req_ready) req_ptr <= req_ptr + 1'b1;
       if (out_data_valid && out_data_ready && data_head.last) data_ptr <= data_ptr + 1'b1;

@@ -15,8 +15,11 @@ rtl/mel_array_tree.sv
 rtl/mel_array.sv
 rtl/mel_fmap_lane.sv
 rtl/mel_fmap_fetch.sv
+rtl/mel_fmap_map.sv
+rtl/mel_fmap_stream.sv
 rtl/mel_fmap.sv
 rtl/mel_norm_recip.sv
+rtl/mel_norm_den.sv
 rtl/mel_norm.sv
 rtl/mel_csr_cq.sv
 rtl/mel_csr_fetch.sv

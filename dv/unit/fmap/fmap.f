@@ -8,6 +8,8 @@ rtl/mel_fp_fma.sv
 rtl/mel_ram_1r1w.sv
 rtl/mel_fmap_lane.sv
 rtl/mel_fmap_fetch.sv
+rtl/mel_fmap_map.sv
+rtl/mel_fmap_stream.sv
 rtl/mel_fmap.sv
 dv/tb/mel_model_dpi.sv
 dv/unit/fmap/tb_fmap.sv

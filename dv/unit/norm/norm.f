@@ -5,8 +5,10 @@ rtl/mel_fp_pack.sv
 rtl/mel_fp_mul.sv
 rtl/mel_fp_add.sv
 rtl/mel_fp_fma.sv
+rtl/mel_ram_1r1w.sv
 rtl/mel_fifo.sv
 rtl/mel_norm_recip.sv
+rtl/mel_norm_den.sv
 rtl/mel_norm.sv
 dv/tb/mel_model_dpi.sv
 dv/unit/norm/tb_norm.sv
