@@ -213,13 +213,34 @@ module mel_norm
     end
   end
 
+  // The old z row is read a cycle ahead, beside the operands, so that the store select does not
+  // share a cycle with the first FMA stage. A write in that same cycle is forwarded.
+  page_t z_rd_page;
+  logic [2:0] z_rd_row;
+  mel_vec16_t z_rd_data;
+
+  assign z_rd_page = page_t'(opnd.page);
+  assign z_rd_row  = opnd.row_tile;
+
+  always_comb begin
+    z_rd_data = z_store[z_rd_page][z_rd_row];
+    if (page_setup_valid && page_setup.clear && setup_page == z_rd_page) begin
+      z_rd_data = '0;
+    end
+    if (fill_take && fill_page == z_rd_page && rd_beat.dst_off[2:0] == z_rd_row) begin
+      z_rd_data = rd_beat.data;
+    end
+    if (z_wb_valid && z_wb_page == z_rd_page && z_wb_row == z_rd_row) begin
+      z_rd_data = z_wb_data;
+    end
+  end
+
   always_ff @(posedge clk) begin
     zin_k <= opnd.k;
     zin_a <= opnd.a;
     zin_q <= opnd.q;
+    z_old <= z_rd_data;
   end
-
-  assign z_old = z_store[zin_ctrl.page][zin_ctrl.row];
 
   mel_vec16_t z_new;
   mel_vec16_t q_line[MEL_FP_FMA_LAT];
