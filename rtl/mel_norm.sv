@@ -60,6 +60,7 @@ module mel_norm
   localparam int unsigned ReadoutCreditW = $clog2(ReadoutDepth + 1);
   localparam int unsigned DataDepth = 4;
   localparam int unsigned ReqDepth = 4;
+  localparam int unsigned RoundAt = MEL_FP_MUL_LAT;
 
   typedef logic [PageW-1:0] page_t;
   typedef logic [PassW:0] pass_ptr_t;
@@ -341,7 +342,7 @@ module mel_norm
   logic [MEL_FP_MUL_LAT:0] scale_odd;
   logic [MEL_FP_MUL_LAT:0] scale_last;
   logic [PassW-1:0] scale_slot[MEL_FP_MUL_LAT+1];
-  mel_vec16_t raw_line[MEL_FP_MUL_LAT];
+  mel_vec16_t raw_line[RoundAt+1];
   mel_vec16_t scaled;
   mel_vec16_t head_sum;
 
@@ -364,11 +365,20 @@ module mel_norm
           cq: 2'd0
       };
 
+  // the operands are registered to keep the reciprocal select off the first multiply stage
+  mel_vec16_t scale_sum;
+  fp32_t scale_recip;
+
+  always_ff @(posedge clk) begin
+    scale_sum   <= head_sum;
+    scale_recip <= recip_of[out_slot];
+  end
+
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_scale
     mel_fp_mul u_scale (
         .clk(clk),
-        .a  (head_sum[lane]),
-        .b  (recip_of[out_slot]),
+        .a  (scale_sum[lane]),
+        .b  (scale_recip),
         .y  (scaled[lane])
     );
   end
@@ -391,7 +401,7 @@ module mel_norm
 
   always_ff @(posedge clk) begin
     raw_line[0] <= head_sum;
-    for (int stage = 1; stage < MEL_FP_MUL_LAT; stage++) raw_line[stage] <= raw_line[stage-1];
+    for (int stage = 1; stage <= RoundAt; stage++) raw_line[stage] <= raw_line[stage-1];
   end
 
   // narrow and pack
@@ -405,23 +415,20 @@ module mel_norm
   logic data_push;
   out_beat_t data_entry;
 
-  assign at_round_valid = scale_valid[MEL_FP_MUL_LAT-1];
-  assign at_round_slot  = scale_slot[MEL_FP_MUL_LAT-1];
+  assign at_round_valid = scale_valid[RoundAt];
+  assign at_round_slot  = scale_slot[RoundAt];
 
   always_comb begin
     result_nonfinite = 1'b0;
     for (int lane = 0; lane < Lanes; lane++) begin
-      result[lane] = passes[at_round_slot].norm_en ? scaled[lane] : raw_line[MEL_FP_MUL_LAT-1][lane];
+      result[lane] = passes[at_round_slot].norm_en ? scaled[lane] : raw_line[RoundAt][lane];
       half_beat[16*lane+:16] = narrow(result[lane], passes[at_round_slot].round_tz);
       result_nonfinite = result_nonfinite || nonfinite(result[lane]);
     end
   end
 
-  assign data_push = at_round_valid && scale_odd[MEL_FP_MUL_LAT-1];
-  assign data_entry = '{
-          beat: '{data: {half_beat, low_half}, strb: '1},
-          last: scale_last[MEL_FP_MUL_LAT-1]
-      };
+  assign data_push  = at_round_valid && scale_odd[RoundAt];
+  assign data_entry = '{beat: '{data: {half_beat, low_half}, strb: '1}, last: scale_last[RoundAt]};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -432,8 +439,8 @@ module mel_norm
     end else begin
       nonfinite_valid <= 1'b0;
       if (at_round_valid) begin
-        if (!scale_odd[MEL_FP_MUL_LAT-1]) low_half <= half_beat;
-        if (scale_last[MEL_FP_MUL_LAT-1]) begin
+        if (!scale_odd[RoundAt]) low_half <= half_beat;
+        if (scale_last[RoundAt]) begin
           pass_nonfinite  <= 1'b0;
           nonfinite_valid <= pass_nonfinite || result_nonfinite;
           nonfinite_job   <= passes[at_round_slot].job;
