@@ -206,6 +206,19 @@ module mel_fmap_fetch
   assign g_claim_page  = pick_page;
   assign g_claim_entry = g_issue[pick_page][1:0];
 
+  // Both next offsets are formed beside the stride compare. The packed step is at most 4 KiB, so
+  // only its low bits pass through an adder after the token count.
+  logic [MEL_ADDR_W-1:0] offset_packed [NumPages];
+  logic [MEL_ADDR_W-1:0] offset_strided[NumPages];
+
+  for (genvar p = 0; p < NumPages; p++) begin : g_offset
+    logic [12:0] packed_step;
+
+    assign packed_step = page_dim128[p] ? {take_tokens[p], 8'd0} : {1'b0, take_tokens[p], 7'd0};
+    assign offset_packed[p] = token_offset[p] + MEL_ADDR_W'(packed_step);
+    assign offset_strided[p] = token_offset[p] + MEL_ADDR_W'(task_info[p].token_stride);
+  end
+
   // issue counters
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -225,9 +238,7 @@ module mel_fmap_fetch
             g_issue[p] <= g_issue[p] + 8'd1;
           end else begin
             tok_issue[p] <= tok_issue[p] + count_t'(take_tokens[p]);
-            token_offset[p] <= token_offset[p] + (contiguous[p] ?
-                (MEL_ADDR_W'(take_tokens[p]) << (page_dim128[p] ? 8 : 7)) :
-                MEL_ADDR_W'(task_info[p].token_stride));
+            token_offset[p] <= contiguous[p] ? offset_packed[p] : offset_strided[p];
           end
         end
         if (task_fire && task_page == page_t'(p)) begin
