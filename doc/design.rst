@@ -109,6 +109,92 @@ The readout of a column tile is a 16-input balanced tree of FP32 adds per
 column. The row-tile partials of a column tile arrive every d/16 cycles, so
 one accumulator per column lane suffices with a three-stage adder.
 
+Memories
+--------
+
+Every array of more than 4,096 bits sits behind one of two wrappers:
+``mel_ram_1r1w`` (one read port and one write port) and ``mel_ram_1p`` (one
+port for both). Both read synchronously, and read data holds while the read
+enable is low. A read and a write of the same address in one cycle leave
+the read data undefined, and an assertion flags it. ``mel_fifo`` keeps its
+entries in ``mel_ram_1r1w`` once they hold more than 4,096 bits. It reads the
+next head every cycle and takes an entry pushed into an empty queue around
+the RAM, so its ports behave exactly as those of the flop queue.
+
+The default builds hold a plain array in each wrapper. The macro build
+(``rtl/mel_asap7.f``, which defines ``MEL_ASAP7_MACROS``) tiles each such array
+from the macros of the ASAP7 platform, in width and in depth:
+``mel_ram_1r1w`` from the register files (``fakeregfile_*``), and
+``mel_ram_1p`` from the single-port RAMs (``fakeram7_*``). The wrapper takes
+the macro and tiling of least total macro area. The register files have a bit
+mask, so words narrower than half a macro word are folded, two or more to a
+macro word, and written under the mask. The single-port RAMs have no mask and
+are never folded. A registered row select picks the read data of a
+depth-tiled array. Simulation uses the models in ``rtl/asap7/``, which carry
+the names and pins of the platform macros (``rtl/mel_asap7_sim.f``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 16 8 20 8 8
+
+   * - Array
+     - Unit
+     - Words x bits
+     - Copies
+     - Macro
+     - Each
+     - Total
+   * - Page banks
+     - mel_sbuf
+     - 64 x 512
+     - 128
+     - fakeregfile_64x64
+     - 8
+     - 1,024
+   * - Raw token inputs
+     - mel_fmap
+     - 256 x 512
+     - 4
+     - fakeregfile_128x64
+     - 16
+     - 64
+   * - Operand slots
+     - mel_fmap_stream
+     - 128 x 512
+     - 4
+     - fakeregfile_128x64
+     - 8
+     - 32
+   * - Quadratic table copies
+     - mel_fmap_map
+     - 512 x 96
+     - 16
+     - fakeregfile_128x64
+     - 8
+     - 128
+   * - Quadratic tables
+     - mel_prof
+     - 2,048 x 32, folded to 1,024 x 64
+     - 3
+     - fakeregfile_128x64
+     - 8
+     - 24
+   * - Readout queue
+     - mel_norm
+     - 32 x 520
+     - 1
+     - fakeregfile_32x46
+     - 12
+     - 12
+
+The counts are those of the default configuration (eight pages), 1,284
+macros in all. Each feature-map lane keeps its own copy of the page tables
+because all sixteen lanes look up a segment in the same cycle. A lane reads
+its copy one stage before the quadratic step, with the page of the step.
+The context line store of mel_ctx and the z store of mel_norm are still
+flops. The z store is cleared a page at a time, which a RAM cannot do in one
+cycle.
+
 Budgets
 -------
 

@@ -22,10 +22,21 @@ release.
        load, gave 5.22%. Finishing migrations inside such a load needs a
        page share for copies, which the page rules do not give yet.
    * - Full design not synthesized, timed or laid out
-     - ``make synth`` has not been run on mel_top, and ``make pnr`` has no
-       flow yet. Only the FP32 primitives, one array cell and one readout
-       tree were synthesized and timed, and the RAM wrapper has no mapping
-       to the ASAP7 macros yet.
+     - ``make synth`` reads the macro build and stops at the context line
+       store of mel_ctx (17,472 bits), which synthesis refuses as a memory.
+       ``make pnr`` has no flow yet. The units of the datapath were
+       synthesized one by one (``make synth-unit``) at the slow corner.
+   * - Units that miss 333 MHz in synthesis
+     - mel_fmap misses by 157 ps (total negative slack 56,826 ps), on the
+       token request choice of mel_fmap_fetch, where the token counters set
+       the wanted pages, a round-robin pick takes one, and the pick updates
+       the counters and forms the request in the same cycle. A registered
+       want vector would cut it. mel_norm misses by 10 ps (290 ps in all)
+       between the first two stages of the z update FMA, which meet their
+       clock when the FMA is synthesized alone.
+   * - Macros timed at one corner
+     - The ASAP7 memory macros have typical libraries only (0.7 V, 25 C), so
+       paths into and out of them mix slow cells with typical macros.
    * - Long paths not yet timed
      - A read of the RTL found paths that have not been synthesized and may
        need a register at 333 MHz: the start choice in mel_sched, which
@@ -43,8 +54,8 @@ release.
        with several wide read ports, not a RAM behind a wrapper, and
        synthesis refuses them as a memory above its 4,096-bit limit.
    * - Units above the size guide
-     - mel_sched_jobs, mel_fmap, mel_ctx and mel_norm each hold 690 to 850
-       lines of logic, past the 600 at which a unit is split.
+     - mel_sched_jobs and mel_ctx each hold more than 690 lines of logic,
+       past the 600 at which a unit is split.
    * - Tests not yet written
      - top_reset_recovery (a reset aimed between a table write and its
        record), top_migrate_starve (a migration under the full prefill

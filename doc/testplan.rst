@@ -104,6 +104,20 @@ does not fire. Errors are injected on the named transaction only.
      - No context holds two lines (assertion in mel_ctx), and every job
        matches the model.
 
+Macro build
+-----------
+
+Five of the directed tests also run on the macro build, in which the RAM
+wrappers hold the simulation models of the ASAP7 macros
+(``dv/tb/asap7/tests.list``): decode_d128_h4_asap7, prefill_d128_t64_asap7,
+prefill_d64_t512_asap7, norm_on_off_asap7 and feature_maps_asap7. Each has
+the stimulus and checks of the test of the same name without the suffix.
+The unit test common_ram_asap7 runs both wrappers in macro mode on five
+two-port and three single-port shapes, checks every read against a
+reference array, and checks the macro, fold, rows and columns that the
+wrapper chose for each shape. common_fifo_asap7 runs the FIFO test with two
+queues of more than 4,096 bits, which are kept in a RAM.
+
 Target runs
 -----------
 
