@@ -19,6 +19,14 @@ group out_data
 group beat_unused
 group u_readout_fifo.push_data
 group u_readout_fifo.pop_data
+group u_readout_fifo.g_ram.ram_data
+group u_readout_fifo.g_ram.bypass_data
+group u_readout_fifo.g_ram.u_ram.wr_data
+group u_readout_fifo.g_ram.u_ram.rd_data
+group u_den.u
+group readout_head
+group z_rd_data
+group scale_sum
 group z_wb_data
 group u
 group head_sum
