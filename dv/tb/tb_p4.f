@@ -1,2 +1,3 @@
 -f rtl/mel_p4.f
 -f dv/tb/tb_sources.f
+dv/tb/mel_pass_mon.sv
