@@ -29,6 +29,7 @@ module mel_tests_stress;
   localparam bit [15:0] SqCtrl = 16'h18;
   localparam bit [15:0] SqStatus = 16'h1C;
   localparam bit [15:0] CqStatus = 16'h1C;
+  localparam bit [15:0] RegProfStatus = 16'h440;
   localparam bit [31:0] EpsValues[4] = '{32'h3586_37BD, 32'h3A83_126F, 32'h2EDB_E6FF, 32'h3C23_D70A};
 
   typedef enum int {
@@ -468,9 +469,25 @@ module mel_tests_stress;
     $display("%s: %0d jobs resubmitted", name, resubmit.size());
   endtask
 
+  // lost records and joint resets leave the host to name a job's version, which is exact only
+  // while no commit is pending
+  task automatic settle_profiles();
+    for (int s = 0; s < int'(UnusedSlot); s++) begin
+      bit [31:0] status;
+      int unsigned waited = 0;
+      do begin
+        host.reg_read(RegProfStatus + 16'(4 * s), status);
+        if (status[16]) repeat (50) @(posedge tb_top.clk);
+      end while (status[16] && ++waited < 100);
+      if (status[16]) host.fail($sformatf("commit to slot %0d still pending with no job in flight", s));
+      if (status[15:0] > host.prof_current[s]) host.prof_current[s] = status[15:0];
+    end
+  endtask
+
   task automatic run_epoch(input int epoch);
     bit quiet = reset_period != 0 && epoch % reset_period == reset_period - 1;
     repair();
+    settle_profiles();
     victim.delete();
     board.desc_armed.delete();
     for (int n = 0; n < NumRings; n++) board.ring_halted[n] = 1'b0;
