@@ -98,19 +98,21 @@ module mel_scoreboard;
     longint unsigned sizes[2] = '{dim * dim * 4, dim * 4};
     longint unsigned hash = HashSeed;
     for (int r = 0; r < 2; r++)
-      for (longint unsigned offset = 0; offset < sizes[r]; offset += 64) begin
-        bit [511:0] line;
-        if (shadow) for (int w = 0; w < 16; w++) line[32*w+:32] = mel_model_mem_read32(regions[r] + offset + 4 * w);
-        else line = tb_top.mem.read_line(regions[r] + offset);
-        for (int w = 0; w < 16; w++) hash = mix(hash, line[32*w+:32]);
-      end
+    for (longint unsigned offset = 0; offset < sizes[r]; offset += 64) begin
+      bit [511:0] line;
+      if (shadow)
+        for (int w = 0; w < 16; w++)
+        line[32*w+:32] = mel_model_mem_read32(regions[r] + offset + 4 * w);
+      else line = tb_top.mem.read_line(regions[r] + offset);
+      for (int w = 0; w < 16; w++) hash = mix(hash, line[32*w+:32]);
+    end
     return hash;
   endfunction
 
   function automatic bit [511:0] shadow_entry(input int ctx);
     bit [511:0] line;
     for (int w = 0; w < 16; w++)
-      line[32*w+:32] = mel_model_mem_read32(host.table_base + 64 * ctx + 4 * w);
+    line[32*w+:32] = mel_model_mem_read32(host.table_base + 64 * ctx + 4 * w);
     return line;
   endfunction
 
@@ -142,18 +144,25 @@ module mel_scoreboard;
     images_checked++;
     if (seen.heads != want.heads || seen.dim128 != want.dim128 ||
         (seen.fresh & mask) != (want.fresh & mask)) begin
-      host.fail($sformatf("%s: table entry has %0d heads dim128 %0d fresh %h, model %0d %0d %h",
-                          where, seen.heads, seen.dim128, seen.fresh & mask, want.heads,
-                          want.dim128, want.fresh & mask));
+      host.fail($sformatf(
+                "%s: table entry has %0d heads dim128 %0d fresh %h, model %0d %0d %h",
+                where,
+                seen.heads,
+                seen.dim128,
+                seen.fresh & mask,
+                want.heads,
+                want.dim128,
+                want.fresh & mask
+                ));
       return;
     end
     for (int h = 0; h < 32; h++)
-      if (in_use(seen, h)) begin
-        heads_checked++;
-        if (seen.hash[h] != want.hash[h])
-          host.fail($sformatf("%s: head %0d selected area differs from the model's committed state",
-                              where, h));
-      end
+    if (in_use(seen, h)) begin
+      heads_checked++;
+      if (seen.hash[h] != want.hash[h])
+        host.fail($sformatf(
+                  "%s: head %0d selected area differs from the model's committed state", where, h));
+    end
   endfunction
 
   // the model has just taken a step for ctx
@@ -169,10 +178,10 @@ module mel_scoreboard;
     k = key(ctx, image.tag);
     expected[k] = image;
     for (int i = pending.size() - 1; i >= 0; i--)
-      if (key(pending[i].ctx, pending[i].tag) == k) begin
-        compare_image(pending[i], image);
-        pending.delete(i);
-      end
+    if (key(pending[i].ctx, pending[i].tag) == k) begin
+      compare_image(pending[i], image);
+      pending.delete(i);
+    end
   endfunction
 
   function automatic void table_written(input longint unsigned addr);
@@ -207,9 +216,9 @@ module mel_scoreboard;
         int unsigned len = aw_len[tb_top.m_axi_bid].pop_front();
         if (tb_top.m_axi_bresp == 2'b00)
           for (int unsigned beat = 0; beat <= len; beat++)
-            if (addr + 64 * beat >= host.table_base &&
+          if (addr + 64 * beat >= host.table_base &&
                 addr + 64 * beat < host.table_base + 64 * longint'(host.num_ctx))
-              table_written(addr + 64 * beat);
+            table_written(addr + 64 * beat);
       end
     end
   end
@@ -265,8 +274,8 @@ module mel_scoreboard;
     end
     if (closed.exists(tag)) begin
       ctx_overlaps++;
-      host.fail($sformatf("ctx %0d tag %0d entered the array after a younger job of its context",
-                          ctx, tag));
+      host.fail($sformatf(
+                "ctx %0d tag %0d entered the array after a younger job of its context", ctx, tag));
     end
     if (!ctx_entered.exists(ctx)) ctx_entered[ctx] = {};
     for (int i = 0; i < ctx_entered[ctx].size(); i++) begin
@@ -326,12 +335,13 @@ module mel_scoreboard;
   function automatic bit [31:0] head_mask(input job_t job);
     bit [31:0] mask = '0;
     for (int h = job.words[1][4:0]; h < job.words[1][4:0] + job.words[1][13:8] && h < 32; h++)
-      mask[h] = 1'b1;
+    mask[h] = 1'b1;
     return mask;
   endfunction
 
   // the model runs the job on the version in its record, so a job that mixed versions mismatches
-  function automatic void run_job(input job_t job, input bit [31:0] record[4], input bit lost_record);
+  function automatic void run_job(input job_t job, input bit [31:0] record[4],
+                                  input bit lost_record);
     int unsigned desc[16];
     int unsigned want[4];
     int unsigned version = lost_record ? host.prof_current[job.slot] : record[3][15:0];
@@ -343,8 +353,14 @@ module mel_scoreboard;
       if (fetch_floor.exists(key_index) && fetch_floor[key_index][job.slot] > floor)
         floor = fetch_floor[key_index][job.slot];
       if (version < floor || version > host.prof_version[job.slot])
-        host.fail($sformatf("job %0d ran on slot %0d version %0d, current at admission was %0d to %0d",
-                            job.tag, job.slot, version, floor, host.prof_version[job.slot]));
+        host.fail($sformatf(
+                  "job %0d ran on slot %0d version %0d, current at admission was %0d to %0d",
+                  job.tag,
+                  job.slot,
+                  version,
+                  floor,
+                  host.prof_version[job.slot]
+                  ));
     end
     for (int i = 0; i < 16; i++) desc[i] = job.words[i];
     status = mel_model_run_job(desc, int'(version), want);
@@ -386,29 +402,40 @@ module mel_scoreboard;
     bit [7:0] code = record[1][7:0];
     if (code == CodeDescRead) begin
       if (!desc_armed.exists(job.ring) || desc_armed[job.ring] != job.index)
-        host.fail($sformatf("tag %0d DESC_READ without an error on ring %0d index %0d", job.tag,
-                            job.ring, job.index));
+        host.fail(
+            $sformatf(
+            "tag %0d DESC_READ without an error on ring %0d index %0d", job.tag, job.ring, job.index
+            ));
       if (record[0] != 0 || record[2] != 0 || record[3] != 0)
         host.fail($sformatf("tag %0d DESC_READ record carries fields", job.tag));
       ring_halted[job.ring] = 1'b1;
       return;
     end
-    if (record[0] != job.tag) host.fail($sformatf("tag %0d record names tag %0d", job.tag, record[0]));
+    if (record[0] != job.tag)
+      host.fail($sformatf("tag %0d record names tag %0d", job.tag, record[0]));
     if (code == CodeSqHalted) begin
       halted++;
-      if (!desc_armed.exists(job.ring) ||
-          ((job.index - desc_armed[job.ring]) % (1 << host.ring_log2[job.ring])) == 0 ||
-          ((job.index - desc_armed[job.ring]) % (1 << host.ring_log2[job.ring])) >=
-          (1 << (host.ring_log2[job.ring] - 1)))
-        host.fail($sformatf("tag %0d at ring %0d index %0d SQ_HALTED, but the failed descriptor is at %0d",
-                            job.tag, job.ring, job.index,
-                            desc_armed.exists(job.ring) ? int'(desc_armed[job.ring]) : -1));
+      if (!desc_armed.exists(
+              job.ring
+          ) || ((job.index - desc_armed[job.ring]) % (1 << host.ring_log2[job.ring])) == 0 ||
+              ((job.index - desc_armed[job.ring]) % (1 << host.ring_log2[job.ring])) >=
+              (1 << (host.ring_log2[job.ring] - 1)))
+        host.fail($sformatf(
+                  "tag %0d at ring %0d index %0d SQ_HALTED, but the failed descriptor is at %0d",
+                  job.tag,
+                  job.ring,
+                  job.index,
+                  desc_armed.exists(
+                      job.ring
+                  ) ? int'(desc_armed[job.ring]) : -1
+                  ));
       return;
     end
     if (code == CodeAborted) begin
       aborted++;
       if (!job.may_abort)
-        host.fail($sformatf("tag %0d ABORTED with no reset or delete of ctx %0d", job.tag, job.ctx));
+        host.fail($sformatf("tag %0d ABORTED with no reset or delete of ctx %0d", job.tag, job.ctx
+                  ));
       return;
     end
     if (ctx_read_armed.exists(job.ctx) && (code == CodeCtxRead || code == CodeCtxFaulted)) begin
@@ -424,10 +451,10 @@ module mel_scoreboard;
 
   function automatic void drop_ctx_job(input int ctx, input int unsigned tag);
     for (int i = 0; i < host.ctx_jobs[ctx].size(); i++)
-      if (host.ctx_jobs[ctx][i] == tag) begin
-        host.ctx_jobs[ctx].delete(i);
-        return;
-      end
+    if (host.ctx_jobs[ctx][i] == tag) begin
+      host.ctx_jobs[ctx].delete(i);
+      return;
+    end
   endfunction
 
   function automatic void take_record(input int ring, input bit [31:0] record[4]);
@@ -440,25 +467,42 @@ module mel_scoreboard;
     job_t job;
     records++;
     if (trace)
-      $display("%0d record ring %0d: %h %h %h %h", host.cycle, ring, record[0], record[1], record[2],
-               record[3]);
-    code_count[record[1][7:0]] = code_count.exists(record[1][7:0]) ? code_count[record[1][7:0]] + 1 : 1;
+      $display(
+          "%0d record ring %0d: %h %h %h %h",
+          host.cycle,
+          ring,
+          record[0],
+          record[1],
+          record[2],
+          record[3]
+      );
+    code_count[record[1][7:0]] = code_count.exists(record[1][7:0]) ?
+        code_count[record[1][7:0]] + 1 : 1;
     if (record[1][9] != phase)
-      host.fail($sformatf("ring %0d record %0d has phase %0d", ring, host.cq_count[ring], record[1][9]));
+      host.fail($sformatf(
+                "ring %0d record %0d has phase %0d", ring, host.cq_count[ring], record[1][9]));
     if (kind == 0 && record[1][7:0] == CodeDescRead)
       foreach (host.outstanding[t])
-        if (!host.outstanding[t].is_cmd && host.outstanding[t].ring == sq &&
+      if (!host.outstanding[t].is_cmd && host.outstanding[t].ring == sq &&
             host.outstanding[t].index == sq_index)
-          tag = t;
+        tag = t;
     if (!host.outstanding.exists(tag)) begin
-      host.fail($sformatf("ring %0d record %0d matches no outstanding entry: %h %h %h %h", ring,
-                          host.cq_count[ring], record[0], record[1], record[2], record[3]));
+      host.fail($sformatf(
+                "ring %0d record %0d matches no outstanding entry: %h %h %h %h",
+                ring,
+                host.cq_count[ring],
+                record[0],
+                record[1],
+                record[2],
+                record[3]
+                ));
       return;
     end
     job = host.outstanding[tag];
     host.outstanding.delete(tag);
     if (job.is_cmd != (kind != 0)) host.fail($sformatf("tag %0d record kind %0d", tag, kind));
-    if (job.ring != ring) host.fail($sformatf("tag %0d record in ring %0d, not %0d", tag, ring, job.ring));
+    if (job.ring != ring)
+      host.fail($sformatf("tag %0d record in ring %0d, not %0d", tag, ring, job.ring));
     if (job.is_cmd) begin
       if (sq != 0 || sq_index != 0)
         host.fail($sformatf("command tag %0d record names ring %0d index %0d", tag, sq, sq_index));
@@ -466,16 +510,27 @@ module mel_scoreboard;
       return;
     end
     if (sq != job.ring || sq_index != job.index)
-      host.fail($sformatf("tag %0d record names ring %0d index %0d, submitted at %0d index %0d", tag,
-                          sq, sq_index, job.ring, job.index));
+      host.fail($sformatf(
+                "tag %0d record names ring %0d index %0d, submitted at %0d index %0d",
+                tag,
+                sq,
+                sq_index,
+                job.ring,
+                job.index
+                ));
     if (!tb_top.mon.claim_descriptor(job.ring, job.index))
       host.fail($sformatf("tag %0d record without a descriptor fetch", tag));
     // a job that fails admission, or is dropped behind a failed descriptor, never runs and may
     // complete ahead of older jobs of its context
     if (!(record[1][7:0] inside {[8'h01 : 8'h06], CodeDescRead, CodeSqHalted}) &&
         (host.ctx_jobs[job.ctx].size() == 0 || host.ctx_jobs[job.ctx][0] != tag))
-      host.fail($sformatf("ctx %0d completed tag %0d (code %h) ahead of tag %0d", job.ctx, tag,
-                          record[1][7:0], host.ctx_jobs[job.ctx].size() ? host.ctx_jobs[job.ctx][0] : 0));
+      host.fail($sformatf(
+                "ctx %0d completed tag %0d (code %h) ahead of tag %0d",
+                job.ctx,
+                tag,
+                record[1][7:0],
+                host.ctx_jobs[job.ctx].size() ? host.ctx_jobs[job.ctx][0] : 0
+                ));
     drop_ctx_job(job.ctx, tag);
     check_job(job, record);
   endfunction
@@ -508,8 +563,12 @@ module mel_scoreboard;
     host.reg_read(RegProfStatus + 16'(4 * slot), status);
     if (hold_refresh || commit_sequence != started) return;
     if (status[15:0] > host.prof_version[slot])
-      host.fail($sformatf("slot %0d reports version %0d, only %0d committed", slot, status[15:0],
-                          host.prof_version[slot]));
+      host.fail($sformatf(
+                "slot %0d reports version %0d, only %0d committed",
+                slot,
+                status[15:0],
+                host.prof_version[slot]
+                ));
     else if (status[15:0] > host.prof_current[slot]) host.prof_current[slot] = status[15:0];
   endtask
 
@@ -521,7 +580,8 @@ module mel_scoreboard;
         int unsigned round = 0;
         while (!poll_stop) begin
           poll_once();
-          if (++round % 8 == 0) for (int s = 0; s < NumSlots; s++) if (host.slot_used[s]) refresh(s);
+          if (++round % 8 == 0)
+            for (int s = 0; s < NumSlots; s++) if (host.slot_used[s]) refresh(s);
           repeat (4) @(posedge tb_top.clk);
         end
         polling = 1'b0;
@@ -549,10 +609,15 @@ module mel_scoreboard;
   function automatic void recover(output job_t resubmit[$]);
     int unsigned committed[int];
     foreach (host.ctx_jobs[ctx])
-      if (ctx < int'(host.num_ctx)) committed[ctx] = tb_top.mem.read32(host.table_base + 64 * ctx + 28);
+    if (ctx < int'(host.num_ctx))
+      committed[ctx] = tb_top.mem.read32(host.table_base + 64 * ctx + 28);
     foreach (host.ctx_jobs[ctx]) begin
       int unsigned tags[$] = host.ctx_jobs[ctx];
-      bit done = !committed.exists(ctx) || committed[ctx] == 0 || !host.outstanding.exists(committed[ctx]);
+      bit done = !committed.exists(
+          ctx
+      ) || committed[ctx] == 0 || !host.outstanding.exists(
+          committed[ctx]
+      );
       foreach (tags[i]) begin
         if (!done) begin
           bit last = tags[i] == committed[ctx];
@@ -578,8 +643,11 @@ module mel_scoreboard;
       compare_image(seen, latest[ctx]);
     end
     foreach (pending[i])
-      host.fail($sformatf("table write of ctx %0d with host tag %0d was never matched by the model",
-                          pending[i].ctx, pending[i].tag));
+    host.fail($sformatf(
+              "table write of ctx %0d with host tag %0d was never matched by the model",
+              pending[i].ctx,
+              pending[i].tag
+              ));
   endfunction
 
   function automatic void report(input string name);
@@ -589,7 +657,8 @@ module mel_scoreboard;
              table_writes, images_checked, heads_checked, versions_checked);
     $display("%s: %0d passes started, %0d done, %0d context overlaps", name, pass_starts,
              pass_dones, ctx_overlaps);
-    foreach (code_count[code]) $display("%s: code %02h in %0d records", name, code, code_count[code]);
+    foreach (code_count[code])
+    $display("%s: code %02h in %0d records", name, code, code_count[code]);
   endfunction
 
 endmodule

@@ -30,7 +30,12 @@ module mel_tests_stress;
   localparam bit [15:0] SqStatus = 16'h1C;
   localparam bit [15:0] CqStatus = 16'h1C;
   localparam bit [15:0] RegProfStatus = 16'h440;
-  localparam bit [31:0] EpsValues[4] = '{32'h3586_37BD, 32'h3A83_126F, 32'h2EDB_E6FF, 32'h3C23_D70A};
+  localparam bit [31:0] EpsValues[4] = '{
+      32'h3586_37BD,
+      32'h3A83_126F,
+      32'h2EDB_E6FF,
+      32'h3C23_D70A
+  };
 
   typedef enum int {
     ErrStateRead,
@@ -90,8 +95,9 @@ module mel_tests_stress;
 
   // slots of even number hold d = 64 profiles, odd ones d = 128
   task automatic commit_slot(input int slot);
-    bit [31:0] param = host.param0(slot % 2 == 1, $urandom_range(3), $urandom_range(2),
-                                   $urandom_range(1), $urandom_range(1));
+    bit [31:0] param = host.param0(
+        slot % 2 == 1, $urandom_range(3), $urandom_range(2), $urandom_range(1), $urandom_range(1)
+    );
     board.hold_refresh = 1'b1;
     board.commit_sequence++;
     host.profile_commit(slot, param, EpsValues[$urandom_range(3)]);
@@ -102,7 +108,9 @@ module mel_tests_stress;
 
   task automatic commit_all();
     for (int s = 0; s < UnusedSlot; s++) begin
-      bit [31:0] param = host.param0(s % 2 == 1, (s + s / 2) % 4, (s / 2) % 3, s % 3 != 0, s % 5 == 1);
+      bit [31:0] param = host.param0(
+          s % 2 == 1, (s + s / 2) % 4, (s / 2) % 3, s % 3 != 0, s % 5 == 1
+      );
       host.profile_commit(s, param, EpsValues[s%4]);
     end
   endtask
@@ -287,8 +295,8 @@ module mel_tests_stress;
       needs_reset[ctx] = 1'b1;
       for (int j = 0; j < 2; j++) send_job(draw_job(ctx, 1'b1, 1'b0), host.contexts[ctx].ring);
       armed[kind]++;
-      $display("%s: %s on ctx %0d, tags up to %0d, cycle %0d", name, kind.name(), ctx, host.last_tag(),
-               host.cycle);
+      $display("%s: %s on ctx %0d, tags up to %0d, cycle %0d", name, kind.name(), ctx,
+               host.last_tag(), host.cycle);
       return;
     end
 
@@ -310,16 +318,18 @@ module mel_tests_stress;
     case (kind)
       ErrStateRead:
       host.inject_read_error(area + head * HeadBytes + random_line(dim * dim * 4), 64, resp);
-      ErrZRead: host.inject_read_error(area + NormOffset + head * 512 + random_line(dim * 4), 64, resp);
+      ErrZRead:
+      host.inject_read_error(area + NormOffset + head * 512 + random_line(dim * 4), 64, resp);
       ErrStateWrite:
       host.inject_write_error(area + head * HeadBytes + random_line(dim * dim * 4), 64, resp);
-      ErrZWrite: host.inject_write_error(area + NormOffset + head * 512 + random_line(dim * 4), 64, resp);
+      ErrZWrite:
+      host.inject_write_error(area + NormOffset + head * 512 + random_line(dim * 4), 64, resp);
       ErrInputRead:
-      host.inject_read_error(host.job_addr(job, 4 + 2 * $urandom_range(2)) +
-                                 random_line(longint'(job.words[14]) * host.contexts[ctx].heads), 64, resp);
+      host.inject_read_error(host.job_addr(job, 4 + 2 * $urandom_range(2)) + random_line(
+                             longint'(job.words[14]) * host.contexts[ctx].heads), 64, resp);
       ErrOutputWrite:
-      host.inject_write_error(host.job_addr(job, 12) +
-                                  random_line(longint'(job.words[14]) * host.contexts[ctx].heads), 64, resp);
+      host.inject_write_error(host.job_addr(job, 12) + random_line(
+                              longint'(job.words[14]) * host.contexts[ctx].heads), 64, resp);
       ErrTableWrite: begin
         host.inject_write_error(entry, 64, resp);
         needs_reset[ctx] = 1'b1;
@@ -332,21 +342,22 @@ module mel_tests_stress;
              host.last_tag(), host.cycle);
   endtask
 
-  // the last descriptor of the ring in the epoch fails, so nothing younger is fetched before RESTART
+  // the last descriptor of the ring in the epoch fails, so nothing younger is fetched
+  // before RESTART
   task automatic send_desc_victim();
     job_t job;
-    int ctx;
-    int n = desc_fault_ring;
+    int   ctx;
+    int   n = desc_fault_ring;
     if (n < 0) return;
     for (ctx = 0; ctx < int'(working_set); ctx++) if (host.contexts[ctx].ring == n) break;
     job = draw_job(ctx, 1'b1, 1'b0);
     host.queue_job(job, n);
-    tb_top.mem.add_read_error(host.sq_base[n] + 64 * job.index, host.sq_base[n] + 64 * job.index + 64,
-                              random_resp());
+    tb_top.mem.add_read_error(host.sq_base[n] + 64 * job.index,
+                              host.sq_base[n] + 64 * job.index + 64, random_resp());
     board.desc_armed[n] = job.index;
     host.doorbell(n);
-    $display("%s: descriptor read error on ring %0d index %0d, tag %0d, cycle %0d", name, n, job.index,
-             host.last_tag(), host.cycle);
+    $display("%s: descriptor read error on ring %0d index %0d, tag %0d, cycle %0d", name, n,
+             job.index, host.last_tag(), host.cycle);
   endtask
 
   // background drivers
@@ -379,10 +390,12 @@ module mel_tests_stress;
     for (int op = 0; op < int'(epoch_ops); op++) begin
       if (!quiet && $urandom_range(99) < 20) send_command();
       else begin
-        int ctx = pick_ctx(1'b0);
+        int   ctx = pick_ctx(1'b0);
         job_t job;
         if (record_fault_ring >= 0 && $urandom_range(1) == 0)
-          ctx = record_fault_ring + NumRings * $urandom_range((working_set - 1 - record_fault_ring) / NumRings);
+          ctx = record_fault_ring + NumRings * $urandom_range(
+              (working_set - 1 - record_fault_ring) / NumRings
+          );
         job = draw_job(ctx, quiet, long_left > 0);
         if (job.words[1][28:16] > 256 && job.words[1][28:16] <= 4096) long_left--;
         send_job(job, host.contexts[ctx].ring);
@@ -411,7 +424,9 @@ module mel_tests_stress;
       foreach (tags[i]) begin
         job_t job = host.outstanding[tags[i]];
         int unsigned key = job.ring * 65536 + job.index;
-        if (job.ring != n || !tb_top.mon.desc_fetch_count.exists(key) || tb_top.mon.desc_fetch_count[key] == 0)
+        if (job.ring != n || !tb_top.mon.desc_fetch_count.exists(
+                key
+            ) || tb_top.mon.desc_fetch_count[key] == 0)
           continue;
         board.settle(tags[i]);
         settled++;
@@ -420,8 +435,10 @@ module mel_tests_stress;
     host.reg_read(RegCqBase + 16'(32 * n) + CqStatus, status);
     if (!status[0]) host.fail($sformatf("CQ %0d is not FAULTED after its record write error", n));
     if (status[31:16] + 1 != settled)
-      host.fail($sformatf("CQ %0d counts %0d dropped records, %0d jobs lost their record", n,
-                          status[31:16], settled));
+      host.fail(
+          $sformatf(
+          "CQ %0d counts %0d dropped records, %0d jobs lost their record", n, status[31:16], settled
+          ));
     $display("%s: ring %0d record fault, %0d records dropped", name, n, status[31:16]);
     for (int i = tb_top.mem.write_errors.size() - 1; i >= 0; i--)
       if (tb_top.mem.write_errors[i].lo >= host.cq_base[n] &&
@@ -435,9 +452,12 @@ module mel_tests_stress;
     longint unsigned start = host.cycle;
     while (host.outstanding.size() != 0 && host.cycle - start < 3_000_000) begin
       repeat (100) @(posedge tb_top.clk);
-      if (record_fault_ring >= 0 && tb_top.mon.record_errors[record_fault_ring] != record_errors_before[record_fault_ring]) begin
-        settle_record_fault();
-        record_fault_ring = -1;
+      if (record_fault_ring >= 0) begin
+        int n = record_fault_ring;
+        if (tb_top.mon.record_errors[n] != record_errors_before[n]) begin
+          settle_record_fault();
+          record_fault_ring = -1;
+        end
       end
     end
     host.wait_done(1000);
@@ -478,8 +498,11 @@ module mel_tests_stress;
       do begin
         host.reg_read(RegProfStatus + 16'(4 * s), status);
         if (status[16]) repeat (50) @(posedge tb_top.clk);
-      end while (status[16] && ++waited < 100);
-      if (status[16]) host.fail($sformatf("commit to slot %0d still pending with no job in flight", s));
+      end while (status[16] &&
+      ++waited
+      < 100);
+      if (status[16])
+        host.fail($sformatf("commit to slot %0d still pending with no job in flight", s));
       if (status[15:0] > host.prof_current[s]) host.prof_current[s] = status[15:0];
     end
   endtask
@@ -492,7 +515,7 @@ module mel_tests_stress;
     board.desc_armed.delete();
     for (int n = 0; n < NumRings; n++) board.ring_halted[n] = 1'b0;
     record_fault_ring = -1;
-    desc_fault_ring = -1;
+    desc_fault_ring   = -1;
     tb_top.mem.set_latency(10 + $urandom_range(140), 5 + $urandom_range(40));
     tb_top.mem.set_backpressure($urandom_range(30), $urandom_range(30), $urandom_range(30),
                                 $urandom_range(30), $urandom_range(30));
@@ -502,8 +525,8 @@ module mel_tests_stress;
         if (error_mask[kind]) arm(kind);
       end
     commits_allowed = !quiet && record_fault_ring < 0;
-    $display("%s: epoch %0d %s at cycle %0d", name, epoch, quiet ? "with joint reset" : "with errors",
-             host.cycle);
+    $display("%s: epoch %0d %s at cycle %0d", name, epoch,
+             quiet ? "with joint reset" : "with errors", host.cycle);
     traffic_running = 1'b1;
     fork
       commit_driver();
@@ -546,8 +569,9 @@ module mel_tests_stress;
 
     board.final_compare();
     board.report(name);
-    $display("%s: %0d jobs, %0d long, %0d commands, %0d commits, %0d supersede attempts, %0d weight changes",
-             name, jobs_sent, long_jobs, commands, commits, supersedes, weight_changes);
+    $display("%s: %0d jobs, %0d long, %0d commands, %0d commits, %0d double commits", name,
+             jobs_sent, long_jobs, commands, commits, supersedes);
+    $display("%s: %0d weight changes", name, weight_changes);
     for (int k = 0; k < ErrKinds; k++) begin
       error_kind_e kind = error_kind_e'(k);
       $display("%s: %s armed %0d times", name, kind.name(), armed[k]);
@@ -556,7 +580,8 @@ module mel_tests_stress;
     $display("%s: %0d commits superseded by the engine's count", name, superseded);
     host.jobs_checked += board.model_runs;
     host.records_seen += board.records;
-    if (board.images_checked == 0 || board.model_runs == 0) host.fail("the scoreboard checked nothing");
+    if (board.images_checked == 0 || board.model_runs == 0)
+      host.fail("the scoreboard checked nothing");
     host.finish(name);
   endtask
 
