@@ -266,6 +266,8 @@ module mel_tests_stress;
     bit [31:0] fresh;
     int head;
     longint unsigned area;
+    longint unsigned area_a;
+    longint unsigned area_b;
     if (kind == ErrRecordWrite) begin
       int n = $urandom_range(NumRings - 1);
       longint unsigned slot;
@@ -312,9 +314,11 @@ module mel_tests_stress;
     head = $urandom_range(host.contexts[ctx].heads - 1);
     if (kind == ErrStateRead || kind == ErrZRead)
       while (fresh[head]) head = $urandom_range(host.contexts[ctx].heads - 1);
-    area = select[head] ? host.contexts[ctx].area_b : host.contexts[ctx].area_a;
+    area_a = {shadow_word(ctx, 4), shadow_word(ctx, 0)};
+    area_b = {shadow_word(ctx, 12), shadow_word(ctx, 8)};
+    area = select[head] ? area_b : area_a;
     if (kind == ErrStateWrite || kind == ErrZWrite)
-      area = select[head] ? host.contexts[ctx].area_a : host.contexts[ctx].area_b;
+      area = select[head] ? area_a : area_b;
     case (kind)
       ErrStateRead:
       host.inject_read_error(area + head * HeadBytes + random_line(dim * dim * 4), 64, resp);
@@ -367,6 +371,9 @@ module mel_tests_stress;
       if (!traffic_running || !commits_allowed) continue;
       begin
         int slot = $urandom_range(UnusedSlot - 1);
+        // the superseded count saturates at 15, past which the host could not tell a
+        // supersede from a new version
+        if (host.prof_superseded[slot] >= 12) continue;
         commit_slot(slot);
         if ($urandom_range(1) == 0) begin
           commit_slot(slot);
