@@ -520,9 +520,9 @@ module mel_scoreboard;
                 ));
     if (!tb_top.mon.claim_descriptor(job.ring, job.index))
       host.fail($sformatf("tag %0d record without a descriptor fetch", tag));
-    // a job that fails admission, or is dropped behind a failed descriptor, never runs and may
-    // complete ahead of older jobs of its context
-    if (!(record[1][7:0] inside {[8'h01 : 8'h06], CodeDescRead, CodeSqHalted}) &&
+    // a job that fails admission, is dropped behind a failed descriptor or is aborted before it
+    // starts never runs, and may complete ahead of older jobs of its context
+    if (!(record[1][7:0] inside {[8'h01 : 8'h06], CodeDescRead, CodeSqHalted, CodeAborted}) &&
         (host.ctx_jobs[job.ctx].size() == 0 || host.ctx_jobs[job.ctx][0] != tag))
       host.fail($sformatf(
                 "ctx %0d completed tag %0d (code %h) ahead of tag %0d",
