@@ -86,13 +86,12 @@ release.
        when run in Verilator, because the code after ``$finish`` still runs
        there.
    * - Operand slot assertion fires under bus errors
-     - In the stress runs stress_1 (seed 301), j4_stress (seed 314) and
-       stress_long_1 (seed 81) the assertion a_slots of mel_fmap reports a
-       broken operand slot
-       count for one page, soon after jobs with injected
-       state, z and input read errors start, and keeps firing. States,
-       outputs and records still match the model. stress_1 and j4_stress
-       are listed as known failures.
+     - In the stress runs stress_1 (seed 301), j4_stress (seed 314),
+       stress_long_1 (seed 81) and stress_long_2 (seed 82) the assertion
+       a_slots of mel_fmap reports a broken operand slot count for one
+       page, soon after jobs with injected state, z and input read errors
+       start, and keeps firing. States, outputs and records still match
+       the model. The four runs are listed as known failures.
    * - Older descriptor halted after a descriptor read error
      - In stress_2 (seed 302) a read error on the descriptor at index 3 of
        ring 1 makes the job at index 2, which was fetched ahead of it,
