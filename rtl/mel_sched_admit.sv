@@ -155,6 +155,25 @@ module mel_sched_admit
     end
   end
 
+  // A halted ring fails only the entries fetched behind its failed descriptor. Admission
+  // meets them in fetch order, so the halt is taken from the failed entry's own admission
+  // rather than from the ring's status, which rises when the failed read returns.
+  logic [MEL_NUM_SQ-1:0] halt_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      halt_seen_q <= '0;
+    end else begin
+      for (int n = 0; n < MEL_NUM_SQ; n++) begin
+        if (adm_fire && !held_cmd_q && held_desc_err_q && held_sq_q == 2'(n)) begin
+          halt_seen_q[n] <= 1'b1;
+        end else if (!sq_halted[n]) begin
+          halt_seen_q[n] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // admission on the profile answer of this cycle
   assign adm_fire      = held_q && lookup_push_ready;
   assign adm_idx       = held_idx_q;
@@ -176,7 +195,7 @@ module mel_sched_admit
     end else begin
       if (held_desc_err_q) begin
         adm_code = MEL_ERR_DESC_READ;
-      end else if (sq_halted[held_sq_q]) begin
+      end else if (sq_halted[held_sq_q] && halt_seen_q[held_sq_q]) begin
         adm_code = MEL_ERR_SQ_HALTED;
       end else if (held_code_q == MEL_ERR_OK && !prof_acq.committed) begin
         adm_code = MEL_ERR_BAD_PROFILE;
