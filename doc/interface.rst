@@ -905,7 +905,9 @@ Where requests meet
    * - Requests
      - Outcome
    * - Jobs of one context on one ring
-     - run and complete in ring order
+     - run and complete in ring order, except that a job that fails an
+       admission check (codes 0x01 to 0x06) or is aborted before it starts
+       completes at once and may complete ahead of older jobs
    * - Jobs of one context on different rings
      - run in fetch order, which the host does not control
    * - Jobs of different contexts
