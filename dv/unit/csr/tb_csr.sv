@@ -989,6 +989,17 @@ module tb_csr;
       fail($sformatf("%0d fetches at the end, expected 10", fetches.size()));
   endtask
 
+  // one verdict, since code after $finish can still run in some simulators
+  task automatic end_test();
+    if (errors != 0) begin
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1, "test failed");
+    end else begin
+      $display("TEST PASSED");
+      $finish;
+    end
+  endtask
+
   initial begin
     void'($value$plusargs("test=%s", test_name));
     // a falling edge at the start, so the asynchronous reset also acts from a random state
@@ -1013,12 +1024,7 @@ module tb_csr;
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     wait_cycles(5);
-    if (errors == 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end
-    $display("TEST FAILED: %0d errors", errors);
-    $fatal(1, "test failed");
+    end_test();
   end
 
 endmodule

@@ -614,6 +614,17 @@ module tb_err;
     wr_progress = 1'b0;
   endtask
 
+  // one verdict, since code after $finish can still run in some simulators
+  task automatic end_test();
+    if (errors != 0) begin
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1, "test failed");
+    end else begin
+      $display("TEST PASSED");
+      $finish;
+    end
+  endtask
+
   initial begin
     void'($value$plusargs("test=%s", test_name));
     // a falling edge at the start, so the asynchronous reset also acts from a random state
@@ -658,12 +669,7 @@ module tb_err;
              records_written, records_dropped, error_codes_seen);
     if (test_name != "watchdog" && (records_written == 0 || error_codes_seen == 0))
       fail("traffic reached no record or no job error");
-    if (errors == 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end
-    $display("TEST FAILED: %0d errors", errors);
-    $fatal(1, "test failed");
+    end_test();
   end
 
 endmodule

@@ -475,6 +475,17 @@ module tb_prof;
     foreach (slots[s]) if (slots[s].has_pending) fail($sformatf("slot %0d still pending", s));
   endtask
 
+  // one verdict, since code after $finish can still run in some simulators
+  task automatic end_test();
+    if (errors != 0) begin
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1, "test failed");
+    end else begin
+      $display("TEST PASSED");
+      $finish;
+    end
+  endtask
+
   initial begin
     void'($value$plusargs("test=%s", test_name));
     // a falling edge at the start, so the asynchronous reset also acts from a random state
@@ -491,12 +502,7 @@ module tb_prof;
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     quiet(4);
-    if (errors == 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end
-    $display("TEST FAILED: %0d errors", errors);
-    $fatal(1, "test failed");
+    end_test();
   end
 
 endmodule
