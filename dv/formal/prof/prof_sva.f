@@ -1,0 +1,2 @@
+-f dv/unit/prof/prof.f
+dv/formal/prof/mel_prof_sva.sv
