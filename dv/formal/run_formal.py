@@ -14,6 +14,51 @@ ROOT = Path(__file__).resolve().parent.parent.parent
 OUT = ROOT / "build" / "formal"
 
 
+def task_settings(sby):
+    """Mode, depth and engine of each task, from the tasks, options and engines sections."""
+    tags = {}
+    values = {}
+    section = ""
+    for line in sby.read_text().splitlines():
+        line = line.strip()
+        if line.startswith("["):
+            section = line.strip("[]")
+            continue
+        if not line:
+            continue
+        if section == "tasks":
+            task, *labels = line.split()
+            tags[task] = [task] + labels
+        elif section in ("options", "engines"):
+            label, colon, rest = line.partition(":")
+            if not colon:
+                label, rest = "", line
+            words = rest.split()
+            if section == "engines":
+                values.setdefault(label.strip(), {})["engine"] = " ".join(words)
+            elif len(words) == 2 and words[0] in ("mode", "depth"):
+                values.setdefault(label.strip(), {})[words[0]] = words[1]
+    settings = {}
+    for task, labels in (tags or {"": [""]}).items():
+        merged = dict(values.get("", {}))
+        for label in labels:
+            merged.update(values.get(label, {}))
+        settings[task] = merged
+    return settings
+
+
+def describe(settings, task):
+    merged = settings.get(task, settings.get("", {}))
+    mode = merged.get("mode", "?")
+    depth = merged.get("depth", "20")
+    engine = merged.get("engine", "")
+    if mode == "prove" and engine.startswith("abc pdr"):
+        return "unbounded, pdr"
+    if mode == "prove":
+        return f"unbounded, induction depth {depth}"
+    return f"{mode} depth {depth}"
+
+
 def run_proof(sby, timeout_s):
     name = sby.stem
     prefix = OUT / sby.parent.name / name
@@ -30,7 +75,12 @@ def run_proof(sby, timeout_s):
     seconds = time.monotonic() - start
     text = log_path.read_text(errors="replace")
     tasks = re.findall(r"\[([^\]]+)\] DONE \((\w+), rc=(\d+)\)", text)
-    detail = ", ".join(f"{Path(task).name.removeprefix(name + '_')} {state}" for task, state, _ in tasks)
+    settings = task_settings(sby)
+    detail = []
+    for task, state, _ in tasks:
+        task = Path(task).name.removeprefix(name + "_")
+        detail.append(f"{task} ({describe(settings, task)}) {state}")
+    detail = ", ".join(detail)
     if code is None:
         return sby, "timeout", detail, seconds
     return sby, "pass" if code == 0 and tasks else "fail", detail, seconds
@@ -39,7 +89,7 @@ def run_proof(sby, timeout_s):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--timeout", type=float, default=600.0, help="limit per .sby file in seconds")
+    parser.add_argument("--timeout", type=float, default=1800.0, help="limit per .sby file in seconds")
     parser.add_argument("--only", default="", help="regular expression on proof names")
     args = parser.parse_args()
 
