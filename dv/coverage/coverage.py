@@ -20,12 +20,18 @@ OUT = ROOT / "build" / "coverage"
 
 # one build per file list, top and C sources, shared by the tests that differ only in seed and plusargs
 VERILATE = ("verilator --binary --timing --assert --coverage-line --coverage-user -Wno-fatal "
-            "--x-assign unique --x-initial unique --build-jobs {jobs} -O1 -CFLAGS -O1 "
-            "--top-module {top} -Mdir {mdir} -o sim -f {filelist} {c_files}")
+            "--x-assign unique --x-initial unique --build-jobs {jobs} --inline-mult -1 -O1 -CFLAGS -O1 "
+            "--top-module {top} -Mdir {mdir} -o sim -f {filelist} {extra} {c_files}")
 RUN = "{binary} +verilator+seed+{seed} {random_init} +verilator+coverage+file+{data} {plusargs}"
 RANDOM_INIT = "+verilator+rand+reset+2"
 MERGE = "verilator_coverage --write {merged} {inputs}"
 ANNOTATE = "verilator_coverage --annotate {folder} {merged}"
+
+# cover points, each bound into every build that holds its unit
+COVER_FILES = {"dv/coverage/mel_cover_cq.sv": "rtl/mel_csr_cq.sv",
+               "dv/coverage/mel_cover_prof.sv": "rtl/mel_prof.sv"}
+# the build that holds the whole engine gets every build job, the others one each
+WIDE_BUILD = "dv/tb/tb.f"
 
 KEY_SPLIT = "\x01"
 VALUE_SPLIT = "\x02"
@@ -54,20 +60,52 @@ def run(command, cwd, log_path, timeout_s):
     return code, time.monotonic() - start
 
 
+def listed_files(filelist):
+    files = set()
+    words = (ROOT / filelist).read_text().split()
+    for index, word in enumerate(words):
+        if word == "-f" and index + 1 < len(words):
+            files |= listed_files(words[index + 1])
+        elif not word.startswith(("-", "+")) and (index == 0 or words[index - 1] != "-f"):
+            files.add(word)
+    return files
+
+
+def up_to_date(mdir, command):
+    # a binary is reused only when it was built by the same command from unchanged sources
+    binary = mdir / "sim"
+    log = mdir / "build.log"
+    if not binary.exists() or not log.exists():
+        return False
+    with open(log) as text:
+        if text.readline().rstrip("\n") != "# " + shlex.join(command):
+            return False
+    built = binary.stat().st_mtime
+    sources = sources_read(binary)
+    if not sources:
+        return False
+    return all((ROOT / source).stat().st_mtime < built for source in sources if (ROOT / source).exists())
+
+
 def build(key, jobs, timeout_s):
     filelist, top, c_files = key
     mdir = OUT / "build" / build_name(key)
     mdir.mkdir(parents=True, exist_ok=True)
+    present = listed_files(filelist)
+    extra = [cover for cover, unit in COVER_FILES.items() if unit in present]
     command = shlex.split(VERILATE.format(jobs=jobs, top=top, mdir=mdir, filelist=filelist,
-                                          c_files=" ".join(c_files)))
+                                          extra=" ".join(extra), c_files=" ".join(c_files)))
+    if up_to_date(mdir, command):
+        return True, mdir / "sim", 0.0
+    (mdir / "sim").unlink(missing_ok=True)
     code, seconds = run(command, ROOT, mdir / "build.log", timeout_s)
-    return code == 0, mdir / "sim", seconds
+    return code == 0 and (mdir / "sim").exists(), mdir / "sim", seconds
 
 
 def sources_read(binary):
     files = set()
     for listing in binary.parent.glob("*__verFiles.dat"):
-        for match in re.finditer(r"[^\s\"']+\.sv\b", listing.read_text(errors="replace")):
+        for match in re.finditer(r"[^\s\"']+\.(?:sv|svh|v|c|h)\b", listing.read_text(errors="replace")):
             path = Path(match.group(0))
             path = path if path.is_absolute() else ROOT / path
             try:
@@ -101,6 +139,7 @@ def run_one(test, binary, scale):
 
 def read_points(path):
     points = defaultdict(int)
+    covers = defaultdict(int)
     for line in path.read_text(errors="replace").splitlines():
         if not line.startswith("C '"):
             continue
@@ -111,34 +150,51 @@ def read_points(path):
                 name, _, value = item.partition(VALUE_SPLIT)
                 fields[name] = value
         kind = fields.get("t", "")
-        if kind not in ("line", "branch"):
-            continue
         try:
             source = Path(fields["f"]).resolve().relative_to(ROOT).as_posix()
         except (KeyError, ValueError):
             continue
+        if source.startswith("dv/coverage/") and fields.get("page", "").startswith("v_user"):
+            covers[fields.get("o", "").strip()] += int(count)
+            continue
+        if kind not in ("line", "branch"):
+            continue
         # instances and parameter sets of one module share a point
         key = (source, int(fields.get("l", 0)), fields.get("n", ""), kind, fields.get("o", ""))
         points[key] += int(count)
-    return points
+    return points, covers
 
 
 def read_exclusions(path):
     rules = []
+    names = set()
     if not path.exists():
-        return rules
+        sys.exit(f"coverage: {path.relative_to(ROOT)} is missing")
     for number, line in enumerate(path.read_text().splitlines(), 1):
         line = line.strip()
         if not line or line.startswith("#"):
             continue
         where, _, reason = line.partition(" ")
+        if not reason.strip():
+            sys.exit(f"{path.relative_to(ROOT)}:{number}: an exclusion needs a reason")
+        if where.startswith("cover:"):
+            names.add(where.removeprefix("cover:"))
+            continue
         match = re.fullmatch(r"(rtl/[^:]+\.sv):(\d+)(?:-(\d+))?", where)
-        if not match or not reason.strip():
-            sys.exit(f"{path.relative_to(ROOT)}:{number}: expected rtl/FILE.sv:LINE[-LINE] and a reason")
+        if not match:
+            sys.exit(f"{path.relative_to(ROOT)}:{number}: expected rtl/FILE.sv:LINE[-LINE] or "
+                     "cover:NAME, then a reason")
         first = int(match.group(2))
         last = int(match.group(3) or first)
         rules.append((match.group(1), first, last))
-    return rules
+    return rules, names
+
+
+def declared_covers():
+    names = []
+    for source in COVER_FILES:
+        names += re.findall(r"^\s*(c_\w+)\s*:", (ROOT / source).read_text(), re.M)
+    return sorted(set(names))
 
 
 def excluded(key, rules):
@@ -147,7 +203,7 @@ def excluded(key, rules):
 
 
 def percent(hit, total):
-    return 100.0 * hit / total if total else 100.0
+    return 100.0 * hit / total if total else 0.0
 
 
 def main():
@@ -160,6 +216,7 @@ def main():
     parser.add_argument("--build-timeout", type=float, default=3600.0)
     parser.add_argument("--kinds", default="unit,top", help="test kinds to include")
     args = parser.parse_args()
+    wall_start = time.monotonic()
 
     kinds = set(args.kinds.split(","))
     tests = [t for t in run_tests.collect() if t.kind in kinds and t.kind in ("unit", "top")]
@@ -168,60 +225,71 @@ def main():
         tests = [t for t in tests if pattern.search(t.name)]
     if not tests:
         sys.exit("no tests selected")
-    known = run_tests.read_known(ROOT / "dv" / "tests" / "known_failures.list")
+    known = run_tests.read_known(ROOT / "dv" / "coverage" / "known_failures.txt")
+    rules, cover_waived = read_exclusions(ROOT / "dv" / "coverage" / "exclusions.txt")
     OUT.mkdir(parents=True, exist_ok=True)
 
     groups = defaultdict(list)
     for test in tests:
         groups[build_key(test)].append(test)
 
-    # builds first, then every test of each good build
+    # The wide build starts first. Tests of a finished build go ahead of the builds still
+    # waiting, so that the cores stay busy while the wide build compiles.
+    workers = max(1, args.jobs)
+    waiting = [("build", key) for key in sorted(groups, key=lambda key: key[0] != WIDE_BUILD)]
     binaries = {}
     problems = []
-    workers = max(1, args.jobs)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        futures = {pool.submit(build, key, 1, args.build_timeout): key for key in groups}
-        for future in concurrent.futures.as_completed(futures):
-            key = futures[future]
-            good, binary, seconds = future.result()
-            name = build_name(key)
-            print(f"{'BUILT ' if good else 'NOBUILD'} {name}  {seconds:.0f} s", flush=True)
-            if good:
-                binaries[key] = binary
-            else:
-                for test in groups[key]:
-                    problems.append((test.name, "build failed"))
-
     data_files = []
-    results = []
     compiled = set()
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        futures = [pool.submit(run_one, test, binaries[key], args.timeout_scale)
-                   for key, members in groups.items() if key in binaries for test in members]
-        for future in concurrent.futures.as_completed(futures):
-            test, status, data, seconds = future.result()
-            results.append((test.name, status))
-            print(f"{status.upper():7} {test.name}  {seconds:.1f} s", flush=True)
-            # only passing tests count, so a test that fails half way adds nothing
-            if status == "pass" and data:
-                data_files.append(data)
-                compiled |= sources_read(binaries[build_key(test)])
-            elif test.name not in known:
-                problems.append((test.name, status))
+        running = {}
+        while waiting or running:
+            while waiting and len(running) < workers:
+                what, item = waiting.pop(0)
+                if what == "build":
+                    jobs = workers if item[0] == WIDE_BUILD else 1
+                    running[pool.submit(build, item, jobs, args.build_timeout)] = (what, item)
+                else:
+                    test, key = item
+                    running[pool.submit(run_one, test, binaries[key], args.timeout_scale)] = (what, key)
+            done, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                what, key = running.pop(future)
+                if what == "build":
+                    good, binary, seconds = future.result()
+                    print(f"{'BUILT ' if good else 'NOBUILD'} {build_name(key)}  {seconds:.0f} s", flush=True)
+                    if not good:
+                        problems += [(test.name, "build failed") for test in groups[key]]
+                        continue
+                    binaries[key] = binary
+                    waiting = [("run", (test, key)) for test in groups[key]] + waiting
+                    continue
+                test, status, data, seconds = future.result()
+                note = f"  (known: {known[test.name]})" if status != "pass" and test.name in known else ""
+                print(f"{status.upper():7} {test.name}  {seconds:.1f} s{note}", flush=True)
+                # only passing tests count, so a test that fails half way adds nothing
+                if status == "pass" and data:
+                    data_files.append(data)
+                    compiled |= sources_read(binaries[key])
+                elif status == "pass":
+                    problems.append((test.name, "wrote no coverage data"))
+                elif test.name not in known:
+                    problems.append((test.name, status))
 
     if not data_files:
         sys.exit("coverage: no passing test produced coverage data")
 
     merged = OUT / "merged.dat"
-    run(shlex.split(MERGE.format(merged=merged, inputs=" ".join(str(p) for p in sorted(data_files)))),
-        ROOT, OUT / "merge.log", 600)
+    if merged.exists():
+        merged.unlink()
+    code, _ = run(shlex.split(MERGE.format(merged=merged, inputs=" ".join(str(p) for p in sorted(data_files)))),
+                  ROOT, OUT / "merge.log", 600)
+    if code != 0 or not merged.exists():
+        sys.exit("coverage: merge failed, see build/coverage/merge.log")
     run(shlex.split(ANNOTATE.format(folder=OUT / "annotate", merged=merged)), ROOT,
         OUT / "annotate.log", 600)
-    if not merged.exists():
-        sys.exit("coverage: merge failed, see build/coverage/merge.log")
 
-    points = read_points(merged)
-    rules = read_exclusions(ROOT / "dv" / "coverage" / "exclusions.txt")
+    points, covers = read_points(merged)
     product = {p.relative_to(ROOT).as_posix() for p in (ROOT / "rtl").glob("*.sv")}
 
     table = defaultdict(lambda: {"line": [0, 0], "branch": [0, 0]})
@@ -249,7 +317,7 @@ def main():
         if source not in table:
             rows.append((source, [0, 0], [0, 0]))
     rows.sort()
-    unreached = sorted(product - compiled)
+    unreached = sorted(product - compiled) if not args.tests else []
 
     lines = [f"{'file':32} {'lines':>15} {'branches':>15}"]
     for source, line_pair, branch_pair in rows:
@@ -259,7 +327,17 @@ def main():
                  f" {total['branch'][0]:5}/{total['branch'][1]:<5} {percent(*total['branch']):5.1f}%")
     if unreached:
         lines.append("not built by any passing test: " + " ".join(unreached))
-    lines.append(f"tests merged: {len(data_files)}, exclusions: {len(rules)}")
+
+    unhit = []
+    lines.append("cover points:")
+    for name in declared_covers():
+        hits = covers.get(name, 0)
+        waived = name in cover_waived
+        lines.append(f"  {name:36} {hits:8}" + ("  (excluded)" if waived else ""))
+        if hits == 0 and not waived and not args.tests:
+            unhit.append(name)
+    lines.append(f"tests merged: {len(data_files)}, exclusions: {len(rules) + len(cover_waived)}, "
+                 f"wall time {time.monotonic() - wall_start:.0f} s")
     report = "\n".join(lines)
     (OUT / "summary.txt").write_text(report + "\n")
     (OUT / "missed.txt").write_text("\n".join(missed) + "\n")
@@ -269,12 +347,20 @@ def main():
     for name, problem in sorted(problems):
         print(f"coverage: test {name} {problem}")
         status = 1
+    if not total["line"][1] or not total["branch"][1]:
+        print("coverage: the merged data holds no line or branch point of the RTL")
+        status = 1
     line_figure = percent(*total["line"])
     branch_figure = percent(*total["branch"])
     if unreached or line_figure < args.min or branch_figure < args.min:
         print(f"coverage: below {args.min:g}% (lines {line_figure:.1f}%, branches {branch_figure:.1f}%)"
               + (", with unreached files" if unreached else ""))
         status = 1
+    if unhit:
+        print("coverage: cover points not hit: " + " ".join(unhit))
+        status = 1
+    print(f"coverage: lines {line_figure:.1f}%, branches {branch_figure:.1f}%, "
+          f"{'passed' if status == 0 else 'failed'}")
     return status
 
 
