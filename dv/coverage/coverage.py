@@ -30,6 +30,10 @@ ANNOTATE = "verilator_coverage --annotate {folder} {merged}"
 # cover points, each bound into every build that holds its unit
 COVER_FILES = {"dv/coverage/mel_cover_cq.sv": "rtl/mel_csr_cq.sv",
                "dv/coverage/mel_cover_prof.sv": "rtl/mel_prof.sv"}
+# Verilator settings for the builds that hold the array, see the files for the reason
+BUILD_CONFIG = {"dv/tb/tb.f": ["dv/coverage/datapath.vlt", "dv/coverage/array.vlt",
+                               "--output-split-cfuncs", "500"],
+                "dv/unit/array/array.f": ["dv/coverage/datapath.vlt"]}
 # the build that holds the whole engine gets every build job, the others one each
 WIDE_BUILD = "dv/tb/tb.f"
 
@@ -92,7 +96,8 @@ def build(key, jobs, timeout_s):
     mdir = OUT / "build" / build_name(key)
     mdir.mkdir(parents=True, exist_ok=True)
     present = listed_files(filelist)
-    extra = [cover for cover, unit in COVER_FILES.items() if unit in present]
+    extra = BUILD_CONFIG.get(filelist, []) + [cover for cover, unit in COVER_FILES.items()
+                                              if unit in present]
     command = shlex.split(VERILATE.format(jobs=jobs, top=top, mdir=mdir, filelist=filelist,
                                           extra=" ".join(extra), c_files=" ".join(c_files)))
     if up_to_date(mdir, command):
