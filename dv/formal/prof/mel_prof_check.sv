@@ -33,7 +33,7 @@ module mel_prof_check
   localparam int unsigned PerSlot = MEL_BUFS_PER_SLOT;
   localparam int unsigned HeldW = COUNT_W + 2;
 
-  // references held by jobs, one bit wider than the unit's counts so that a wrap shows
+  // references held by jobs, wider than the unit's counts so that a wrap shows
   logic [HeldW-1:0] held[Bufs];
   logic [HeldW-1:0] held_total;
   logic [9:0] held_sum;
