@@ -20,7 +20,7 @@ OUT = ROOT / "build" / "coverage"
 
 # one build per file list, top and C sources, shared by the tests that differ only in seed and plusargs
 VERILATE = ("verilator --binary --timing --assert --coverage-line --coverage-user -Wno-fatal "
-            "--x-assign unique --x-initial unique --build-jobs {jobs} --inline-mult -1 -O1 -CFLAGS -O1 "
+            "--x-assign unique --x-initial unique --build-jobs {jobs} --inline-mult -1 -O1 -CFLAGS {opt} "
             "--top-module {top} -Mdir {mdir} -o sim -f {filelist} {extra} {c_files}")
 RUN = "{binary} +verilator+seed+{seed} {random_init} +verilator+coverage+file+{data} {plusargs}"
 RANDOM_INIT = "+verilator+rand+reset+2"
@@ -34,7 +34,10 @@ COVER_FILES = {"dv/coverage/mel_cover_cq.sv": "rtl/mel_csr_cq.sv",
 BUILD_CONFIG = {"dv/tb/tb.f": ["dv/coverage/datapath.vlt", "dv/coverage/array.vlt",
                                "--output-split-cfuncs", "500"],
                 "dv/unit/array/array.f": ["dv/coverage/datapath.vlt"]}
-# the build that holds the whole engine gets every build job, the others one each
+# The build that holds the whole engine gets every build job and an optimized model, because
+# its tests run longest. The unit builds are compiled without optimization, because their
+# testbench processes become single functions of up to 200,000 lines that the compiler
+# needs far longer to optimize than the tests need to run.
 WIDE_BUILD = "dv/tb/tb.f"
 
 KEY_SPLIT = "\x01"
@@ -99,6 +102,7 @@ def build(key, jobs, timeout_s):
     extra = BUILD_CONFIG.get(filelist, []) + [cover for cover, unit in COVER_FILES.items()
                                               if unit in present]
     command = shlex.split(VERILATE.format(jobs=jobs, top=top, mdir=mdir, filelist=filelist,
+                                          opt="-O1" if filelist == WIDE_BUILD else "-O0",
                                           extra=" ".join(extra), c_files=" ".join(c_files)))
     if up_to_date(mdir, command):
         return True, mdir / "sim", 0.0
