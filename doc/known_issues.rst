@@ -57,19 +57,19 @@ release.
        waits, except after four grants, is checked by assertions in
        mel_sched and by the completion time of migrations, not by a
        scoreboard.
-   * - Coverage not in CI
-     - ``make coverage`` builds every test in Verilator and checks 90% of
-       lines and branches, but it does not pass yet. The csr, err and prof
-       unit testbenches report a failure after passing in Verilator,
-       ctx_directed fails in Verilator only, and the top-level testbench
-       takes over 20 minutes to compile there, so no top-level figure has
-       been taken. The units measured so far reach 94.2% of lines and
-       97.5% of branches. CI runs lint, tests, the elaboration check, the
-       mutants and the formal proofs, but not coverage.
+   * - Coverage run does not pass
+     - ``make coverage`` runs in CI ahead of the tests and checks 90% of
+       lines and branches, but it does not pass yet. The unit tests reach
+       94.6% of lines and 96.9% of branches. The rd and wr unit testbenches
+       do not compile since the copy clients were added to the package, and
+       the top-level coverage build (229 MB of C++) has not yet been compiled
+       to the end, so mel_rd, mel_wr and mel_top have no figure. The test
+       plan lists the tests that fail in Verilator only.
    * - Formal proofs bounded and partial
      - The context cache is proved to 12 cycles and the write engine to 11
-       cycles, with two jobs. The FIFO is proved unbounded. mel_rd,
-       mel_prof and mel_sched have no proofs yet.
+       cycles, with two jobs. The FIFO, mel_prof and the completion ring of
+       mel_csr are proved unbounded. mel_rd and mel_sched have no proofs
+       yet.
    * - Assertions that restate their logic
      - Some mel_sched assertions (pass start and spill strobes against the
        receivers' ready, one page grant per cycle, profile acquire on a
@@ -81,7 +81,3 @@ release.
    * - Burst split written twice
      - mel_rd and mel_wr each carry their own 4 KiB burst split, which one
        shared block could serve.
-   * - Coverage testbenches in Verilator
-     - The csr, err and prof unit testbenches print a failure after passing
-       when run in Verilator, because the code after ``$finish`` still runs
-       there.
