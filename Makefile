@@ -3,6 +3,7 @@ SHELL := /bin/bash
 .DEFAULT_GOAL := test
 
 include tools/tools.mk
+include tools/pnr.mk
 
 BUILDS := rtl/mel.f rtl/mel_p4.f rtl/mel_p16.f rtl/mel_c256.f rtl/mel_j4.f rtl/mel_j32.f
 TOP := mel_top
@@ -13,10 +14,14 @@ JOBS ?= $(shell nproc)
 TESTS ?=
 UNIT ?=
 PYTHON ?= python3
+PNR_UNITS ?= mel_fp_fma mel_fp_mul mel_fp_add mel_array_cell mel_array_tree mel_norm_recip mel_csr mel_prof mel_err
+PNR_FILELIST ?= $(firstword $(wildcard rtl/mel_asap7.f) rtl/mel.f)
+PNR_SOURCES := $(wildcard syn/pnr/*.sv)
+PNR_TARGETS := $(addprefix pnr-,$(or $(UNIT),$(PNR_UNITS)))
 
 RUNNER := $(PYTHON) dv/run_tests.py --sim '$(SIM_RUN)' --random-init '$(SIM_RANDOM_INIT)' --jobs $(JOBS)
 
-.PHONY: lint $(LINT_BUILDS) elab $(ELAB_BUILDS) test test-unit targets mutants model synth synth-unit coverage formal pnr clean
+.PHONY: lint $(LINT_BUILDS) elab $(ELAB_BUILDS) test test-unit targets mutants model synth synth-unit coverage formal pnr $(PNR_TARGETS) clean
 
 lint: $(LINT_BUILDS)
 
@@ -70,8 +75,14 @@ coverage:
 formal:
 	$(PYTHON) dv/formal/run_formal.py --jobs $(JOBS)
 
-pnr:
-	@echo "$@: no flow is set up yet"; exit 1
+pnr: $(PNR_TARGETS)
+
+$(PNR_TARGETS): pnr-%:
+	@echo "pnr $*"
+	@$(call PNR_SYNTH,$*,$(PNR_FILELIST),build/pnr/$*,syn/pnr/constraint.sdc,$(PNR_SOURCES))
+	@$(call PNR_FLOW,$*,build/pnr/$*,syn/pnr/config.mk,syn/pnr/constraint.sdc)
+	@$(PYTHON) syn/pnr/check_reports.py build/pnr/$*
+	@$(call PNR_EQCHECK,$*,$(PNR_FILELIST),build/pnr/$*,$(PNR_SOURCES))
 
 clean:
 	rm -rf build

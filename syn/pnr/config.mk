@@ -1,0 +1,34 @@
+PNR_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
+export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
+export SDC_FILE = $(PNR_DIR)/constraint.sdc
+
+# corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RAM macros, taken from the netlist so that only units that hold them list them
+PNR_MACROS := $(sort $(shell grep -ohw 'fake\(ram\|regfile\)[0-9a-z_]*' $(SYNTH_NETLIST_FILES) 2>/dev/null))
+ifneq ($(PNR_MACROS),)
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
+endif
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# floorplan and placement
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+
+# repair
+export TNS_END_PERCENT = 100
+
+# per-corner figures and the routing check for the report check
+export POST_FINAL_REPORT_TCL = $(PNR_DIR)/corner_report.tcl
