@@ -2,6 +2,7 @@
 SIM_RUN := poppy sim --threads 1 -f {filelist} {c_files} --top {top} --seed {seed} {extra} {plusargs}
 SIM_BUILD := poppy sim --lint-only -f {filelist} {c_files} --top {top} {extra}
 SIM_RANDOM_INIT := --two-state=random:{seed} --two-state-module {module}
+SIM_GATE_RUN := poppy sim --threads 1 -nospecify -f {filelist} {c_files} --top {top} --seed {seed} {extra} {plusargs}
 
 # elaboration check, where a warning counts as a finding
 ELAB_CHECK = mkdir -p build/elab; log=build/elab/$$(basename $(2) .f).log; status=0; \
