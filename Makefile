@@ -14,14 +14,18 @@ JOBS ?= $(shell nproc)
 TESTS ?=
 UNIT ?=
 PYTHON ?= python3
-PNR_UNITS ?= mel_fp_fma mel_fp_mul mel_fp_add mel_array_cell mel_array_tree mel_norm_recip mel_csr mel_prof mel_err
+PNR_UNITS ?= mel_fp_fma mel_fp_mul mel_fp_add mel_array_cell mel_array_tree mel_norm_recip mel_csr mel_prof mel_err mel_array_slice
 PNR_FILELIST ?= $(firstword $(wildcard rtl/mel_asap7.f) rtl/mel.f)
 PNR_SOURCES := $(wildcard syn/pnr/*.sv)
 PNR_TARGETS := $(addprefix pnr-,$(or $(UNIT),$(PNR_UNITS)))
+GATE_TOP ?= mel_top
+GATE_TESTS ?= decode_d128_h1
+GATE_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_MODELS := $(sort $(wildcard $(GATE_CELLS)/*RVT*.v)) $(GATE_CELLS)/empty.v $(sort $(wildcard rtl/asap7/*.sv))
 
 RUNNER := $(PYTHON) dv/run_tests.py --sim '$(SIM_RUN)' --random-init '$(SIM_RANDOM_INIT)' --jobs $(JOBS)
 
-.PHONY: lint $(LINT_BUILDS) elab $(ELAB_BUILDS) test test-unit targets mutants model synth synth-unit coverage formal pnr $(PNR_TARGETS) clean
+.PHONY: lint $(LINT_BUILDS) elab $(ELAB_BUILDS) test test-unit targets mutants model synth synth-unit coverage formal pnr $(PNR_TARGETS) gates clean
 
 lint: $(LINT_BUILDS)
 
@@ -83,6 +87,13 @@ $(PNR_TARGETS): pnr-%:
 	@$(call PNR_FLOW,$*,build/pnr/$*,syn/pnr/config.mk,syn/pnr/constraint.sdc)
 	@$(PYTHON) syn/pnr/check_reports.py build/pnr/$*
 	@$(call PNR_EQCHECK,$*,$(PNR_FILELIST),build/pnr/$*,$(PNR_SOURCES))
+
+gates:
+	$(call SYNTH,$(GATE_TOP),rtl/mel_asap7.f,build/gates/$(GATE_TOP))
+	$(PYTHON) dv/gate/gate_list.py --netlist build/gates/$(GATE_TOP)/$(GATE_TOP).v --models $(GATE_MODELS) \
+	  --tests $(GATE_TESTS) $(if $(filter mel_top,$(GATE_TOP)),--reset-check dv/gate/gate_reset.f) --out build/gates/$(GATE_TOP)
+	$(PYTHON) dv/run_tests.py --sim '$(SIM_GATE_RUN)' --jobs $(JOBS) --list build/gates/$(GATE_TOP)/tests.list \
+	  --out build/gates/$(GATE_TOP)/run
 
 clean:
 	rm -rf build

@@ -1,0 +1,74 @@
+#!/usr/bin/env python3
+"""Write the file lists and the test list that run registered tests on a synthesized netlist."""
+
+import argparse
+import shlex
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent.parent
+sys.path.insert(0, str(ROOT / "dv"))
+import run_tests  # noqa: E402
+
+# timeouts of the RTL runs are stretched by this much for gate-level runs
+TIMEOUT_SCALE = 40
+
+
+def expand(path, words):
+    for word in shlex.split(Path(path).read_text(), comments=True):
+        if word == "-f":
+            words.append(word)
+        elif words and words[-1] == "-f":
+            words.pop()
+            expand(ROOT / word, words)
+        else:
+            words.append(word)
+    return words
+
+
+def gate_sources(filelist, netlist, models):
+    kept = []
+    for word in expand(ROOT / filelist, []):
+        # the netlist stands in for the RTL, but the packages are still read by the testbench
+        if word.startswith("rtl/") and word.endswith(".sv") and not word.endswith("_pkg.sv"):
+            continue
+        kept.append(word if word.startswith("+") else str((ROOT / word).resolve()))
+    defines = [word for word in kept if word.startswith("+define+")]
+    sources = [word for word in kept if not word.startswith("+")]
+    packages = [word for word in sources if word.endswith("_pkg.sv")]
+    testbench = [word for word in sources if not word.endswith("_pkg.sv")]
+    return defines + packages + [str(Path(netlist).resolve())] + [str(Path(m).resolve()) for m in models] + testbench
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--netlist", required=True)
+    parser.add_argument("--models", nargs="+", required=True, help="cell and macro simulation models")
+    parser.add_argument("--tests", nargs="+", required=True, help="registered tests to run on the netlist")
+    parser.add_argument("--reset-check", help="file list of the reset check testbench")
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+
+    out = Path(args.out).resolve()
+    out.mkdir(parents=True, exist_ok=True)
+    registered = {test.name: test for test in run_tests.collect()}
+    lines = []
+    for name in args.tests:
+        if name not in registered:
+            sys.exit(f"no registered test {name}")
+        test = registered[name]
+        filelist = out / f"{name}.f"
+        filelist.write_text("\n".join(gate_sources(test.filelist, args.netlist, args.models)) + "\n")
+        # no random start state, so the netlist runs from unknown values
+        fields = [name, test.kind, str(filelist), test.top, str(test.seed),
+                  str(int(test.timeout_s * TIMEOUT_SCALE))] + test.c_files + test.plusargs
+        lines.append("  ".join(fields))
+    if args.reset_check:
+        filelist = out / "gate_reset.f"
+        filelist.write_text("\n".join(gate_sources(args.reset_check, args.netlist, args.models)) + "\n")
+        lines.append(f"gate_reset  unit  {filelist}  tb_gate_reset  1  3600")
+    (out / "tests.list").write_text("\n".join(lines) + "\n")
+
+
+if __name__ == "__main__":
+    main()
