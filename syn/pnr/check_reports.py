@@ -9,7 +9,7 @@ from pathlib import Path
 CORNERS = ("WC", "BC")
 SLACK_LINE = re.compile(r"^(WC|BC) (setup|hold)_(wns|tns)_ps (-?\d+\.\d+|-?inf)$", re.IGNORECASE)
 COUNT_LINE = re.compile(r"^(cells|nets_routed|nets_unrouted) (\d+)$")
-DRC_LINE = re.compile(r"^violation type: ")
+DRC_LINE = re.compile(r"^\s*violation type: ")
 DRC_DETAIL = re.compile(r"^\s+(srcs|bbox|congestion|comment)\b")
 
 

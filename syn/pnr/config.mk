@@ -30,5 +30,9 @@ export PLACE_DENSITY ?= 0.60
 # repair
 export TNS_END_PERCENT = 100
 
+# Hold is repaired to 20 ps rather than 0, because the slack after extraction at BC came out
+# up to 2 ps below the estimate that repair works from.
+export HOLD_SLACK_MARGIN = 20
+
 # per-corner figures and the routing check for the report check
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)/corner_report.tcl
