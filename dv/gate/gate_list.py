@@ -45,7 +45,7 @@ def main():
     parser.add_argument("--netlist", required=True)
     parser.add_argument("--models", nargs="+", required=True, help="cell and macro simulation models")
     parser.add_argument("--tests", nargs="+", required=True, help="registered tests to run on the netlist")
-    parser.add_argument("--reset-check", help="file list of the reset check testbench")
+    parser.add_argument("--reset-check", help="file list of the reset check, dv/gate/<unit>_reset.f with testbench tb_<unit>_reset")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
 
@@ -64,9 +64,10 @@ def main():
                   str(int(test.timeout_s * TIMEOUT_SCALE))] + test.c_files + test.plusargs
         lines.append("  ".join(fields))
     if args.reset_check:
-        filelist = out / "gate_reset.f"
+        name = Path(args.reset_check).stem
+        filelist = out / f"{name}.f"
         filelist.write_text("\n".join(gate_sources(args.reset_check, args.netlist, args.models)) + "\n")
-        lines.append(f"gate_reset  unit  {filelist}  tb_gate_reset  1  3600")
+        lines.append(f"{name}  unit  {filelist}  tb_{name}  1  3600")
     (out / "tests.list").write_text("\n".join(lines) + "\n")
 
 

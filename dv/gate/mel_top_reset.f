@@ -1,2 +1,2 @@
 -f rtl/mel_asap7.f
-dv/gate/tb_gate_reset.sv
+dv/gate/tb_mel_top_reset.sv

@@ -1,6 +1,6 @@
 // Every register starts unknown here, as in a gate-level run without a start state. The inputs
 // stay idle and at zero, so any unknown control output after reset comes from the design.
-module tb_gate_reset;
+module tb_mel_top_reset;
   import mel_pkg::*;
 
   localparam int unsigned ResetCycles = 8;
