@@ -27,6 +27,9 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
+# Pins take every track, because the control units have over 1,500 pins on a small die.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
 # repair
 export TNS_END_PERCENT = 100
 
