@@ -83,6 +83,7 @@ pnr: $(PNR_TARGETS)
 
 $(PNR_TARGETS): pnr-%:
 	@echo "pnr $*"
+	@rm -rf build/pnr/$*
 	@$(call PNR_SYNTH,$*,$(PNR_FILELIST),build/pnr/$*,syn/pnr/constraint.sdc,$(PNR_SOURCES))
 	@$(call PNR_FLOW,$*,build/pnr/$*,syn/pnr/config.mk,syn/pnr/constraint.sdc)
 	@$(PYTHON) syn/pnr/check_reports.py build/pnr/$*
