@@ -58,7 +58,7 @@ def check_unit(folder):
     }
     for name, path in required.items():
         if not path.is_file():
-            errors.append(f"{unit}: missing {name} report {path}")
+            errors.append(f"{unit}: missing {name} file {path}")
     if errors:
         return None, errors
 
