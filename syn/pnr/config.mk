@@ -19,7 +19,6 @@ export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(FLOW_HOME)/platforms/as
 export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
 endif
 export MACRO_PLACE_HALO = 2 2
-export POST_MACRO_PLACE_TCL = $(PNR_DIR)/macro_snap.tcl
 export GDS_ALLOW_EMPTY = fake.*
 
 # floorplan and placement
