@@ -52,7 +52,13 @@ def main():
     out = Path(args.out).resolve()
     out.mkdir(parents=True, exist_ok=True)
     registered = {test.name: test for test in run_tests.collect()}
+    # the reset check goes first, because it is far shorter than any registered test
     lines = []
+    if args.reset_check:
+        name = Path(args.reset_check).stem
+        filelist = out / f"{name}.f"
+        filelist.write_text("\n".join(gate_sources(args.reset_check, args.netlist, args.models)) + "\n")
+        lines.append(f"{name}  unit  {filelist}  tb_{name}  1  3600")
     for name in args.tests:
         if name not in registered:
             sys.exit(f"no registered test {name}")
@@ -63,11 +69,6 @@ def main():
         fields = [name, test.kind, str(filelist), test.top, str(test.seed),
                   str(int(test.timeout_s * TIMEOUT_SCALE))] + test.c_files + test.plusargs
         lines.append("  ".join(fields))
-    if args.reset_check:
-        name = Path(args.reset_check).stem
-        filelist = out / f"{name}.f"
-        filelist.write_text("\n".join(gate_sources(args.reset_check, args.netlist, args.models)) + "\n")
-        lines.append(f"{name}  unit  {filelist}  tb_{name}  1  3600")
     (out / "tests.list").write_text("\n".join(lines) + "\n")
 
 
