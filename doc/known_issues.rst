@@ -24,8 +24,9 @@ release.
    * - Full design not synthesized, timed or laid out
      - ``make synth`` reads the macro build and stops at the context line
        store of mel_ctx (17,472 bits), which synthesis refuses as a memory.
-       ``make pnr`` has no flow yet. The units of the datapath were
-       synthesized one by one (``make synth-unit``) at the slow corner.
+       The units of the datapath were synthesized one by one
+       (``make synth-unit``) at the slow corner. ``make pnr`` lays out only
+       the units listed in the README, and the array only as a slice.
    * - Units that miss 333 MHz in synthesis
      - mel_fmap misses by 157 ps (total negative slack 56,826 ps), on the
        token request choice of mel_fmap_fetch, where the token counters set
@@ -34,6 +35,28 @@ release.
        want vector would cut it. mel_norm misses by 10 ps (290 ps in all)
        between the first two stages of the z update FMA, which meet their
        clock when the FMA is synthesized alone.
+   * - Gate-level run of mel_top not yet possible
+     - ``make gates`` runs decode_d128_h1 and the reset check
+       tb_mel_top_reset on the synthesized mel_top, but synthesis of mel_top
+       stops at the context line store of mel_ctx. The same recipe passed on
+       mel_sbuf (147,899 cells with 1,024 fakeregfile_64x64 macros), where
+       sbuf_random_1, sbuf_reset and the reset check tb_mel_sbuf_reset ran on
+       the netlist from unknown state
+       (``make gates GATE_TOP=mel_sbuf GATE_TESTS="sbuf_random_1 sbuf_reset"``).
+   * - mel_prof does not route
+     - Detailed routing of mel_prof, which holds 24 fakeregfile_128x64
+       macros, leaves M4 spacing faults between the wires to the macro pins
+       and the macro obstruction. The first attempt was stopped at 995
+       violations after eight iterations, and the second, with every macro
+       moved onto the M5 tracks, at 3,307 after five. The faults lie in the
+       76 nm gap between each pin and the M4 obstruction of the macro.
+       ``make pnr`` fails on this unit.
+   * - Most units not laid out
+     - The array is laid out only as mel_array_slice (two cells and the
+       readout tree of one column, 42,546 cells after repair), because the
+       full array holds 256 cells of about 8,700 cells each. mel_sched,
+       mel_ctx, mel_rd, mel_wr, mel_fmap, mel_norm and mel_sbuf have not been
+       laid out.
    * - Macros timed at one corner
      - The ASAP7 memory macros have typical libraries only (0.7 V, 25 C), so
        paths into and out of them mix slow cells with typical macros.

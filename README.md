@@ -77,9 +77,28 @@ in [doc/interface.rst](doc/interface.rst). The units are described in
 `make test` runs the unit and top-level tests. CI runs `.ci/run`, which calls
 `make lint`, `make elab`, `make mutants`, `make formal` and then `make test`.
 Other targets are `make targets` (the performance measurements, about ten
-minutes), `make model` (the protocol models), `make coverage`, `make synth`
-and `make synth-unit TOP=module`. The tools behind each target,
-and their versions, are listed in [tools/README.rst](tools/README.rst).
+minutes), `make model` (the protocol models), `make coverage`, `make synth`,
+`make synth-unit TOP=module`, `make pnr` and `make gates`. The tools behind
+each target, and their versions, are listed in
+[tools/README.rst](tools/README.rst).
+
+## Layout
+
+Each unit is synthesized, placed and routed on its own on the ASAP7 platform
+of OpenROAD-flow-scripts at 333 MHz, and timed after extraction at the slow
+(WC) and fast (BC) corners. One configuration
+([syn/pnr/config.mk](syn/pnr/config.mk)) and one constraint file
+([syn/pnr/constraint.sdc](syn/pnr/constraint.sdc)) serve every unit. `make pnr`
+lays out the units of `PNR_UNITS` in turn, and `make pnr UNIT=mel_fp_fma` lays
+out one, in `build/pnr/<unit>/`. A unit fails on a missing report, an
+unrouted net, a router DRC violation or negative setup or hold slack at either
+corner ([syn/pnr/check_reports.py](syn/pnr/check_reports.py)), and when its
+routed netlist is not proved equal to its RTL. The whole engine is far past
+the 40,000 cells that one layout takes here, so the array is laid out as
+[mel_array_slice](syn/pnr/mel_array_slice.sv), which holds two rows of one
+column and the readout tree of that column. `make gates` synthesizes mel_top
+and runs decode_d128_h1 and a reset check on the netlist from unknown state,
+with the cell models of the platform and the macro models in `rtl/asap7/`.
 
 ## Measured results
 
@@ -92,6 +111,17 @@ and their versions, are listed in [tools/README.rst](tools/README.rst).
 | Outputs within 1 BF16 ulp of a float64 recurrence over 2,048 tokens, decays in [0.9, 1) | at least 99.9% | 99.995% to 100% | `make test` (model_numpy) |
 | Worst setup slack at 333 MHz, ASAP7 slow corner: mel_fp_mul, mel_fp_add, mel_fp_fma | 0 ps or more | +243.6, +279.4, +105.6 ps | `make synth-unit TOP=...` |
 | Worst setup slack at 333 MHz, ASAP7 slow corner: one array cell, one readout tree | 0 ps or more | +206.0, +143.3 ps | `make synth-unit TOP=...` |
+| Layout of mel_fp_fma at 333 MHz (4,449 cells), setup and hold slack at WC / BC | no negative slack, no DRC violation, all nets routed, equal to the RTL | setup +386.5 / +1,458.1 ps, hold +66.8 / +19.1 ps, 0 DRC, all 5,010 nets routed, equivalent | `make pnr UNIT=mel_fp_fma` |
+| Layout of mel_fp_mul at 333 MHz (2,214 cells), setup and hold slack at WC / BC | no negative slack, no DRC violation, all nets routed, equal to the RTL | setup +536.6 / +1,496.5 ps, hold +55.2 / +19.1 ps, 0 DRC, all 2,683 nets routed, equivalent | `make pnr UNIT=mel_fp_mul` |
+| Layout of mel_fp_add at 333 MHz (1,359 cells), setup and hold slack at WC / BC | no negative slack, no DRC violation, all nets routed, equal to the RTL | setup +721.8 / +1,620.3 ps, hold +55.7 / +21.6 ps, 0 DRC, all 1,460 nets routed, equivalent | `make pnr UNIT=mel_fp_add` |
+| Layout of mel_array_cell at 333 MHz (9,228 cells), setup and hold slack at WC / BC | no negative slack, no DRC violation, all nets routed, equal to the RTL | setup +395.8 / +1,435.3 ps, hold +77.5 / +18.1 ps, 0 DRC, all 10,659 nets routed, equivalent | `make pnr UNIT=mel_array_cell` |
+| Layout of mel_array_tree at 333 MHz (20,874 cells), setup and hold slack at WC / BC | no negative slack, no DRC violation, all nets routed, equal to the RTL | setup +690.7 / +1,571.1 ps, hold +84.5 / +15.9 ps, 0 DRC, all 21,913 nets routed, equivalent | `make pnr UNIT=mel_array_tree` |
+| Layout of mel_array_slice at 333 MHz (42,546 cells), setup and hold slack at WC / BC | no negative slack, no DRC violation, all nets routed, equal to the RTL | setup +70.3 / +1,281.9 ps, hold +91.3 / +17.3 ps, 0 DRC, all 46,348 nets routed, equivalent | `make pnr UNIT=mel_array_slice` |
+| Layout of mel_norm_recip at 333 MHz (19,018 cells), setup and hold slack at WC / BC | no negative slack, no DRC violation, all nets routed, equal to the RTL | setup +391.8 / +1,496.4 ps, hold +88.3 / +16.3 ps, 0 DRC, all 20,894 nets routed, equivalent | `make pnr UNIT=mel_norm_recip` |
+| Layout of mel_csr at 333 MHz (20,860 cells), setup and hold slack at WC / BC | no negative slack, no DRC violation, all nets routed, equal to the RTL | setup +378.6 / +1,421.7 ps, hold +94.9 / +17.7 ps, 0 DRC, all 21,590 nets routed, equivalent | `make pnr UNIT=mel_csr` |
+| Layout of mel_err at 333 MHz (6,568 cells), setup and hold slack at WC / BC | no negative slack, no DRC violation, all nets routed, equal to the RTL | setup +1,403.1 / +1,580.0 ps, hold +63.6 / +21.0 ps, 0 DRC, all 7,027 nets routed, equivalent | `make pnr UNIT=mel_err` |
+| Layout of mel_prof at 333 MHz (8,010 cells after synthesis and 24 fakeregfile_128x64 macros) | no DRC violation, all nets routed | not routed, 995 DRC violations when detailed routing was stopped | `make pnr UNIT=mel_prof` |
+| mel_sbuf netlist (147,899 cells, 1,024 fakeregfile_64x64 macros) run from unknown state | sbuf_random_1, sbuf_reset and the reset check pass | all three pass | `make gates GATE_TOP=mel_sbuf GATE_TESTS="sbuf_random_1 sbuf_reset"` |
 
 The performance figures come from the testbench's own AXI memory model, and
 only one context of each target run is compared with the reference model. The
