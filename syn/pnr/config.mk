@@ -33,6 +33,10 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # repair
 export TNS_END_PERCENT = 100
 
+# The clean units route in at most 7 iterations, so the router stops at 20 rather than 64 to end
+# a unit that will not route within half an hour.
+export DETAILED_ROUTE_END_ITERATION = 20
+
 # Hold is repaired to 20 ps rather than 0, because the slack after extraction at BC came out
 # up to 2 ps below the estimate that repair works from.
 export HOLD_SLACK_MARGIN = 20
