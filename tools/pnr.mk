@@ -1,4 +1,4 @@
-# layout of one unit: synthesis, the ORFS flow on the router, report check, equivalence
+# unit layout
 PNR_CORES ?= 2
 PNR_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 PNR_CELL_LIBS := $(foreach group,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
