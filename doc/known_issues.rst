@@ -43,6 +43,9 @@ release.
        sbuf_random_1, sbuf_reset and the reset check tb_mel_sbuf_reset ran on
        the netlist from unknown state
        (``make gates GATE_TOP=mel_sbuf GATE_TESTS="sbuf_random_1 sbuf_reset"``).
+       A trial build with the context lines of mel_ctx held in RAM
+       synthesized to 3,008,251 cells and passed both mel_top checks, the
+       reset check in 92 s and decode_d128_h1 in 604 s.
    * - mel_prof does not route
      - Detailed routing of mel_prof, which holds 24 fakeregfile_128x64
        macros, leaves M4 spacing faults between the wires to the macro pins
