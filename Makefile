@@ -3,6 +3,7 @@ SHELL := /bin/bash
 .DEFAULT_GOAL := test
 
 include tools/tools.mk
+include tools/pnr.mk
 
 BUILDS := rtl/mel.f rtl/mel_p4.f rtl/mel_p16.f rtl/mel_c256.f rtl/mel_j4.f rtl/mel_j32.f rtl/mel_asap7_sim.f
 TOP := mel_top
@@ -13,10 +14,18 @@ JOBS ?= $(shell nproc)
 TESTS ?=
 UNIT ?=
 PYTHON ?= python3
+PNR_UNITS ?= mel_fp_fma mel_fp_mul mel_fp_add mel_array_cell mel_array_tree mel_array_slice mel_norm_recip mel_csr mel_err mel_prof
+PNR_FILELIST ?= $(firstword $(wildcard rtl/mel_asap7.f) rtl/mel.f)
+PNR_SOURCES := $(wildcard syn/pnr/*.sv)
+PNR_TARGETS := $(addprefix pnr-,$(or $(UNIT),$(PNR_UNITS)))
+GATE_TOP ?= mel_top
+GATE_TESTS ?= decode_d128_h1
+GATE_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_MODELS := $(sort $(wildcard $(GATE_CELLS)/*RVT*.v)) $(GATE_CELLS)/empty.v $(sort $(wildcard rtl/asap7/*.sv))
 
 RUNNER := $(PYTHON) dv/run_tests.py --sim '$(SIM_RUN)' --random-init '$(SIM_RANDOM_INIT)' --jobs $(JOBS)
 
-.PHONY: lint $(LINT_BUILDS) elab $(ELAB_BUILDS) test test-unit targets mutants model synth synth-unit coverage formal pnr clean
+.PHONY: lint $(LINT_BUILDS) elab $(ELAB_BUILDS) test test-unit targets mutants model synth synth-unit coverage formal pnr $(PNR_TARGETS) gates clean
 
 lint: $(LINT_BUILDS)
 
@@ -70,8 +79,22 @@ coverage:
 formal:
 	$(PYTHON) dv/formal/run_formal.py --jobs $(JOBS)
 
-pnr:
-	@echo "$@: no flow is set up yet"; exit 1
+pnr: $(PNR_TARGETS)
+
+$(PNR_TARGETS): pnr-%:
+	@echo "pnr $*"
+	@rm -rf build/pnr/$*
+	@$(call PNR_SYNTH,$*,$(PNR_FILELIST),build/pnr/$*,syn/pnr/constraint.sdc,$(PNR_SOURCES))
+	@$(call PNR_FLOW,$*,build/pnr/$*,syn/pnr/config.mk,syn/pnr/constraint.sdc)
+	@$(PYTHON) syn/pnr/check_reports.py build/pnr/$*
+	@$(call PNR_EQCHECK,$*,$(PNR_FILELIST),build/pnr/$*,$(PNR_SOURCES))
+
+gates:
+	$(call SYNTH,$(GATE_TOP),rtl/mel_asap7.f,build/gates/$(GATE_TOP))
+	$(PYTHON) dv/gate/gate_list.py --netlist build/gates/$(GATE_TOP)/$(GATE_TOP).v --models $(GATE_MODELS) \
+	  --tests $(GATE_TESTS) $(addprefix --reset-check ,$(wildcard dv/gate/$(GATE_TOP)_reset.f)) --out build/gates/$(GATE_TOP)
+	$(PYTHON) dv/run_tests.py --sim '$(SIM_GATE_RUN)' --jobs $(JOBS) --list build/gates/$(GATE_TOP)/tests.list \
+	  --out build/gates/$(GATE_TOP)/run
 
 clean:
 	rm -rf build

@@ -1,0 +1,45 @@
+PNR_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
+export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
+export SDC_FILE = $(PNR_DIR)/constraint.sdc
+
+# corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RAM macros, taken from the netlist so that only units that hold them list them
+PNR_MACROS := $(sort $(shell grep -ohw 'fake\(ram\|regfile\)[0-9a-z_]*' $(SYNTH_NETLIST_FILES) 2>/dev/null))
+ifneq ($(PNR_MACROS),)
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
+endif
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# floorplan and placement
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+
+# Pins take every track, because the control units have over 1,500 pins on a small die.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# repair
+export TNS_END_PERCENT = 100
+
+# The clean units route in at most 7 iterations, so the router stops at 20 rather than 64 to end
+# a unit that will not route within half an hour.
+export DETAILED_ROUTE_END_ITERATION = 20
+
+# Hold is repaired to 20 ps rather than 0, because the slack after extraction at BC came out
+# up to 2 ps below the estimate that repair works from.
+export HOLD_SLACK_MARGIN = 20
+
+# per-corner figures and the routing check for the report check
+export POST_FINAL_REPORT_TCL = $(PNR_DIR)/corner_report.tcl
