@@ -143,8 +143,9 @@ def draw(args):
     tests = run_tests.collect()
     next_id = 1 + max((int(row["id"].lstrip("M")) for row in rows), default=0)
     new_rows = []
-    for kind in ("control", "data"):
-        for entry in shuffled(pools[kind], f"{args.seed}:{kind}")[:args.count // 2]:
+    kinds = [args.kind] if args.kind else ["control", "data"]
+    for kind in kinds:
+        for entry in shuffled(pools[kind], f"{args.seed}:{kind}")[:args.count // len(kinds)]:
             relative, number = entry.rsplit(":", 1)
             path = ROOT / relative
             code = path.read_text().splitlines()[int(number) - 1].split("//", 1)[0]
@@ -190,6 +191,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="melonite")
+    parser.add_argument("--kind", choices=["control", "data"],
+                        help="draw every row from one class instead of half from each")
     parser.add_argument("--table", default=str(HERE / "mutants.tsv"))
     parser.add_argument("--rst", action="store_true", help="print the table as reStructuredText")
     parser.add_argument("files", nargs="*", help="RTL files to draw from (default: every unit)")
