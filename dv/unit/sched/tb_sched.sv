@@ -822,6 +822,38 @@ module tb_sched;
     end
   end
 
+  // pass arbiter order
+  // The candidate vector is taken from inside the page unit, because the page states and job
+  // stops that form it are not visible at the ports. The order is checked against a round-robin
+  // model that starts at page 0 after reset and moves past each granted page.
+  int pass_turn = 0;
+  int order_passes = 0;
+  int order_contested = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pass_turn <= 0;
+    end else if (pass_start) begin
+      int expected;
+      int waiting;
+      expected = -1;
+      waiting  = 0;
+      for (int k = 0; k < int'(NumPages); k++) begin
+        int q;
+        q = (pass_turn + k) % int'(NumPages);
+        if (dut.u_pages.pass_cand[q]) begin
+          waiting++;
+          if (expected < 0) expected = q;
+        end
+      end
+      order_passes++;
+      if (waiting > 1) order_contested++;
+      if (int'(pass.page) != expected)
+        fail($sformatf("pass on page %0d, round-robin order gives page %0d", pass.page, expected));
+      pass_turn <= (int'(pass.page) + 1) % int'(NumPages);
+    end
+  end
+
   // the neighbours, sampled at the clock edge
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -1667,6 +1699,10 @@ module tb_sched;
       void'(add_job(1, 9, 1, 0, 2, 1));
       void'(add_job(3, 11, 1, 0, 2, 1));
       load_jobs = 8;
+    end else if (test_name == "pass_order") begin
+      // several pages run at once, so that most passes are chosen among two or more pages
+      rate_ready = 95;
+      for (int c = 0; c < 8; c++) void'(add_job(c % 4, c, (c % 2 == 0) ? 0 : 1, 0, 4, 12));
     end else if (test_name == "migrate_mix") begin
       rate_ready = 70;
       watchdog   = 1000000;
@@ -1981,6 +2017,10 @@ module tb_sched;
       $display("%s: %0d submissions, %0d committed, %0d aborted, %0d failed, %0d cycles",
                test_name, num_subs, committed, aborted, failed, cycle);
       $display("%s: array busy %0d of %0d cycles", test_name, array_busy, cycle);
+      $display("%s: %0d passes, %0d chosen among two or more pages", test_name, order_passes,
+               order_contested);
+      if (test_name == "pass_order" && order_contested < 20)
+        fail($sformatf("only %0d passes had a choice of page", order_contested));
     end
     if (errors == 0) begin
       $display("TEST PASSED");
