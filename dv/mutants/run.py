@@ -111,7 +111,7 @@ def main():
     parser.add_argument("--enabled", default=str(HERE / "enabled_units"))
     parser.add_argument("--waivers", default=str(HERE / "waivers.tsv"))
     parser.add_argument("--equivalent", default=str(HERE / "equivalent.tsv"))
-    parser.add_argument("--proof-timeout", type=float, default=300.0)
+    parser.add_argument("--proof-timeout", type=float, default=900.0)
     parser.add_argument("--out", default=str(ROOT / "build" / "mutants"))
     args = parser.parse_args()
 

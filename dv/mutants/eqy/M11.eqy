@@ -47,6 +47,41 @@ group result
 group half_beat
 group u_den.group_ctrl
 
+# slot, count and page vectors, which the run would otherwise split into single bits
+[collect *]
+group u_den.recip
+group z_old
+group zin_ctrl
+group start_params
+group setup_unused
+group readout_count
+group u_readout_fifo.g_ram.u_ram.wr_addr
+group u_readout_fifo.g_ram.u_ram.rd_addr
+group zs_req
+group spill_done_page
+group scale_slot
+group z_wb_row
+group z_rd_row
+group u_den.sum_slot
+group u_den.row_slot
+group u_den.recip_slot
+group u_den.eps_slot
+group u_den.acc_slot
+group sum_slot
+group stream_slot
+group start_slot
+group req_count
+group recip_slot
+group out_slot
+group done_slot
+group data_count
+group at_round_slot
+group z_wb_page
+group z_rd_page
+group setup_page
+group norm_done_page
+group fill_page
+
 [strategy sat]
 use sat
 depth 2
