@@ -1,10 +1,99 @@
 Mutants
 =======
 
-The table is printed by ``dv/mutants/draw.py --rst`` from ``dv/mutants/mutants.tsv``. ``make mutants`` applies each row to a copy of the RTL and runs the named test. A row counts as caught only when that test fails, and a build error or a wall-clock time-out never counts. Rows M02, M10 and M11 are proved equivalent by the eqy scripts in ``dv/mutants/eqy`` (M02 at 16 jobs only), and rows M07 and M22 are waived, with the reasons kept in ``dv/mutants/equivalent.tsv`` and ``dv/mutants/waivers.tsv``. The last run caught 25 rows, proved 3 and waived 2.
+The mutant table (``dv/mutants/mutants.tsv``) holds 30 one-line faults in
+the RTL. They are deliberate test bugs: each is applied to a copy of
+``rtl/`` only, to show that the named test fails when that line is wrong,
+and none of them is a change to the design or a switch in it.
 
-Every row below is a fault planted on purpose in a copy of the RTL, to show that the
-named test fails when that line is wrong. None of them is a change to the design.
+``make mutants`` runs ``dv/mutants/run.py``. Every named test is first run on
+the unchanged RTL and must pass. Each row is then applied to its own copy of
+``rtl/`` and its test is run on that copy. A row is killed only when the test
+fails, and a stop by the testbench's cycle watchdog counts as a failure. A
+build error or a wall-clock time-out is never a kill. A row listed in
+``dv/mutants/equivalent.tsv`` counts as equivalent only when its eqy script in
+``dv/mutants/eqy`` passes in the same run. At most two rows may be waived in
+``dv/mutants/waivers.tsv``, each with a written reason. The run fails on any
+other outcome.
+
+Drawing
+-------
+
+``dv/mutants/draw.py`` lists every line of ``rtl/mel_*.sv`` outside the
+assertion blocks that one of its fixed operators can change. A line is
+control when it sits in an always block with an asynchronous reset or names
+a handshake, state or counter signal, and data otherwise. Each class is
+shuffled by ``shuf`` with a random source derived from the seed, the first
+lines are taken, and each line's operator is chosen by a hash of the seed and
+the line. Lines already in the table are skipped and rows are only appended.
+The script names the unit's first test, which is replaced by hand with the
+test that must catch the row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - Command
+     - RTL
+   * - M01 to M30
+     - ``draw.py`` (seed ``melonite``, 30 rows, half of each class)
+     - commit cd0cdde
+   * - M31
+     - ``draw.py --seed melonite-2 --count 1 --kind control``
+     - commit 662a8c3
+
+A row leaves the table only when it does not build or its line is gone.
+M05 left because its line (``copy_valid`` in ``mel_sched_copy.sv``) went
+away when the copy engine was rewritten as a copy buffer engine. M31 was
+drawn in its place from the control class, so the table again holds 15
+control and 15 data rows. Rows M04, M11, M14 and M16 follow lines that kept
+their logic and their fault when their units were split, but whose signal
+names changed (M14 now sits in the burst split shared by mel_rd and
+mel_wr). ``run.py`` also accepts a line that has moved by up to 20 lines
+and reports the move.
+
+Results
+-------
+
+The last run used ``make mutants JOBS=2`` and took 420 s of wall time, of
+which the M11 proof takes about five minutes. It passed with every row
+accounted for.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outcome
+     - Rows
+     - Count
+   * - Killed by the named test
+     - M01, M03, M04, M06, M08, M09, M12 to M21, M23 to M31
+     - 25
+   * - Proved equivalent by eqy
+     - M02, M10, M11
+     - 3
+   * - Waived
+     - M07, M22
+     - 2
+
+The reasons for the equivalent and waived rows are kept in
+``equivalent.tsv`` and ``waivers.tsv``. The M02 proof holds for the 16-job
+build only, because at 32 jobs the fault changes the order among waiting
+answers. The M11 proof groups the slot, count and page vectors of mel_norm
+into one partition each, and ``run.py`` gives a proof up to 15 minutes.
+
+M31 holds the pass arbiter pointer of mel_sched_pages at zero, which turns
+the round-robin order into a fixed priority. Every pass still carries the
+right page, job and addresses, so the existing tests could not see it.
+The scheduler testbench now checks every pass start against a round-robin
+model that restarts at page 0 on reset and moves past each granted page. The
+candidate vector is read from inside the page unit, because the page states
+and job stops that form it are not visible at the ports. The pass_order test
+(``sched_pass_order``) keeps eight jobs of four heads and 12 tokens running,
+so that most passes are chosen among two or more pages, and fails if fewer
+than 20 passes had a choice.
+
+Table
+-----
 
 .. list-table::
    :header-rows: 1
@@ -44,13 +133,6 @@ named test fails when that line is wrong. None of them is a change to the design
      - ``tag_hit[line] = (line_state[line] != LINE_INVALID) && (line_tag[line] == held.ctx);``
      - ``tag_hit[line] = (line_state[line] != LINE_INVALID) || (line_tag[line] == held.ctx);``
      - ctx_directed
-   * - M05
-     - mel_sched
-     - rtl/mel_sched_copy.sv:83
-     - control
-     - ``assign copy_valid      = owner_valid_q && todo_q != '0 && !owner_stop;``
-     - ``assign copy_valid      = owner_valid_q && todo_q != '0;``
-     - sched_migrate_stop
    * - M06
      - mel_rd
      - rtl/mel_rd.sv:180
@@ -116,7 +198,7 @@ named test fails when that line is wrong. None of them is a change to the design
      - rd_random_1
    * - M15
      - mel_norm
-     - rtl/mel_norm.sv:208
+     - rtl/mel_norm.sv:209
      - control
      - ``zin_ctrl.first <= (opnd.row_tile == '0);``
      - ``zin_ctrl.first <= (opnd.row_tile != '0);``
@@ -144,7 +226,7 @@ named test fails when that line is wrong. None of them is a change to the design
      - fp_random_1
    * - M19
      - mel_err
-     - rtl/mel_err.sv:182
+     - rtl/mel_err.sv:184
      - data
      - ``assign write_fire    = rec_fire && !drop;``
      - ``assign write_fire    = rec_fire;``
@@ -165,7 +247,7 @@ named test fails when that line is wrong. None of them is a change to the design
      - wr_random_1
    * - M22
      - mel_sched
-     - rtl/mel_sched_jobs.sv:246
+     - rtl/mel_sched_admit.sv:198
      - data
      - ``.DEPTH(2)``
      - ``.DEPTH(3)``
@@ -226,3 +308,10 @@ named test fails when that line is wrong. None of them is a change to the design
      - ``segment = 6'(7'd32 + 7'(quarter_floor));``
      - ``segment = 6'(7'd32 - 7'(quarter_floor));``
      - fmap_maps_1
+   * - M31
+     - mel_sched
+     - rtl/mel_sched_pages.sv:273
+     - control
+     - ``if (!rst_n) begin``
+     - ``if (!(!rst_n)) begin``
+     - sched_pass_order
