@@ -803,6 +803,7 @@ module tb_csr;
   // random traffic with descriptor and record errors, restarts, commands and credits
   task automatic test_traffic(input bit with_reset);
     bit [31:0] data;
+    bit halted_before;
     int unsigned rounds = 60;
     do_reset();
     wait_cycles(2);
@@ -824,8 +825,11 @@ module tb_csr;
       for (int n = 0; n < Rings; n++) begin
         doorbell(n, $urandom_range(0, 3));
         host_poll(n);
+        // a halt can rise while the read is in flight, and only a restart clears it
+        halted_before = sq_halted[n];
         axil_read(RegSq + 16'(32 * n) + SqStatus, data);
-        if (data[0] != sq_halted[n]) fail("SQ_STATUS.HALTED differs from sq_halted");
+        if (halted_before && !data[0]) fail("SQ_STATUS.HALTED low on a halted ring");
+        if (data[0] && !sq_halted[n]) fail("SQ_STATUS.HALTED high on a running ring");
         if (data[0]) wr(RegSq + 16'(32 * n) + SqCtrl, 3);
         axil_read(RegCq + 16'(32 * n) + CqStatus, data);
         if (data[0]) begin
