@@ -629,7 +629,7 @@ module mel_fmap
         // hands the slot back
         if (abort[p]) begin
           active[p] <= 1'b0;
-          slots_used[p] <= {1'b0, stream_on_page[p] && !stream_last};
+          slots_used[p] <= {1'b0, stream_on_page[p] && !stream_end[p]};
           slots_ready[p] <= '0;
         end
       end
