@@ -6,7 +6,8 @@ module mel_fmap_fetch
     parameter type rd_req_t = mel_rd_req_t,
     parameter type rd_done_t = mel_rd_done_t,
     localparam int unsigned PageW = $clog2(NumPages),
-    localparam int unsigned CountW = MEL_TOK_W + 1
+    localparam int unsigned CountW = MEL_TOK_W + 1,
+    localparam int unsigned OffsetW = MEL_TOK_W + 32
 ) (
     input  logic                     clk,
     input  logic                     rst_n,
@@ -60,7 +61,7 @@ module mel_fmap_fetch
   logic [NumPages-1:0] contiguous;
   logic [4:0] slot_count[NumPages];
   count_t slot_mask[NumPages];
-  logic [MEL_ADDR_W-1:0] token_offset[NumPages];
+  logic [OffsetW-1:0] token_offset[NumPages];
   logic [5:0] outstanding[NumPages];
 
   for (genvar p = 0; p < NumPages; p++) begin : g_geometry
@@ -76,12 +77,19 @@ module mel_fmap_fetch
   logic group_vector_g;
   logic [4:0] group_tokens;
   logic [4:0] group_slot;
-  logic [MEL_ADDR_W-1:0] group_offset;
+  logic [OffsetW-1:0] group_offset;
+  logic [NumPages-1:0] want_tokens_next;
+  logic [NumPages-1:0] want_g_next;
+  logic [4:0] take_next[NumPages];
+  logic [4:0] need_next[NumPages];
   logic [NumPages-1:0] want_tokens;
   logic [NumPages-1:0] want_g;
   logic [4:0] take_tokens[NumPages];
+  logic [NumPages-1:0] stale_pages;
+  logic [NumPages-1:0] pick_mask;
+  logic [NumPages-1:0] pick_onehot;
+  logic [NumPages-1:0] page_fire;
   logic [PageW-1:0] issue_rr;
-  logic pick_valid;
   page_t pick_page;
   logic pick_g;
   logic req_load;
@@ -111,9 +119,10 @@ module mel_fmap_fetch
       if (free_slots < take) take = free_slots;
     end
 
-    assign take_tokens[p] = 5'(take);
-    assign want_tokens[p] = active[p] && (remaining != '0) && (take == need) && !abort[p];
-    assign want_g[p] = active[p] && (page_gating[p] == MEL_GATE_SCALAR) && !abort[p] &&
+    assign take_next[p] = 5'(take);
+    assign need_next[p] = 5'(need);
+    assign want_tokens_next[p] = active[p] && (remaining != '0) && (take == need) && !abort[p];
+    assign want_g_next[p] = active[p] && (page_gating[p] == MEL_GATE_SCALAR) && !abort[p] &&
         (g_issue[p] <= g_beat_of(
         task_info[p].g_addr[5:1], count_t'(task_info[p].tokens) - 1'b1
     )) && (g_issue[p] < g_beat_of(
@@ -121,26 +130,103 @@ module mel_fmap_fetch
     ) + 8'(GRing));
   end
 
+  // gate beat addresses, registered beside the wants
+  logic [MEL_ADDR_W-1:0] g_req_addr[NumPages];
+  logic [MEL_ADDR_W-1:0] g_next_addr[NumPages];
+
+  for (genvar p = 0; p < NumPages; p++) begin : g_gate_addr
+    assign g_next_addr[p] = {task_info[p].g_addr[MEL_ADDR_W-1:6], 6'd0} +
+        MEL_ADDR_W'({g_issue[p], 6'd0});
+  end
+
+  // The wants are registered to keep the counter compares out of the pick. A page picked or
+  // started in the last cycle is masked for one cycle, because its registered want predates the
+  // counter update. Only back-to-back gate beats of one page wait for it, because a token group
+  // already holds the pick for five cycles.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      want_tokens <= '0;
+      want_g <= '0;
+      stale_pages <= '0;
+      for (int p = 0; p < NumPages; p++) begin
+        take_tokens[p] <= '0;
+        g_req_addr[p]  <= '0;
+      end
+    end else begin
+      want_tokens <= want_tokens_next;
+      want_g <= want_g_next;
+      take_tokens <= take_next;
+      g_req_addr <= g_next_addr;
+      stale_pages <= page_fire;
+      if (task_fire) stale_pages[task_page] <= 1'b1;
+    end
+  end
+
+  assign pick_mask = active & ~stale_pages;
+
   always_comb begin
-    pick_valid = 1'b0;
     pick_page = '0;
     pick_g = 1'b0;
+    pick_onehot = '0;
     for (int step = NumPages; step >= 1; step--) begin
       page_t candidate;
       int    position;
       position  = int'(issue_rr) + step;
       candidate = page_t'(position >= NumPages ? position - NumPages : position);
-      if (want_g[candidate] || want_tokens[candidate]) begin
-        pick_valid = 1'b1;
+      if (pick_mask[candidate] && (want_g[candidate] || want_tokens[candidate])) begin
         pick_page = candidate;
         pick_g = want_g[candidate];
+        pick_onehot = '0;
+        pick_onehot[candidate] = 1'b1;
       end
     end
   end
 
   assign req_load  = !rd_req_valid || rd_req_ready;
   assign req_fire  = rd_req_valid && rd_req_ready;
-  assign pick_fire = req_load && !group_valid && pick_valid;
+
+  // The abort input arrives late, so it only gates the fire of its own page. An abort of the
+  // picked page costs that cycle's pick.
+  assign page_fire = pick_onehot & ~abort & {NumPages{req_load && !group_valid}};
+  assign pick_fire = |page_fire;
+
+  // Region addresses run two steps ahead of the requests, the base select in one cycle and the
+  // offset adder in the next. A group spends two cycles filling this pipe before its q request,
+  // which the read latency hides.
+  logic [1:0] group_fill;
+  logic group_ready;
+  logic group_advance;
+  logic [1:0] base_region;
+  logic [MEL_ADDR_W-1:0] group_base;
+  logic [MEL_ADDR_W-1:0] group_base_q;
+  logic [MEL_ADDR_W-1:0] group_next_addr;
+  logic [MEL_ADDR_W-1:0] group_addr;
+
+  assign group_ready = group_fill == 2'd2;
+  assign group_advance = group_valid && (!group_ready || req_load);
+  assign base_region = group_region + group_fill;
+
+  always_comb begin
+    case (base_region)
+      REGION_Q: group_base = task_info[group_page].q_addr;
+      REGION_K: group_base = task_info[group_page].k_addr;
+      REGION_V: group_base = task_info[group_page].v_addr;
+      default:  group_base = task_info[group_page].g_addr;
+    endcase
+  end
+
+  // A token offset stays below the token count times the 32-bit stride, so the upper address
+  // bits only take a carry, which selects between two values formed beside the adder.
+  logic [OffsetW:0] group_low_sum;
+  logic [MEL_ADDR_W-1:OffsetW] group_high;
+  logic [MEL_ADDR_W-1:OffsetW] group_high_carry;
+
+  assign group_low_sum = {1'b0, group_base_q[OffsetW-1:0]} + {1'b0, group_offset};
+  assign group_high = group_base_q[MEL_ADDR_W-1:OffsetW];
+  assign group_high_carry = group_high + 1'b1;
+  assign group_next_addr = {
+    group_low_sum[OffsetW] ? group_high_carry : group_high, group_low_sum[OffsetW-1:0]
+  };
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -153,12 +239,20 @@ module mel_fmap_fetch
       group_tokens <= '0;
       group_slot <= '0;
       group_offset <= '0;
+      group_fill <= '0;
+      group_base_q <= '0;
+      group_addr <= '0;
       issue_rr <= '0;
     end else begin
       if (req_fire) rd_req_valid <= 1'b0;
+      if (group_advance) begin
+        group_base_q <= group_base;
+        group_addr <= group_next_addr;
+        if (!group_ready) group_fill <= group_fill + 2'd1;
+      end
       if (group_valid && abort[group_page]) begin
         group_valid <= 1'b0;
-      end else if (req_load && group_valid) begin
+      end else if (req_load && group_valid && group_ready) begin
         rd_req_valid <= 1'b1;
         rd_req.dst <= MEL_RD_TOKEN;
         rd_req.dst_idx <= MEL_DSTIDX_W'(group_page);
@@ -167,12 +261,7 @@ module mel_fmap_fetch
         rd_req.dst_off <= MEL_DSTOFF_W'({
           group_region, 5'(group_slot << (page_dim128[group_page] ? 2 : 1))
         });
-        case (group_region)
-          REGION_Q: rd_req.addr <= task_info[group_page].q_addr + group_offset;
-          REGION_K: rd_req.addr <= task_info[group_page].k_addr + group_offset;
-          REGION_V: rd_req.addr <= task_info[group_page].v_addr + group_offset;
-          default:  rd_req.addr <= task_info[group_page].g_addr + group_offset;
-        endcase
+        rd_req.addr <= group_addr;
         if (group_region == REGION_V && !group_vector_g || group_region == REGION_G) begin
           group_valid <= 1'b0;
         end
@@ -186,10 +275,10 @@ module mel_fmap_fetch
           rd_req.job <= task_info[pick_page].job;
           rd_req.beats <= MEL_BEATS_W'(1);
           rd_req.dst_off <= MEL_DSTOFF_W'({REGION_G, 3'd0, g_issue[pick_page][1:0]});
-          rd_req.addr <= {task_info[pick_page].g_addr[MEL_ADDR_W-1:6], 6'd0} +
-              MEL_ADDR_W'({g_issue[pick_page], 6'd0});
+          rd_req.addr <= g_req_addr[pick_page];
         end else begin
           group_valid <= 1'b1;
+          group_fill <= '0;
           group_page <= pick_page;
           group_region <= REGION_Q;
           group_vector_g <= (page_gating[pick_page] == MEL_GATE_VECTOR);
@@ -208,15 +297,15 @@ module mel_fmap_fetch
 
   // Both next offsets are formed beside the stride compare. The packed step is at most 4 KiB, so
   // only its low bits pass through an adder after the token count.
-  logic [MEL_ADDR_W-1:0] offset_packed [NumPages];
-  logic [MEL_ADDR_W-1:0] offset_strided[NumPages];
+  logic [OffsetW-1:0] offset_packed [NumPages];
+  logic [OffsetW-1:0] offset_strided[NumPages];
 
   for (genvar p = 0; p < NumPages; p++) begin : g_offset
     logic [12:0] packed_step;
 
     assign packed_step = page_dim128[p] ? {take_tokens[p], 8'd0} : {1'b0, take_tokens[p], 7'd0};
-    assign offset_packed[p] = token_offset[p] + MEL_ADDR_W'(packed_step);
-    assign offset_strided[p] = token_offset[p] + MEL_ADDR_W'(task_info[p].token_stride);
+    assign offset_packed[p] = token_offset[p] + OffsetW'(packed_step);
+    assign offset_strided[p] = token_offset[p] + OffsetW'(task_info[p].token_stride);
   end
 
   // issue counters
@@ -233,7 +322,7 @@ module mel_fmap_fetch
         outstanding[p] <= outstanding[p] +
             6'(req_fire && page_t'(rd_req.dst_idx) == page_t'(p)) -
             6'(rd_done_valid && rd_done.dst == MEL_RD_TOKEN && page_t'(rd_done.dst_idx) == page_t'(p));
-        if (pick_fire && pick_page == page_t'(p)) begin
+        if (page_fire[p]) begin
           if (pick_g) begin
             g_issue[p] <= g_issue[p] + 8'd1;
           end else begin
@@ -269,6 +358,16 @@ module mel_fmap_fetch
                    rd_req_valid |-> rd_req.beats != '0 && 32'(rd_req.dst_off[4:0]) +
                    32'(rd_req.beats) <= 32)
   else $error("mel_fmap_fetch: token request overruns its region");
+
+  a_pick_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   pick_fire && !pick_g |-> take_tokens[pick_page] == need_next[pick_page])
+  else $error("mel_fmap_fetch: token group on page %0d picked from a stale count", pick_page);
+
+  a_gate_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   pick_fire && pick_g |-> g_req_addr[pick_page] == g_next_addr[pick_page])
+  else $error("mel_fmap_fetch: gate beat on page %0d picked from a stale address", pick_page);
 
   a_task_idle :
   assert property (@(posedge clk) disable iff (!rst_n) task_fire |-> !busy[task_page])
