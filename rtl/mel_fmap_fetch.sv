@@ -190,6 +190,19 @@ module mel_fmap_fetch
   assign page_fire = pick_onehot & ~abort & {NumPages{req_load && !group_valid}};
   assign pick_fire = |page_fire;
 
+  // A packed page needs no offset adder, because its offset is the issue count times the token
+  // size. The next strided offset is registered, because synthesis otherwise folds the update
+  // enable into the adder input and puts the pick ahead of the carry chain. It is as fresh as
+  // the wants, behind the same mask.
+  logic [OffsetW-1:0] offset_packed [NumPages];
+  logic [OffsetW-1:0] offset_strided[NumPages];
+  logic [OffsetW-1:0] offset_strided_q[NumPages];
+
+  for (genvar p = 0; p < NumPages; p++) begin : g_offset
+    assign offset_packed[p] = OffsetW'(tok_issue[p]) << (page_dim128[p] ? 8 : 7);
+    assign offset_strided[p] = token_offset[p] + OffsetW'(task_info[p].token_stride);
+  end
+
   // Region addresses run two steps ahead of the requests, the base select in one cycle and the
   // offset adder in the next. A group spends two cycles filling this pipe before its q request,
   // which the read latency hides.
@@ -284,7 +297,8 @@ module mel_fmap_fetch
           group_vector_g <= (page_gating[pick_page] == MEL_GATE_VECTOR);
           group_tokens <= take_tokens[pick_page];
           group_slot <= 5'(tok_issue[pick_page] & slot_mask[pick_page]);
-          group_offset <= token_offset[pick_page];
+          group_offset <= contiguous[pick_page] ? offset_packed[pick_page] :
+              token_offset[pick_page];
         end
       end
     end
@@ -295,29 +309,18 @@ module mel_fmap_fetch
   assign g_claim_page  = pick_page;
   assign g_claim_entry = g_issue[pick_page][1:0];
 
-  // Both next offsets are formed beside the stride compare. The packed step is at most 4 KiB, so
-  // only its low bits pass through an adder after the token count.
-  logic [OffsetW-1:0] offset_packed [NumPages];
-  logic [OffsetW-1:0] offset_strided[NumPages];
-
-  for (genvar p = 0; p < NumPages; p++) begin : g_offset
-    logic [12:0] packed_step;
-
-    assign packed_step = page_dim128[p] ? {take_tokens[p], 8'd0} : {1'b0, take_tokens[p], 7'd0};
-    assign offset_packed[p] = token_offset[p] + OffsetW'(packed_step);
-    assign offset_strided[p] = token_offset[p] + OffsetW'(task_info[p].token_stride);
-  end
-
   // issue counters
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int p = 0; p < NumPages; p++) begin
         tok_issue[p] <= '0;
         token_offset[p] <= '0;
+        offset_strided_q[p] <= '0;
         g_issue[p] <= '0;
         outstanding[p] <= '0;
       end
     end else begin
+      offset_strided_q <= offset_strided;
       for (int p = 0; p < NumPages; p++) begin
         outstanding[p] <= outstanding[p] +
             6'(req_fire && page_t'(rd_req.dst_idx) == page_t'(p)) -
@@ -327,7 +330,7 @@ module mel_fmap_fetch
             g_issue[p] <= g_issue[p] + 8'd1;
           end else begin
             tok_issue[p] <= tok_issue[p] + count_t'(take_tokens[p]);
-            token_offset[p] <= contiguous[p] ? offset_packed[p] : offset_strided[p];
+            token_offset[p] <= offset_strided_q[p];
           end
         end
         if (task_fire && task_page == page_t'(p)) begin
@@ -363,6 +366,12 @@ module mel_fmap_fetch
   assert property (@(posedge clk) disable iff (!rst_n)
                    pick_fire && !pick_g |-> take_tokens[pick_page] == need_next[pick_page])
   else $error("mel_fmap_fetch: token group on page %0d picked from a stale count", pick_page);
+
+  a_offset_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   pick_fire && !pick_g |->
+                   offset_strided_q[pick_page] == offset_strided[pick_page])
+  else $error("mel_fmap_fetch: token group on page %0d picked with a stale offset", pick_page);
 
   a_gate_fresh :
   assert property (@(posedge clk) disable iff (!rst_n)
