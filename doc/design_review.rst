@@ -61,16 +61,19 @@ described in the consistency protocol page.
      - medium
      - The entry holds the host tag of the last committed job and a commit
        count, and the host resubmits only later jobs.
-     - reset_traffic (resets at a random point, not aimed at the window between the table write and the record), ctx_msg run
+     - top_reset_recovery (a reset aimed between the table write's OKAY and
+       the record), reset_traffic, ctx_msg run
    * - R7
      - Migration bursts delay token inputs until the prefill prefetch runs
        dry, and copies can take every free page.
      - high
      - Token inputs of computing pages go first in mel_rd, fill and copy
-       bursts in flight are capped, the prefetch covers the backlog, and a
-       copy holds one page and never the last free page while a head with
-       tokens waits.
-     - target_reconfig in ``make targets``, top_migrate_starve
+       bursts in flight are capped, and the prefetch covers the backlog. A
+       copy takes no page. It streams through its own two-half copy buffer
+       and gets at least one burst in every eight on each AXI channel while
+       it waits.
+     - target_reconfig in ``make targets``, top_migrate_starve,
+       migrate_load, rd_copy_1, wr_copy_1
    * - R8
      - The write channel must carry about 79% in decode, so any gap between
        bursts loses the decode target.
