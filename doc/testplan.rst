@@ -430,60 +430,47 @@ Coverage results
 ~~~~~~~~~~~~~~~~
 
 The unit tests were measured with ``make coverage`` restricted to unit
-tests (``dv/coverage/coverage.py --jobs 2 --kinds unit``) on a machine shared
-with other heavy work. The run merged 76 passing tests and took 38 minutes of
-wall time, nearly all of it in the builds. It reached 94.6% of lines
-(539 of 570) and 96.9% of branches (880 of 908), and every cover point was
-hit. The figures per unit are below. No line is excluded.
+tests (``dv/coverage/coverage.py --jobs 6 --kinds unit``). The run merged
+102 passing tests in 1,190 s of wall time on a shared machine and reached
+89.7% of lines (696 of 776) and 97.0% of branches (1,158 of 1,194). Every
+cover point was hit, and no line is excluded.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 30 30
 
-   * - Files
+   * - Files below 90% of lines
      - Lines
      - Branches
-   * - mel_csr, mel_csr_cq, mel_csr_fetch
-     - 105 of 110
-     - 124 of 128
-   * - mel_ctx, mel_ctx_fault
-     - 58 of 59
-     - 121 of 126
    * - mel_err
-     - 16 of 23
+     - 16 of 25
      - 25 of 26
-   * - mel_fmap, mel_fmap_fetch, mel_fmap_lane
-     - 88 of 89
-     - 163 of 164
-   * - mel_norm, mel_norm_recip
-     - 52 of 52
-     - 79 of 84
-   * - mel_prof
-     - 16 of 16
-     - 29 of 32
-   * - mel_sched and its parts
-     - 129 of 146
-     - 196 of 204
-   * - mel_array, mel_sbuf and the FP primitives
-     - 66 of 66
-     - 117 of 118
-   * - mel_fifo, RAM wrappers, mel_rst_sync
-     - 9 of 9
-     - 26 of 26
+   * - mel_sched_admit
+     - 12 of 18
+     - 19 of 22
+   * - mel_sched_start
+     - 15 of 20
+     - 11 of 12
+   * - mel_ram_1p
+     - 3 of 35
+     - 6 of 8
+   * - mel_ram_1r1w
+     - 6 of 20
+     - 8 of 10
 
-The run still fails, for these reasons:
+The lines missed in the two RAM wrappers are those of the macro mapping,
+which only the macro build elaborates, and the macro build's tests are not
+yet part of a coverage build. The run fails for two reasons:
 
-* The rd and wr unit testbenches do not compile since the copy clients
-  were added to the package, because their client tables have one entry
-  fewer than the package's client counts. mel_rd and mel_wr are therefore in no
-  passing build, and formal_wr_sva_1 and formal_wr_sva_2 fail to build too.
-* ctx_directed, csr_reset, csr_traffic_2 and formal_csr_sva_2 fail in
-  Verilator only and are listed with their reasons in the known failures.
+* The unit figure for lines is 89.7%, below the 90% that the flow
+  requires.
 * The top-level tests were not measured. Their build was verilated in 17
-  minutes of wall time (6 minutes of processor time) and gave 229 MB of C++
-  in 260 files, whose compile with two jobs did not finish in the time
-  available. mel_top itself is therefore in no passing build, and the
-  figures above leave out everything the top-level tests add.
+  minutes of wall time and gave 229 MB of C++ in 260 files, whose compile
+  with two jobs did not finish in the time available. mel_top is therefore
+  in no passing build, and the figures above leave out everything that the
+  top-level tests add.
+
+For these reasons ``make coverage`` is not run in CI.
 
 Formal proofs
 -------------
