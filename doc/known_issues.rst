@@ -1,9 +1,9 @@
 Known issues
 ============
 
-Every item below is open. A release needs all features, no known data
-corruption or hang, and every target met, so the block is not yet a
-release.
+Every item below is open. A release needs all features, every target met,
+``make pnr`` passing and no known data corruption or hang, so the block is
+not yet a release. No test is listed as a known failure.
 
 .. list-table::
    :header-rows: 1
@@ -11,98 +11,83 @@ release.
 
    * - Item
      - Reason
-   * - A state read error breaks an operand slot count in mel_fmap
-     - top_fault_write_error_seed268 fails, and so does state_read_error
-       when run with seed 231 instead of its registered seed. In both, a
-       two-head job at d = 64 gets SLVERR on one line of head 1's state,
-       and from that job's failure to the end of the run the mel_fmap
-       assertion a_slots of page 2 fires on every cycle. Records, states
-       and outputs still match the reference model. The fault follows the
-       memory timing of the seed, not the random start state, and the same
-       tests pass with their other seeds.
-   * - Migrations starve under the prefill load
-     - In the reconfiguration run (``make targets``, target_reconfig) the
-       prefill contexts lose 0.58% against the load alone, within the 1%
-       target, but the eight migrations posted during the load finish
-       99,186 cycles after it. Every page is held by a head for about
-       250,000 cycles, so a copy gets a page only where heads finish, and
-       the bounded wait of four grants gives it about two pages there. The
-       first measurement, which waited for the migrations as part of the
-       load, gave 5.22%. Finishing migrations inside such a load needs a
-       page share for copies, which the page rules do not give yet.
-   * - Full design not synthesized, timed or laid out
-     - ``make synth`` has not been run on mel_top, and ``make pnr`` has no
-       flow yet. Only the FP32 primitives, one array cell, one readout
-       tree, mel_rd, mel_wr and mel_err were synthesized and timed, and the
-       RAM wrapper has no mapping to the ASAP7 macros yet.
-   * - Long paths not yet timed
-     - A read of the RTL found paths that have not been synthesized and may
-       need a register at 333 MHz: the start choice in mel_sched, which
-       selects a job, reads its cached context fields through a 64-way
-       select, checks them and feeds the per-context blockers in one cycle;
-       the dispatch choice, which computes four 64-bit addresses in the
-       same cycle; the admission checks with the same-cycle profile
-       answer; and the R-channel ID lookup of mel_rd, two chained selects
-       from the port.
-   * - mel_ctx timed with an assumed RAM
-     - mel_ctx synthesized alone meets 333 MHz with 174 ps of setup slack,
-       but its RAM wrapper was a black box with assumed pin times. The
-       closest path in the layout estimate of synthesis (42 ps) runs from
-       the read-beat port to the read enable of a RAM copy, which drops a
-       read that meets a write of the same line. It has to be timed again
-       against the register file macro.
-   * - Pending table entries held in flops
-     - The 16 new entries that mel_ctx holds per job for its table writes
-       (4,368 bits) are flops, not a RAM, because the write data, the copy
-       into the cache and the read port can each take one in the same
-       cycle.
-   * - Units above the size guide
-     - mel_sched_jobs, mel_fmap and mel_norm each hold 690 to 850 lines of
-       logic, past the 600 at which a unit is split.
-   * - Migration tests ahead of the copy buffer
-     - mig_read_error, mig_read_error_d128 and mig_write_error_h32 fail
-       because a failed copy still faults the context and writes the table.
-       mig_reset_fill, mig_delete_fill and mig_reset_commit fail because a
-       RESET or DELETE does not yet abort an older MIGRATE. They are listed
-       in ``dv/tests/known_failures.list`` until the copy buffer lands.
-   * - Migration page rule checked by assertion only
-     - That a copy never takes the last free page while a head with tokens
-       waits, except after four grants, is checked by assertions in
-       mel_sched and by the completion time of migrations, not by a
-       scoreboard.
-   * - Coverage not in CI
-     - ``make coverage`` builds every test in Verilator and checks 90% of
-       lines and branches, but it does not pass yet. The csr, err and prof
-       unit testbenches report a failure after passing in Verilator, and
-       the top-level testbench takes over 20 minutes to compile there, so
-       no top-level figure has been taken. The units measured so far reach 94.2% of lines and
-       97.5% of branches. CI runs lint, tests, the elaboration check, the
-       mutants and the formal proofs, but not coverage.
+   * - 333 MHz missed in the FP32 FMA of the whole design
+     - ``make synth`` times mel_top (3,000,548 cells, 739,703 um2) at
+       -375.4 ps of worst setup slack and -210,643 ps of total negative
+       slack. Every failing path lies in the shared FP32 FMA: between its
+       second and third stages in the 256 array cells (mel_array, -375.4
+       ps), and between its first two stages in the z-update and reciprocal
+       FMAs of mel_norm (-165.2 ps) and the lane FMAs of mel_fmap (-150.4
+       ps). One select of the FMA (the product's top bit and the exponent
+       compare) drives about 56 loads and gets no buffer tree in a large
+       unit, so the path that meets with 212 ps to spare in the FMA alone
+       misses inside the units. The other eight units meet, the tightest
+       being mel_csr (+33.8 ps) and mel_sched (+48.9 ps). Synthesis's own
+       layout estimate, which buffers such nets, reports the clock met
+       with 105 ps to spare. Two attempts were made on these paths (the
+       mel_fmap and mel_norm stages, then the token fetch of mel_fmap,
+       which now meets, and an FMA select moved into stage 2, which moved
+       the miss one stage later and was reverted). The last mel_fmap change
+       is not in the whole-design figure.
+   * - Macros timed at one corner
+     - The ASAP7 memory macros have typical libraries only (0.7 V, 25 C),
+       so paths into and out of them mix slow cells with typical macros.
+   * - Flop arrays above 4,096 bits
+     - The 16 pending table entries of mel_ctx (4,368 bits) are flops,
+       because the write data, the copy into the cache and the read port
+       can each take one in the same cycle. The z store of mel_norm (eight
+       pages of 8 x 512 bits) is flops, because a page is cleared whole in
+       one cycle.
+   * - mel_prof does not route
+     - Detailed routing of mel_prof, which holds 24 fakeregfile_128x64
+       macros, leaves M4 spacing faults in the 76 nm gap between each macro
+       pin and the macro's M4 obstruction. The first attempt was stopped at
+       995 violations after eight iterations, and the second, with every
+       macro moved onto the M5 tracks, at 3,307 after five. ``make pnr``
+       fails on this unit.
+   * - Most units not laid out
+     - The array is laid out only as mel_array_slice (two cells and the
+       readout tree of one column, 42,546 cells after repair). mel_sched,
+       mel_ctx, mel_rd, mel_wr, mel_fmap, mel_norm and mel_sbuf have not
+       been laid out.
+   * - Gate-level check of mel_top not run on the final RTL
+     - ``make gates`` passed the reset check (92 s) and decode_d128_h1
+       (604 s) on a synthesized mel_top built before the copy engine, the
+       registered scheduler paths and the read and write engine changes of
+       this round. It has not been rerun on the final RTL. On mel_sbuf
+       (147,899 cells with 1,024 macros) sbuf_random_1, sbuf_reset and the
+       reset check pass on the netlist.
+   * - Coverage below its figure and not in CI
+     - The unit tests reach 89.7% of lines and 97.0% of branches (``make
+       coverage`` restricted to unit tests), below the 90% of lines that
+       the flow requires, mostly in mel_err, the admission and start
+       stages of mel_sched and the macro branches of the RAM wrappers. The
+       top-level testbench verilates in 17 minutes in Verilator, and its
+       compile did not finish with two jobs, so no top-level figure exists.
+       CI runs lint, the elaboration check, the mutants, the formal proofs
+       and the tests, but not coverage.
    * - Formal proofs bounded and partial
-     - The context cache is proved to 12 cycles and the write engine to 11
-       cycles, with two jobs. The FIFO is proved unbounded. mel_rd,
-       mel_prof and mel_sched have no proofs yet.
-   * - Assertions that restate their logic
-     - Some mel_sched assertions (pass start and spill strobes against the
-       receivers' ready, one page grant per cycle, profile acquire on a
-       committed slot) check a condition that the logic beside them already
-       forces, so they can fail only after that logic changes.
+     - The context cache is proved to 12 cycles, the write engine to 11
+       cycles and its copy client to 10, with two jobs. The FIFO, mel_prof
+       and the completion ring are proved unbounded. mel_rd and mel_sched
+       have no proof.
+   * - One migration at a time
+     - The copy engine serves one MIGRATE at a time through its two buffer
+       halves. Several heads of that migration are in flight at once, and
+       other MIGRATE commands wait their turn.
+   * - A copy turn can hold token inputs
+     - When a waiting copy read is due its turn in mel_rd, nothing else is
+       issued until it goes, and it waits while the cap of fill and copy
+       bursts in flight is full. Token inputs can then wait until a fill or
+       copy burst returns. The prefill and reconfiguration targets are met
+       with this behaviour.
    * - INVALIDATE takes a pin
      - INVALIDATE of one context pins its line while it runs, as the
        consistency protocol page states. The ALL form takes no pin.
-   * - Coverage testbenches in Verilator
-     - The csr, err and prof unit testbenches print a failure after passing
-       when run in Verilator, because the code after ``$finish`` still runs
-       there.
-   * - Operand slot assertion fires under bus errors
-     - In the stress runs stress_1 (seed 301), j4_stress (seed 314),
-       stress_long_1 (seed 81) and stress_long_2 (seed 82) the assertion
-       a_slots of mel_fmap reports a broken operand slot count for one
-       page, soon after jobs with injected state, z and input read errors
-       start, and keeps firing. States, outputs and records still match
-       the model. The four runs are listed as known failures.
-   * - Older descriptor halted after a descriptor read error
-     - In stress_2 (seed 302) a read error on the descriptor at index 3 of
-       ring 1 makes the job at index 2, which was fetched ahead of it,
-       complete with SQ_HALTED instead of running. Only younger
-       descriptors may be halted. stress_2 is listed as a known failure.
+   * - Reference model keeps a failed entry
+     - After a failed table write the model's copy of the entry is FAULTED
+       with the TABLE_WRITE code, while the engine keeps the old entry and
+       sets the context's fault bit. The two agree on every record, and
+       top_fault_write_error follows the engine's rule after INVALIDATE. A
+       RESUME without INVALIDATE would leave the model and the engine with
+       different fault codes in the entry.
