@@ -102,31 +102,47 @@ with the cell models of the platform and the macro models in `rtl/asap7/`.
 
 ## Measured results
 
+Performance and accuracy:
+
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Prefill array busy (8 contexts of 8 heads, 512 tokens, d = 128, 150-cycle latency) | at least 85% | 98.15% | `make targets` (target_prefill) |
-| Prefill array busy, the same load at d = 64 | none, for information | 97.12% | `make targets` (target_prefill_d64) |
+| Prefill array busy (8 contexts of 8 heads, 512 tokens, d = 128, 150-cycle latency) | at least 85% | 98.14% | `make targets` (target_prefill) |
+| Prefill array busy, the same load at d = 64 | none, for information | 97.18% | `make targets` (target_prefill_d64) |
 | Decode R channel busy (64 contexts of 32 heads, one-token jobs) | at least 80% | 99.85% (W 98.99%, no WREADY backpressure) | `make targets` (target_decode) |
-| Throughput loss of the prefill contexts with commits every 2,000 cycles and eight migrations posted during the load | at most 1% | 0.58% (the migrations finish 99,186 cycles after the load) | `make targets` (target_reconfig) |
-| Commit retirement after the old bank drains | within 32 cycles | 5 cycles | `make test` (profile_supersede) |
+| Throughput loss of the prefill contexts with commits every 2,000 cycles to a held slot and nine migrations during the load | at most 1% | 0.08%, every migration done before the load's last record | `make targets` (target_reconfig) |
+| Commit retirement after the old bank drains, under that load | within 32 cycles | at most 20 cycles (61 commits measured) | `make targets` (target_reconfig) |
 | Commit retirement with a second commit queued behind the held bank | within 32 cycles | at most 10 cycles | `make test` (top_commit_held_queued) |
 | Outputs within 1 BF16 ulp of a float64 recurrence over 2,048 tokens, decays in [0.9, 1) | at least 99.9% | 99.995% to 100% | `make test` (model_numpy) |
-| Worst setup slack at 333 MHz, ASAP7 slow corner: mel_fp_mul, mel_fp_add, mel_fp_fma | 0 ps or more | +243.6, +279.4, +105.6 ps | `make synth-unit TOP=...` |
-| Worst setup slack at 333 MHz, ASAP7 slow corner: one array cell, one readout tree | 0 ps or more | +206.0, +143.3 ps | `make synth-unit TOP=...` |
-| Worst setup slack at 333 MHz, ASAP7 slow corner: mel_rd, mel_wr, mel_err | 0 ps or more | +373.0, +483.0, +1142.0 ps | `make synth-unit TOP=...` |
-| Layout of mel_fp_fma at 333 MHz (4,449 cells), setup and hold slack at WC / BC | no negative slack, no DRC violation, all nets routed, equal to the RTL | setup +386.5 / +1,458.1 ps, hold +66.8 / +19.1 ps, 0 DRC, all 5,010 nets routed, equivalent | `make pnr UNIT=mel_fp_fma` |
-| Layout of mel_fp_mul at 333 MHz (2,214 cells), setup and hold slack at WC / BC | no negative slack, no DRC violation, all nets routed, equal to the RTL | setup +536.6 / +1,496.5 ps, hold +55.2 / +19.1 ps, 0 DRC, all 2,683 nets routed, equivalent | `make pnr UNIT=mel_fp_mul` |
-| Layout of mel_fp_add at 333 MHz (1,359 cells), setup and hold slack at WC / BC | no negative slack, no DRC violation, all nets routed, equal to the RTL | setup +721.8 / +1,620.3 ps, hold +55.7 / +21.6 ps, 0 DRC, all 1,460 nets routed, equivalent | `make pnr UNIT=mel_fp_add` |
-| Layout of mel_array_cell at 333 MHz (9,228 cells), setup and hold slack at WC / BC | no negative slack, no DRC violation, all nets routed, equal to the RTL | setup +395.8 / +1,435.3 ps, hold +77.5 / +18.1 ps, 0 DRC, all 10,659 nets routed, equivalent | `make pnr UNIT=mel_array_cell` |
-| Layout of mel_array_tree at 333 MHz (20,874 cells), setup and hold slack at WC / BC | no negative slack, no DRC violation, all nets routed, equal to the RTL | setup +690.7 / +1,571.1 ps, hold +84.5 / +15.9 ps, 0 DRC, all 21,913 nets routed, equivalent | `make pnr UNIT=mel_array_tree` |
-| Layout of mel_array_slice at 333 MHz (42,546 cells), setup and hold slack at WC / BC | no negative slack, no DRC violation, all nets routed, equal to the RTL | setup +70.3 / +1,281.9 ps, hold +91.3 / +17.3 ps, 0 DRC, all 46,348 nets routed, equivalent | `make pnr UNIT=mel_array_slice` |
-| Layout of mel_norm_recip at 333 MHz (19,018 cells), setup and hold slack at WC / BC | no negative slack, no DRC violation, all nets routed, equal to the RTL | setup +391.8 / +1,496.4 ps, hold +88.3 / +16.3 ps, 0 DRC, all 20,894 nets routed, equivalent | `make pnr UNIT=mel_norm_recip` |
-| Layout of mel_csr at 333 MHz (20,860 cells), setup and hold slack at WC / BC | no negative slack, no DRC violation, all nets routed, equal to the RTL | setup +378.6 / +1,421.7 ps, hold +94.9 / +17.7 ps, 0 DRC, all 21,590 nets routed, equivalent | `make pnr UNIT=mel_csr` |
-| Layout of mel_err at 333 MHz (6,568 cells), setup and hold slack at WC / BC | no negative slack, no DRC violation, all nets routed, equal to the RTL | setup +1,403.1 / +1,580.0 ps, hold +63.6 / +21.0 ps, 0 DRC, all 7,027 nets routed, equivalent | `make pnr UNIT=mel_err` |
-| Layout of mel_prof at 333 MHz (8,010 cells after synthesis and 24 fakeregfile_128x64 macros) | no DRC violation, all nets routed | not routed, 995 DRC violations when detailed routing was stopped | `make pnr UNIT=mel_prof` |
-| mel_sbuf netlist (147,899 cells, 1,024 fakeregfile_64x64 macros) run from unknown state | sbuf_random_1, sbuf_reset and the reset check pass | all three pass | `make gates GATE_TOP=mel_sbuf GATE_TESTS="sbuf_random_1 sbuf_reset"` |
 
-The performance figures come from the testbench's own AXI memory model, and
-only one context of each target run is compared with the reference model. The
-full design has not yet been synthesized, timed or laid out, and the open
-points are listed in [doc/known_issues.rst](doc/known_issues.rst).
+Synthesis at 333 MHz, ASAP7 slow corner (memory macros at their only,
+typical, corner), worst setup slack of the synthesized netlist:
+
+| Design | Target | Worst slack | Total negative slack | Cells | Make target |
+|---|---|---|---|---|---|
+| mel_top (default build, macro mapping) | 0 ps or more | -375.4 ps | -210,643 ps | 3,000,548 | `make synth` |
+| mel_array / mel_norm / mel_fmap within mel_top | 0 ps or more | -375.4 / -165.2 / -150.4 ps | -171,391 / -25,237 / -14,015 ps | 2,089,466 / 304,446 / 222,849 | `make synth` |
+| mel_csr, mel_sched, mel_wr, mel_err, mel_rd, mel_ctx, mel_sbuf, mel_prof within mel_top | 0 ps or more | +33.8, +48.9, +353.6, +390.1, +419.7, +582.6, +755.1, +1,308.6 ps | 0 | | `make synth` |
+| mel_fmap alone, after the token fetch change | 0 ps or more | -64.4 ps | -63,057 ps | | `make synth-unit TOP=mel_fmap` |
+| mel_fp_mul, mel_fp_add, mel_fp_fma alone | 0 ps or more | +243.6, +279.4, +105.6 ps | 0 | | `make synth-unit TOP=...` |
+
+Layout of single units at 333 MHz, slack after extraction at the slow (WC)
+and fast (BC) corners. Every unit below has all nets routed, no router DRC
+violation, and its routed netlist proved equal to its RTL:
+
+| Unit | Cells | Setup WC / BC | Hold WC / BC | Make target |
+|---|---|---|---|---|
+| mel_fp_fma | 4,449 | +386.5 / +1,458.1 ps | +66.8 / +19.1 ps | `make pnr UNIT=mel_fp_fma` |
+| mel_fp_mul | 2,214 | +536.6 / +1,496.5 ps | +55.2 / +19.1 ps | `make pnr UNIT=mel_fp_mul` |
+| mel_fp_add | 1,359 | +721.8 / +1,620.3 ps | +55.7 / +21.6 ps | `make pnr UNIT=mel_fp_add` |
+| mel_array_cell | 9,228 | +395.8 / +1,435.3 ps | +77.5 / +18.1 ps | `make pnr UNIT=mel_array_cell` |
+| mel_array_tree | 20,874 | +690.7 / +1,571.1 ps | +84.5 / +15.9 ps | `make pnr UNIT=mel_array_tree` |
+| mel_array_slice | 42,546 | +70.3 / +1,281.9 ps | +91.3 / +17.3 ps | `make pnr UNIT=mel_array_slice` |
+| mel_norm_recip | 19,018 | +391.8 / +1,496.4 ps | +88.3 / +16.3 ps | `make pnr UNIT=mel_norm_recip` |
+| mel_csr | 20,860 | +378.6 / +1,421.7 ps | +94.9 / +17.7 ps | `make pnr UNIT=mel_csr` |
+| mel_err | 6,568 | +1,403.1 / +1,580.0 ps | +63.6 / +21.0 ps | `make pnr UNIT=mel_err` |
+
+mel_prof (24 fakeregfile_128x64 macros) does not route, and the other units
+have not been laid out. The performance figures come from the testbench's
+own AXI memory model. The design misses 333 MHz in its FP32 FMA paths and
+is not a release; the open points are listed in
+[doc/known_issues.rst](doc/known_issues.rst).
