@@ -61,6 +61,9 @@ error, an abort or a reset never exposes a half-written state.
 - A 64-entry context cache with write-through, per-head A/B select and FRESH
   bits, a per-context fault bit, and the context commands RESET, DELETE,
   SUSPEND, RESUME, MIGRATE and INVALIDATE.
+- Migration through its own two-half copy buffer, with at least one burst in
+  every eight on each AXI channel while a copy waits, so contexts move to new
+  areas during a full prefill load.
 - Per-job error codes for every AXI error case, a response watchdog, and
   in-order admission so a command never overtakes an older job.
 
