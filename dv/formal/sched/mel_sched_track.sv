@@ -1,0 +1,314 @@
+/* verilator lint_off UNUSEDSIGNAL */  // a monitor takes whole port structs and uses a few fields
+module mel_sched_track
+  import mel_pkg::*;
+#(
+    parameter int unsigned JOBS  = 4,
+    parameter int unsigned PAGES = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic alloc_valid,
+    input logic alloc_ready,
+    input logic [MEL_JOB_W-1:0] alloc_idx,
+    input mel_alloc_t alloc,
+    input logic rd_beat_valid,
+    input mel_rd_beat_t rd_beat,
+    input logic rd_done_valid,
+    input mel_rd_done_t rd_done,
+    input logic ctx_lookup_valid,
+    input logic ctx_lookup_ready,
+    input mel_ctx_lookup_t ctx_lookup,
+    input logic ctx_lookup_rsp_valid,
+    input mel_ctx_lookup_rsp_t ctx_lookup_rsp,
+    input logic ctxu_valid,
+    input logic ctxu_ready,
+    input mel_ctxu_t ctxu,
+    input logic ctxu_rsp_valid,
+    input mel_ctxu_rsp_t ctxu_rsp,
+    input logic fill_req_valid,
+    input logic fill_req_ready,
+    input mel_rd_req_t fill_req,
+    input logic page_setup_valid,
+    input mel_page_setup_t page_setup,
+    input logic [15:0] page_abort,
+    input logic pass_start,
+    input mel_pass_t pass,
+    input logic pass_done_valid,
+    input logic [MEL_PAGE_W-1:0] pass_done_page,
+    input logic norm_done_valid,
+    input logic [MEL_PAGE_W-1:0] norm_done_page,
+    input logic spill_valid,
+    input mel_spill_t spill,
+    input logic sbuf_spill_done_valid,
+    input logic [MEL_PAGE_W-1:0] sbuf_spill_done_page,
+    input logic norm_spill_done_valid,
+    input logic [MEL_PAGE_W-1:0] norm_spill_done_page,
+    input logic rec_valid,
+    input logic rec_ready,
+    input mel_rec_req_t rec,
+    input logic rec_done_valid,
+    input mel_rec_done_t rec_done,
+
+    // inside the scheduler
+    input logic admit_valid,
+    input logic [MEL_JOB_W-1:0] admit_job,
+    input logic [MEL_JOB_W-1:0] grant_job,
+
+    // open requests of the neighbours, per entry
+    output logic [JOBS-1:0] desc_open,
+    output logic [JOBS-1:0] desc_beat_seen,
+    output logic [JOBS-1:0] lookup_open,
+    output logic [JOBS-1:0] update_open,
+    output logic [JOBS-1:0] record_open,
+
+    // open work, per page
+    output logic [PAGES-1:0] fill_open,
+    output logic [PAGES-1:0] pass_open,
+    output logic [PAGES-1:0] norm_open,
+    output logic [PAGES-1:0] sbuf_spill_open,
+    output logic [PAGES-1:0] norm_spill_open,
+    output logic [PAGES-1:0] page_reading,
+
+    // facts for the properties
+    output logic admit_in_order,
+    output logic lookup_in_order,
+    output logic page_free,
+    output logic context_alone,
+    output logic grant_looked_up,
+    output logic alloc_entry_free,
+    output logic record_first,
+    output logic [JOBS-1:0] entry_live,
+    output logic [PAGES-1:0] page_held
+);
+
+  localparam int unsigned JobIndexW = (JOBS > 1) ? $clog2(JOBS) : 1;
+  localparam int unsigned PageIndexW = (PAGES > 1) ? $clog2(PAGES) : 1;
+  localparam int unsigned SeqW = JobIndexW + 2;
+
+  typedef logic [SeqW-1:0] seq_t;
+  typedef logic [JobIndexW-1:0] job_idx_t;
+  typedef logic [PageIndexW-1:0] page_idx_t;
+
+  logic alloc_fire;
+  logic lookup_fire;
+  logic update_fire;
+  logic fill_fire;
+  logic record_fire;
+
+  assign alloc_fire  = alloc_valid && alloc_ready;
+  assign lookup_fire = ctx_lookup_valid && ctx_lookup_ready;
+  assign update_fire = ctxu_valid && ctxu_ready;
+  assign fill_fire   = fill_req_valid && fill_req_ready;
+  assign record_fire = rec_valid && rec_ready;
+
+  // entries in fetch order
+  seq_t alloc_count;
+  seq_t entry_seq[JOBS];
+  logic [JOBS-1:0] entry_admitted;
+  logic [JOBS-1:0] entry_recorded;
+  logic [JOBS-1:0] entry_pinned;
+  logic [MEL_CTX_W-1:0] entry_ctx[JOBS];
+  logic lookup_seen;
+  seq_t lookup_seq;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_count <= '0;
+      entry_live <= '0;
+      entry_admitted <= '0;
+      entry_recorded <= '0;
+      entry_pinned <= '0;
+      desc_open <= '0;
+      desc_beat_seen <= '0;
+      lookup_open <= '0;
+      update_open <= '0;
+      record_open <= '0;
+      lookup_seen <= 1'b0;
+      lookup_seq <= '0;
+      for (int job = 0; job < JOBS; job++) begin
+        entry_seq[job] <= '0;
+        entry_ctx[job] <= '0;
+      end
+    end else begin
+      for (int job = 0; job < JOBS; job++) begin
+        if (alloc_fire && int'(alloc_idx) == job) begin
+          entry_live[job] <= 1'b1;
+          entry_admitted[job] <= 1'b0;
+          entry_recorded[job] <= 1'b0;
+          entry_pinned[job] <= 1'b0;
+          entry_seq[job] <= alloc_count;
+          desc_open[job] <= !alloc.is_cmd;
+          desc_beat_seen[job] <= 1'b0;
+        end else if (rec_done_valid && int'(rec_done.job) == job) begin
+          entry_live[job] <= 1'b0;
+        end
+
+        if (rd_beat_valid && rd_beat.dst == MEL_RD_DESC && int'(rd_beat.dst_idx) == job) begin
+          desc_beat_seen[job] <= 1'b1;
+        end
+        if (rd_done_valid && rd_done.dst == MEL_RD_DESC && int'(rd_done.dst_idx) == job) begin
+          desc_open[job] <= 1'b0;
+        end
+        if (admit_valid && int'(admit_job) == job) begin
+          entry_admitted[job] <= 1'b1;
+        end
+
+        if (ctx_lookup_rsp_valid && int'(ctx_lookup_rsp.job) == job) begin
+          lookup_open[job]  <= 1'b0;
+          entry_pinned[job] <= !ctx_lookup_rsp.err;
+        end
+        if (lookup_fire && int'(ctx_lookup.job) == job) begin
+          lookup_open[job] <= 1'b1;
+          entry_ctx[job]   <= ctx_lookup.ctx;
+        end
+        if (ctxu_rsp_valid && int'(ctxu_rsp.job) == job) begin
+          update_open[job] <= 1'b0;
+        end
+        if (update_fire && int'(ctxu.job) == job) begin
+          update_open[job] <= 1'b1;
+        end
+        if (rec_done_valid && int'(rec_done.job) == job) begin
+          record_open[job] <= 1'b0;
+        end
+        if (record_fire && int'(rec.job) == job) begin
+          record_open[job] <= 1'b1;
+          entry_recorded[job] <= 1'b1;
+        end
+      end
+      alloc_count <= alloc_count + seq_t'(alloc_fire);
+      if (lookup_fire) begin
+        lookup_seen <= 1'b1;
+        lookup_seq  <= entry_seq[job_idx_t'(ctx_lookup.job)];
+      end
+    end
+  end
+
+  // page holders, from setup to the abort strobe or both spill responses
+  job_idx_t page_owner[PAGES];
+  logic [1:0] fill_count[PAGES];
+  logic [PAGES-1:0] spilled_sbuf;
+  logic [PAGES-1:0] spilled_norm;
+  logic [3:0] pass_count[PAGES];
+  logic [3:0] norm_count[PAGES];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      page_held <= '0;
+      spilled_sbuf <= '0;
+      spilled_norm <= '0;
+      sbuf_spill_open <= '0;
+      norm_spill_open <= '0;
+      for (int page = 0; page < PAGES; page++) begin
+        page_owner[page] <= '0;
+        fill_count[page] <= '0;
+        pass_count[page] <= '0;
+        norm_count[page] <= '0;
+      end
+    end else begin
+      for (int page = 0; page < PAGES; page++) begin
+        automatic logic sbuf_done = sbuf_spill_done_valid && int'(sbuf_spill_done_page) == page;
+        automatic logic norm_done = norm_spill_done_valid && int'(norm_spill_done_page) == page;
+        automatic logic started = pass_start && int'(pass.page) == page;
+        automatic logic fill_taken = fill_fire && int'(fill_req.dst_idx) == page;
+        automatic logic fill_back = rd_done_valid && rd_done.dst inside {MEL_RD_STATE, MEL_RD_ZNORM} &&
+            int'(rd_done.dst_idx) == page;
+
+        if (page_setup_valid && int'(page_setup.page) == page) begin
+          page_held[page] <= 1'b1;
+          page_owner[page] <= job_idx_t'(grant_job);
+          spilled_sbuf[page] <= 1'b0;
+          spilled_norm[page] <= 1'b0;
+        end else begin
+          if (sbuf_done) begin
+            spilled_sbuf[page] <= 1'b1;
+          end
+          if (norm_done) begin
+            spilled_norm[page] <= 1'b1;
+          end
+          if (page_abort[page] || (spilled_sbuf[page] && spilled_norm[page])) begin
+            page_held[page] <= 1'b0;
+          end
+        end
+
+        if (spill_valid && int'(spill.page) == page) begin
+          sbuf_spill_open[page] <= 1'b1;
+          norm_spill_open[page] <= 1'b1;
+        end else begin
+          if (sbuf_done) begin
+            sbuf_spill_open[page] <= 1'b0;
+          end
+          if (norm_done) begin
+            norm_spill_open[page] <= 1'b0;
+          end
+        end
+
+        fill_count[page] <= fill_count[page] + 2'(fill_taken) - 2'(fill_back);
+        pass_count[page] <= pass_count[page] + 4'(started) -
+            4'(pass_done_valid && int'(pass_done_page) == page);
+        norm_count[page] <= norm_count[page] + 4'(started) -
+            4'(norm_done_valid && int'(norm_done_page) == page);
+      end
+    end
+  end
+
+  // the read engine counts a fill from the cycle after it is taken
+  logic [PAGES-1:0] fill_taken_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_taken_last <= '0;
+    end else begin
+      for (int page = 0; page < PAGES; page++) begin
+        fill_taken_last[page] <= fill_fire && int'(fill_req.dst_idx) == page;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int page = 0; page < PAGES; page++) begin
+      fill_open[page] = fill_count[page] != '0;
+      pass_open[page] = pass_count[page] != '0;
+      norm_open[page] = norm_count[page] != '0;
+      page_reading[page] = fill_open[page] || fill_taken_last[page];
+    end
+  end
+
+  // facts for this cycle
+  job_idx_t admit_idx;
+  job_idx_t grant_idx;
+  job_idx_t lookup_idx;
+
+  assign admit_idx  = job_idx_t'(admit_job);
+  assign grant_idx  = job_idx_t'(grant_job);
+  assign lookup_idx = job_idx_t'(ctx_lookup.job);
+
+  always_comb begin
+    admit_in_order = entry_live[admit_idx] && !entry_admitted[admit_idx];
+    for (int job = 0; job < JOBS; job++) begin
+      automatic seq_t behind = entry_seq[admit_idx] - entry_seq[job];
+      if (entry_live[job] && !entry_admitted[job] && job != int'(admit_idx) &&
+          behind != '0 && int'(behind) < JOBS) begin
+        admit_in_order = 1'b0;
+      end
+    end
+
+    begin
+      automatic seq_t ahead = entry_seq[lookup_idx] - lookup_seq;
+      lookup_in_order = !lookup_seen || (ahead != '0 && int'(ahead) <= JOBS);
+    end
+
+    page_free = !page_held[page_idx_t'(page_setup.page)];
+    grant_looked_up = entry_pinned[grant_idx];
+    context_alone = 1'b1;
+    for (int page = 0; page < PAGES; page++) begin
+      if (page_held[page] && page_owner[page] != grant_idx &&
+          entry_ctx[page_owner[page]] == entry_ctx[grant_idx]) begin
+        context_alone = 1'b0;
+      end
+    end
+
+    alloc_entry_free = !entry_live[job_idx_t'(alloc_idx)];
+    record_first = entry_live[job_idx_t'(rec.job)] && !entry_recorded[job_idx_t'(rec.job)];
+  end
+
+endmodule

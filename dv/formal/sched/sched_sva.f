@@ -1,0 +1,3 @@
+-f dv/unit/sched/sched.f
+dv/formal/sched/mel_sched_track.sv
+dv/formal/sched/mel_sched_sva.sv
