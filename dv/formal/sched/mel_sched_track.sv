@@ -83,7 +83,7 @@ module mel_sched_track
 
   localparam int unsigned JobIndexW = (JOBS > 1) ? $clog2(JOBS) : 1;
   localparam int unsigned PageIndexW = (PAGES > 1) ? $clog2(PAGES) : 1;
-  localparam int unsigned SeqW = JobIndexW + 2;
+  localparam int unsigned SeqW = 8;
 
   typedef logic [SeqW-1:0] seq_t;
   typedef logic [JobIndexW-1:0] job_idx_t;
@@ -286,15 +286,14 @@ module mel_sched_track
     admit_in_order = entry_live[admit_idx] && !entry_admitted[admit_idx];
     for (int job = 0; job < JOBS; job++) begin
       automatic seq_t behind = entry_seq[admit_idx] - entry_seq[job];
-      if (entry_live[job] && !entry_admitted[job] && job != int'(admit_idx) &&
-          behind != '0 && int'(behind) < JOBS) begin
+      if (entry_live[job] && !entry_admitted[job] && behind != '0 && !behind[SeqW-1]) begin
         admit_in_order = 1'b0;
       end
     end
 
     begin
       automatic seq_t ahead = entry_seq[lookup_idx] - lookup_seq;
-      lookup_in_order = !lookup_seen || (ahead != '0 && int'(ahead) <= JOBS);
+      lookup_in_order = !lookup_seen || (ahead != '0 && !ahead[SeqW-1]);
     end
 
     page_free = !page_held[page_idx_t'(page_setup.page)];
