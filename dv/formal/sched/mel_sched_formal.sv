@@ -1,0 +1,420 @@
+/* verilator lint_off UNUSEDSIGNAL */  // outputs that no property reads are left open
+/* verilator lint_off PROCASSINIT */  // the start flag needs a known first value, which a proof may assume
+/* verilator lint_off SYNCASYNCNET */  // rst_n also gates the checks, which is no logic
+module mel_sched_formal
+  import mel_pkg::*;
+#(
+    parameter int unsigned JOBS  = 4,
+    parameter int unsigned PAGES = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic alloc_valid,
+    input mel_alloc_t alloc,
+    input logic [MEL_NUM_SQ-1:0] sq_halted,
+    input logic rd_beat_valid,
+    input mel_rd_beat_t rd_beat,
+    input logic rd_done_valid,
+    input mel_rd_done_t rd_done,
+    input mel_prof_acq_t prof_acq,
+    input logic ctx_lookup_ready,
+    input logic ctx_lookup_rsp_valid,
+    input mel_ctx_lookup_rsp_t ctx_lookup_rsp,
+    input mel_ctx_fields_t ctx_read_fields,
+    input logic ctx_read_valid,
+    input logic ctxu_ready,
+    input logic ctxu_rsp_valid,
+    input mel_ctxu_rsp_t ctxu_rsp,
+    input logic fill_req_ready,
+    input logic copy_rd_req_ready,
+    input logic copy_wr_req_ready,
+    input logic copy_wr_data_ready,
+    input logic task_ready,
+    input logic [15:0] opnd_ready,
+    input logic array_pass_ready,
+    input logic norm_pass_ready,
+    input logic [15:0] page_hold,
+    input logic pass_done_valid,
+    input logic [MEL_PAGE_W-1:0] pass_done_page,
+    input logic norm_done_valid,
+    input logic [MEL_PAGE_W-1:0] norm_done_page,
+    input logic sbuf_spill_ready,
+    input logic norm_spill_ready,
+    input logic sbuf_spill_done_valid,
+    input logic [MEL_PAGE_W-1:0] sbuf_spill_done_page,
+    input logic norm_spill_done_valid,
+    input logic [MEL_PAGE_W-1:0] norm_spill_done_page,
+    input logic [JOBS-1:0] job_wr_busy_in,
+    input logic [JOBS-1:0] job_failed_in,
+    input logic rec_ready,
+    input logic rec_done_valid,
+    input mel_rec_done_t rec_done
+);
+
+  localparam mel_cfg_t Cfg = '{num_ctx: 8, num_pages: PAGES, num_jobs: JOBS};
+  localparam int unsigned JobIndexW = (JOBS > 1) ? $clog2(JOBS) : 1;
+  localparam int unsigned PageIndexW = (PAGES > 1) ? $clog2(PAGES) : 1;
+
+  // Profile parameters and error codes are tied off, and the write engine is seen only
+  // through the busy and failed flags of the entries in use.
+  mel_ctrl_t ctrl;
+  mel_prof_params_t prof_params[MEL_NUM_BUFS];
+  mel_err_e job_code[32];
+  logic [31:0] job_wr_busy;
+  logic [31:0] job_failed;
+
+  always_comb begin
+    ctrl = '0;
+    for (int buffer = 0; buffer < MEL_NUM_BUFS; buffer++) begin
+      prof_params[buffer] = '0;
+    end
+    for (int job = 0; job < 32; job++) begin
+      job_code[job] = MEL_ERR_STATE_WRITE;
+    end
+    job_wr_busy = 32'(job_wr_busy_in);
+    job_failed  = 32'(job_failed_in);
+  end
+
+  logic idle;
+  logic alloc_ready;
+  logic [MEL_JOB_W-1:0] alloc_idx;
+  logic [15:0] page_rd_busy;
+  logic prof_acq_valid;
+  logic [MEL_SLOT_W-1:0] prof_acq_slot;
+  logic prof_rel_valid;
+  logic [MEL_BUF_W-1:0] prof_rel_buf;
+  logic ctx_lookup_valid;
+  mel_ctx_lookup_t ctx_lookup;
+  logic [MEL_CSLOT_W-1:0] ctx_read_cslot;
+  logic ctxu_valid;
+  mel_ctxu_t ctxu;
+  logic ctx_unpin_valid;
+  logic [MEL_CSLOT_W-1:0] ctx_unpin_cslot;
+  logic fill_req_valid;
+  mel_rd_req_t fill_req;
+  logic copy_rd_req_valid;
+  mel_rd_req_t copy_rd_req;
+  logic copy_wr_req_valid;
+  mel_wr_req_t copy_wr_req;
+  logic copy_wr_data_valid;
+  mel_wr_data_t copy_wr_data;
+  logic page_setup_valid;
+  mel_page_setup_t page_setup;
+  logic task_valid;
+  mel_task_t task_cmd;
+  logic [15:0] page_abort;
+  logic pass_start;
+  mel_pass_t pass;
+  logic spill_valid;
+  mel_spill_t spill;
+  logic job_clear_valid;
+  logic [MEL_JOB_W-1:0] job_clear_job;
+  logic job_err_valid;
+  mel_job_err_t job_err;
+  logic rec_valid;
+  mel_rec_req_t rec;
+
+  mel_sched #(
+      .CFG(Cfg)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ctrl(ctrl),
+      .fatal(1'b0),
+      .idle(idle),
+      .alloc_ready(alloc_ready),
+      .alloc_idx(alloc_idx),
+      .alloc_valid(alloc_valid),
+      .alloc(alloc),
+      .sq_halted(sq_halted),
+      .rd_beat_valid(rd_beat_valid),
+      .rd_beat(rd_beat),
+      .rd_done_valid(rd_done_valid),
+      .rd_done(rd_done),
+      .page_rd_busy(page_rd_busy),
+      .prof_acq_valid(prof_acq_valid),
+      .prof_acq_slot(prof_acq_slot),
+      .prof_acq(prof_acq),
+      .prof_rel_valid(prof_rel_valid),
+      .prof_rel_buf(prof_rel_buf),
+      .prof_params(prof_params),
+      .ctx_lookup_valid(ctx_lookup_valid),
+      .ctx_lookup_ready(ctx_lookup_ready),
+      .ctx_lookup(ctx_lookup),
+      .ctx_lookup_rsp_valid(ctx_lookup_rsp_valid),
+      .ctx_lookup_rsp(ctx_lookup_rsp),
+      .ctx_read_cslot(ctx_read_cslot),
+      .ctx_read_fields(ctx_read_fields),
+      .ctx_read_valid(ctx_read_valid),
+      .ctxu_valid(ctxu_valid),
+      .ctxu_ready(ctxu_ready),
+      .ctxu(ctxu),
+      .ctxu_rsp_valid(ctxu_rsp_valid),
+      .ctxu_rsp(ctxu_rsp),
+      .ctx_unpin_valid(ctx_unpin_valid),
+      .ctx_unpin_cslot(ctx_unpin_cslot),
+      .fill_req_valid(fill_req_valid),
+      .fill_req_ready(fill_req_ready),
+      .fill_req(fill_req),
+      .copy_rd_req_valid(copy_rd_req_valid),
+      .copy_rd_req_ready(copy_rd_req_ready),
+      .copy_rd_req(copy_rd_req),
+      .copy_wr_req_valid(copy_wr_req_valid),
+      .copy_wr_req_ready(copy_wr_req_ready),
+      .copy_wr_req(copy_wr_req),
+      .copy_wr_data_valid(copy_wr_data_valid),
+      .copy_wr_data_ready(copy_wr_data_ready),
+      .copy_wr_data(copy_wr_data),
+      .page_setup_valid(page_setup_valid),
+      .page_setup(page_setup),
+      .task_valid(task_valid),
+      .task_ready(task_ready),
+      .task_cmd(task_cmd),
+      .page_abort(page_abort),
+      .opnd_ready(opnd_ready),
+      .array_pass_ready(array_pass_ready),
+      .norm_pass_ready(norm_pass_ready),
+      .page_hold(page_hold),
+      .pass_start(pass_start),
+      .pass(pass),
+      .pass_done_valid(pass_done_valid),
+      .pass_done_page(pass_done_page),
+      .norm_done_valid(norm_done_valid),
+      .norm_done_page(norm_done_page),
+      .spill_valid(spill_valid),
+      .sbuf_spill_ready(sbuf_spill_ready),
+      .norm_spill_ready(norm_spill_ready),
+      .spill(spill),
+      .sbuf_spill_done_valid(sbuf_spill_done_valid),
+      .sbuf_spill_done_page(sbuf_spill_done_page),
+      .norm_spill_done_valid(norm_spill_done_valid),
+      .norm_spill_done_page(norm_spill_done_page),
+      .job_wr_busy(job_wr_busy),
+      .job_clear_valid(job_clear_valid),
+      .job_clear_job(job_clear_job),
+      .job_err_valid(job_err_valid),
+      .job_err(job_err),
+      .job_failed(job_failed),
+      .job_code(job_code),
+      .rec_valid(rec_valid),
+      .rec_ready(rec_ready),
+      .rec(rec),
+      .rec_done_valid(rec_done_valid),
+      .rec_done(rec_done)
+  );
+
+  logic [JOBS-1:0] desc_open;
+  logic [JOBS-1:0] desc_beat_seen;
+  logic [JOBS-1:0] lookup_open;
+  logic [JOBS-1:0] update_open;
+  logic [JOBS-1:0] record_open;
+  logic [PAGES-1:0] fill_open;
+  logic [PAGES-1:0] pass_open;
+  logic [PAGES-1:0] norm_open;
+  logic [PAGES-1:0] sbuf_spill_open;
+  logic [PAGES-1:0] norm_spill_open;
+  logic [PAGES-1:0] page_reading;
+  logic admit_in_order;
+  logic lookup_in_order;
+  logic page_free;
+  logic context_alone;
+  logic grant_looked_up;
+  logic alloc_entry_free;
+  logic record_first;
+  logic [JOBS-1:0] entry_live;
+  logic [PAGES-1:0] page_held;
+
+  mel_sched_track #(
+      .JOBS (JOBS),
+      .PAGES(PAGES)
+  ) track (
+      .clk(clk),
+      .rst_n(rst_n),
+      .alloc_valid(alloc_valid),
+      .alloc_ready(alloc_ready),
+      .alloc_idx(alloc_idx),
+      .alloc(alloc),
+      .rd_beat_valid(rd_beat_valid),
+      .rd_beat(rd_beat),
+      .rd_done_valid(rd_done_valid),
+      .rd_done(rd_done),
+      .ctx_lookup_valid(ctx_lookup_valid),
+      .ctx_lookup_ready(ctx_lookup_ready),
+      .ctx_lookup(ctx_lookup),
+      .ctx_lookup_rsp_valid(ctx_lookup_rsp_valid),
+      .ctx_lookup_rsp(ctx_lookup_rsp),
+      .ctxu_valid(ctxu_valid),
+      .ctxu_ready(ctxu_ready),
+      .ctxu(ctxu),
+      .ctxu_rsp_valid(ctxu_rsp_valid),
+      .ctxu_rsp(ctxu_rsp),
+      .fill_req_valid(fill_req_valid),
+      .fill_req_ready(fill_req_ready),
+      .fill_req(fill_req),
+      .page_setup_valid(page_setup_valid),
+      .page_setup(page_setup),
+      .page_abort(page_abort),
+      .pass_start(pass_start),
+      .pass(pass),
+      .pass_done_valid(pass_done_valid),
+      .pass_done_page(pass_done_page),
+      .norm_done_valid(norm_done_valid),
+      .norm_done_page(norm_done_page),
+      .spill_valid(spill_valid),
+      .spill(spill),
+      .sbuf_spill_done_valid(sbuf_spill_done_valid),
+      .sbuf_spill_done_page(sbuf_spill_done_page),
+      .norm_spill_done_valid(norm_spill_done_valid),
+      .norm_spill_done_page(norm_spill_done_page),
+      .rec_valid(rec_valid),
+      .rec_ready(rec_ready),
+      .rec(rec),
+      .rec_done_valid(rec_done_valid),
+      .rec_done(rec_done),
+      .admit_valid(dut.u_jobs.adm_fire),
+      .admit_job(MEL_JOB_W'(dut.u_jobs.adm_idx)),
+      .grant_job(dut.u_jobs.disp_task.job),
+      .desc_open(desc_open),
+      .desc_beat_seen(desc_beat_seen),
+      .lookup_open(lookup_open),
+      .update_open(update_open),
+      .record_open(record_open),
+      .fill_open(fill_open),
+      .pass_open(pass_open),
+      .norm_open(norm_open),
+      .sbuf_spill_open(sbuf_spill_open),
+      .norm_spill_open(norm_spill_open),
+      .page_reading(page_reading),
+      .admit_in_order(admit_in_order),
+      .lookup_in_order(lookup_in_order),
+      .page_free(page_free),
+      .context_alone(context_alone),
+      .grant_looked_up(grant_looked_up),
+      .alloc_entry_free(alloc_entry_free),
+      .record_first(record_first),
+      .entry_live(entry_live),
+      .page_held(page_held)
+  );
+
+  // the read engine shows a page busy while a fill of it is open
+  assign page_rd_busy = 16'(page_reading);
+
+  // reset in the first cycle
+  logic started = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  // allocations held until taken
+  logic held_alloc_valid;
+  mel_alloc_t held_alloc;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_alloc_valid <= 1'b0;
+    end else begin
+      held_alloc_valid <= alloc_valid && !alloc_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    held_alloc <= alloc;
+  end
+
+  // environment
+  always_comb begin
+    if (!started) begin
+      assume (!rst_n);
+    end
+    if (rst_n) begin
+      if (held_alloc_valid) begin
+        assume (alloc_valid && alloc == held_alloc);
+      end
+
+      // copies are left to the unit tests, so no MIGRATE is posted
+      if (alloc_valid && alloc.is_cmd) begin
+        assume (alloc.cmd.op != MEL_CMD_MIGRATE);
+      end
+
+      // read engine: one descriptor beat then its done, and a done per fill
+      if (rd_beat_valid) begin
+        assume (rd_beat.dst == MEL_RD_DESC && int'(rd_beat.dst_idx) < JOBS);
+        assume (desc_open[rd_beat.dst_idx[JobIndexW-1:0]] &&
+                !desc_beat_seen[rd_beat.dst_idx[JobIndexW-1:0]]);
+      end
+      if (rd_done_valid) begin
+        assume (rd_done.dst inside {MEL_RD_DESC, MEL_RD_STATE, MEL_RD_ZNORM});
+        if (rd_done.dst == MEL_RD_DESC) begin
+          assume (int'(rd_done.dst_idx) < JOBS);
+          assume (desc_beat_seen[rd_done.dst_idx[JobIndexW-1:0]] &&
+                  desc_open[rd_done.dst_idx[JobIndexW-1:0]]);
+        end else begin
+          assume (int'(rd_done.dst_idx) < PAGES && fill_open[rd_done.dst_idx[PageIndexW-1:0]]);
+        end
+      end
+
+      // context cache: one answer per lookup and per update
+      if (ctx_lookup_rsp_valid) begin
+        assume (int'(ctx_lookup_rsp.job) < JOBS);
+        assume (lookup_open[ctx_lookup_rsp.job[JobIndexW-1:0]]);
+      end
+      if (ctxu_rsp_valid) begin
+        assume (int'(ctxu_rsp.job) < JOBS);
+        assume (update_open[ctxu_rsp.job[JobIndexW-1:0]]);
+      end
+
+      // array, normalizer and spill: a response only for work handed out
+      if (pass_done_valid) begin
+        assume (int'(pass_done_page) < PAGES && pass_open[pass_done_page[PageIndexW-1:0]]);
+      end
+      if (norm_done_valid) begin
+        assume (int'(norm_done_page) < PAGES && norm_open[norm_done_page[PageIndexW-1:0]]);
+      end
+      if (sbuf_spill_done_valid) begin
+        assume (int'(sbuf_spill_done_page) < PAGES &&
+                sbuf_spill_open[sbuf_spill_done_page[PageIndexW-1:0]]);
+      end
+      if (norm_spill_done_valid) begin
+        assume (int'(norm_spill_done_page) < PAGES &&
+                norm_spill_open[norm_spill_done_page[PageIndexW-1:0]]);
+      end
+
+      // record writer
+      if (rec_done_valid) begin
+        assume (int'(rec_done.job) < JOBS && record_open[rec_done.job[JobIndexW-1:0]]);
+      end
+    end
+  end
+
+  // properties
+  a_admit_in_order :
+  assert property (@(posedge clk) !rst_n || !dut.u_jobs.adm_fire || admit_in_order);
+
+  a_lookup_in_order :
+  assert property (@(posedge clk) !rst_n || !(ctx_lookup_valid && ctx_lookup_ready) ||
+                   lookup_in_order);
+
+  a_page_free :
+  assert property (@(posedge clk) !rst_n || !page_setup_valid || page_free);
+
+  a_page_pinned :
+  assert property (@(posedge clk) !rst_n || !page_setup_valid || grant_looked_up);
+
+  a_context_alone :
+  assert property (@(posedge clk) !rst_n || !page_setup_valid || context_alone);
+
+  a_alloc_free :
+  assert property (@(posedge clk) !rst_n || !(alloc_valid && alloc_ready) || alloc_entry_free);
+
+  a_record_once :
+  assert property (@(posedge clk) !rst_n || !(rec_valid && rec_ready) || record_first);
+
+  // reachability
+  c_two_pages :
+  cover property (@(posedge clk) rst_n && page_setup_valid && page_held != '0);
+
+  c_record :
+  cover property (@(posedge clk) rst_n && rec_valid && rec_ready && !rec_done.dropped);
+
+endmodule
