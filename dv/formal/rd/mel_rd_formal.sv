@@ -5,7 +5,8 @@ module mel_rd_formal
   import mel_pkg::*;
 #(
     parameter int unsigned PAGES = 4,
-    parameter int unsigned MAX_BEATS = 3
+    parameter int unsigned MAX_BEATS = 3,
+    parameter logic [MEL_RD_CLIENTS-1:0] CLIENTS_ON = 5'b11111
 ) (
     input logic clk,
     input logic rst_n,
@@ -164,6 +165,7 @@ module mel_rd_formal
     if (rst_n) begin
       for (int client = 0; client < Clients; client++) begin
         if (req_valid[client]) begin
+          assume (CLIENTS_ON[client]);
           assume (req_in[client].beats != '0 && int'(req_in[client].beats) <= MAX_BEATS);
         end
         if (held_valid[client]) begin
