@@ -368,3 +368,31 @@ Target runs
      - Array busy is printed for information, because the 85% target is
        set for d = 128 (97.12% measured). The sampled context matches the
        model.
+
+Formal proofs
+-------------
+
+``make formal`` runs every proof under ``dv/formal``. The properties, depths and
+reduced configurations of each proof are listed in ``dv/formal/README.rst``. Every
+property of a proof is also written as a concurrent assertion that is bound into the
+unit and runs in the unit testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - formal_rd_sva_1 to 3
+     - The mel_rd unit testbench in random, throughput and copy modes, with
+       IDs reordered by the memory model.
+     - Burst order and addresses per client, the place of every beat, one
+       completion per request, no reuse of a request or burst entry before
+       its last beat, and at most eight FILL and COPY bursts in flight.
+   * - formal_sched_sva_1 to 4
+     - The mel_sched unit testbench in the multi, migrate_mix and reset
+       tests.
+     - Admission and lookups in fetch order, one holder per page, no pages
+       for two entries of one context, pages only for entries that hold a
+       cache line, and one record per allocation.
