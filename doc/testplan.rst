@@ -513,11 +513,51 @@ assertion and bound into the unit testbench in the ``formal_*`` tests, which
      - proved
      - formal_csr_sva_1, formal_csr_sva_2
 
+   * - mel_wr (COPY client)
+     - Bounded, 10 cycles, two jobs
+     - no failure found
+     - formal_wr_sva_1, formal_wr_sva_2
+   * - mel_rd
+     - Bounded, 9 cycles with all five clients, and 11 cycles with the FILL
+       and COPY clients only
+     - no failure found
+     - formal_rd_sva_1 to 3
+   * - mel_sched
+     - Bounded, 13 cycles, four jobs, four pages, neighbours as free inputs,
+       no MIGRATE
+     - no failure found
+     - formal_sched_sva_1 to 4
+
 The proofs of mel_prof and mel_csr_cq close by induction only with lemmas
 that tie the unit's registers to the checker's own count of references,
 credits and records. A proof that fails its induction step with no failure
 in the base case ends undecided, and ``make formal`` reports it as a failure.
-The two mel_prof and mel_csr_cq proofs passed through ``make formal`` in 69 s
-and 59 s. The fifo, ctx and wr proofs were not run again here. mel_rd and
-mel_sched have no proofs. formal_wr_sva_1 and formal_wr_sva_2 do not build
-at present, for the reason given under the coverage results.
+The bounded proofs of mel_rd and mel_sched are shallow. No page can be set
+up within 12 cycles of reset, so the page properties of mel_sched hold
+there without being exercised, and the reuse of a request entry and the cap
+of eight FILL and COPY bursts in mel_rd lie beyond both depths. These
+properties are checked only by their concurrent assertions in simulation.
+The per-stream order of mel_rd is proved within each AXI ID, since beats of
+different IDs may return in any order and every beat carries its offset.
+
+The assertion tests of the two newest proofs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - formal_rd_sva_1 to 3
+     - The mel_rd unit testbench in random, throughput and copy modes, with
+       IDs reordered by the memory model.
+     - Burst order and addresses per client, the place of every beat, one
+       completion per request, no reuse of a request or burst entry before
+       its last beat, and at most eight FILL and COPY bursts in flight.
+   * - formal_sched_sva_1 to 4
+     - The mel_sched unit testbench in the multi, migrate_mix and reset
+       tests.
+     - Admission and lookups in fetch order, one holder per page, no pages
+       for two entries of one context, pages only for entries that hold a
+       cache line, and one record per allocation.
