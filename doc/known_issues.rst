@@ -66,11 +66,15 @@ not yet a release. No test is listed as a known failure.
        compile did not finish with two jobs, so no top-level figure exists.
        CI runs lint, the elaboration check, the mutants, the formal proofs
        and the tests, but not coverage.
-   * - Formal proofs bounded and partial
-     - The context cache is proved to 12 cycles, the write engine to 11
-       cycles and its copy client to 10, with two jobs. The FIFO, mel_prof
-       and the completion ring are proved unbounded. mel_rd and mel_sched
-       have no proof.
+   * - Formal proofs bounded and shallow
+     - The context cache is proved to 12 cycles, the write engine to 11 and
+       its copy client to 10, mel_rd to 9 with every client and to 11 with
+       the FILL and COPY clients, and mel_sched to 13 with four jobs and no
+       MIGRATE. The FIFO, mel_prof and the completion ring are proved
+       unbounded. Within these depths no page of mel_sched is set up and no
+       request entry of mel_rd is reused, so those properties and the cap of
+       eight FILL and COPY bursts are checked only by their assertions in
+       simulation.
    * - One migration at a time
      - The copy engine serves one MIGRATE at a time through its two buffer
        halves. Several heads of that migration are in flight at once, and
