@@ -41,12 +41,18 @@ test that must catch the row.
    * - M31
      - ``draw.py --seed melonite-2 --count 1 --kind control``
      - commit 662a8c3
+   * - M32
+     - ``draw.py --seed melonite-3 --count 1 --kind data``
+     - the commit that adds the row
 
 A row leaves the table only when it does not build or its line is gone.
 M05 left because its line (``copy_valid`` in ``mel_sched_copy.sv``) went
 away when the copy engine was rewritten as a copy buffer engine. M31 was
 drawn in its place from the control class, so the table again holds 15
-control and 15 data rows. Rows M04, M11, M14 and M16 follow lines that kept
+control and 15 data rows. M24 left when the token fetch of mel_fmap was
+registered for timing, which removed its line (``want_g`` in
+``mel_fmap_fetch.sv``), and M32 was drawn in its place from the data class.
+Rows M04, M11, M14 and M16 follow lines that kept
 their logic and their fault when their units were split, but whose signal
 names changed (M14 now sits in the burst split shared by mel_rd and
 mel_wr). ``run.py`` also accepts a line that has moved by up to 20 lines
@@ -55,9 +61,10 @@ and reports the move.
 Results
 -------
 
-The last run used ``make mutants JOBS=2`` and took 420 s of wall time, of
-which the M11 proof takes about five minutes. It passed with every row
-accounted for.
+The last full run used ``make mutants JOBS=2`` and took 420 s of wall time,
+of which the M11 proof takes about five minutes. It passed with every row
+accounted for. M32 was run alone after it was drawn and was killed by
+array_d128.
 
 .. list-table::
    :header-rows: 1
@@ -66,7 +73,7 @@ accounted for.
      - Rows
      - Count
    * - Killed by the named test
-     - M01, M03, M04, M06, M08, M09, M12 to M21, M23 to M31
+     - M01, M03, M04, M06, M08, M09, M12 to M21, M23, M25 to M32
      - 25
    * - Proved equivalent by eqy
      - M02, M10, M11
@@ -94,6 +101,9 @@ than 20 passes had a choice.
 
 Table
 -----
+
+Every row below is a fault planted on purpose in a copy of the RTL, to show that the
+named test fails when that line is wrong. None of them is a change to the design.
 
 .. list-table::
    :header-rows: 1
@@ -247,7 +257,7 @@ Table
      - wr_random_1
    * - M22
      - mel_sched
-     - rtl/mel_sched_admit.sv:198
+     - rtl/mel_sched_admit.sv:217
      - data
      - ``.DEPTH(2)``
      - ``.DEPTH(3)``
@@ -259,13 +269,6 @@ Table
      - ``for (int stage = 2; stage < Depth; stage++) begin``
      - ``for (int stage = 3; stage < Depth; stage++) begin``
      - array_d128
-   * - M24
-     - mel_fmap
-     - rtl/mel_fmap_fetch.sv:116
-     - data
-     - ``assign want_g[p] = active[p] && (page_gating[p] == MEL_GATE_SCALAR) && !abort[p] &&``
-     - ``assign want_g[p] = active[p] || (page_gating[p] == MEL_GATE_SCALAR) && !abort[p] &&``
-     - fmap_maps_1
    * - M25
      - mel_csr
      - rtl/mel_csr_fetch.sv:181
@@ -315,3 +318,10 @@ Table
      - ``if (!rst_n) begin``
      - ``if (!(!rst_n)) begin``
      - sched_pass_order
+   * - M32
+     - mel_array
+     - rtl/mel_array_tree.sv:33
+     - data
+     - ``.b  (level2[2*m+1]),``
+     - ``.b  (level2[3*m+1]),``
+     - array_d128
