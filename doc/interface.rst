@@ -98,6 +98,12 @@ transaction uses IDs 4 to 15, and the host must not assume any order among
 them. Write strobes are all ones except for completion records, which
 enable exactly the 16 bytes of the record.
 
+Migration copies have the lowest rank on both channels. While a copy read
+waits, at least one read burst in every eight issued is a copy read, and at
+most eight state fill and copy read bursts are outstanding at once. While a
+copy write waits, at least one write burst in every eight issued is a copy
+write.
+
 Reset
 -----
 
