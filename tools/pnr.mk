@@ -30,7 +30,7 @@ PNR_FLOW = mkdir -p $(call PNR_RESULTS,$(1),$(2)) && \
 
 # routed netlist against the RTL; eqcheck runs in the unit folder with its inputs one below
 # (1 unit, 2 file list, 3 folder, 4 extra sources)
-PNR_EQCHECK = gatesyn ref --top $(1) $(addprefix --lib ,$(PNR_CELL_LIBS) $(PNR_MACRO_LIBS)) \
+PNR_EQUIV = gatesyn ref --top $(1) $(addprefix --lib ,$(PNR_CELL_LIBS) $(PNR_MACRO_LIBS)) \
     --findings $(3)/eq/findings.txt -o $(3)/eq/ref.v -f $(2) $(4) > $(3)/eq/ref.log 2>&1 && \
   cp $(call PNR_RESULTS,$(1),$(3))/6_final.v $(3)/eq/routed.v && \
   { echo "input_paths:"; \
