@@ -87,7 +87,7 @@ $(PNR_TARGETS): pnr-%:
 	@$(call PNR_SYNTH,$*,$(PNR_FILELIST),build/pnr/$*,syn/pnr/constraint.sdc,$(PNR_SOURCES))
 	@$(call PNR_FLOW,$*,build/pnr/$*,syn/pnr/config.mk,syn/pnr/constraint.sdc)
 	@$(PYTHON) syn/pnr/check_reports.py build/pnr/$*
-	@$(call PNR_EQCHECK,$*,$(PNR_FILELIST),build/pnr/$*,$(PNR_SOURCES))
+	@$(call PNR_EQUIV,$*,$(PNR_FILELIST),build/pnr/$*,$(PNR_SOURCES))
 
 gates:
 	$(call SYNTH,$(GATE_TOP),rtl/mel_asap7.f,build/gates/$(GATE_TOP))
