@@ -11,24 +11,28 @@ not yet a release. No test is listed as a known failure.
 
    * - Item
      - Reason
-   * - 333 MHz missed in the FP32 FMA of the whole design
-     - ``make synth`` times mel_top (3,000,548 cells, 739,703 um2) at
-       -375.4 ps of worst setup slack and -210,643 ps of total negative
-       slack. Every failing path lies in the shared FP32 FMA: between its
-       second and third stages in the 256 array cells (mel_array, -375.4
+   * - 333 MHz missed in the whole design
+     - ``make synth`` times mel_top (2,997,171 cells, 739,448 um2) at
+       -455.2 ps of worst setup slack and -406,675 ps of total negative
+       slack. The worst paths lie in the shared FP32 FMA: between its
+       second and third stages in the 256 array cells (mel_array, -455.2
        ps), and between its first two stages in the z-update and reciprocal
-       FMAs of mel_norm (-165.2 ps) and the lane FMAs of mel_fmap (-150.4
+       FMAs of mel_norm (-153.9 ps) and the lane FMAs of mel_fmap (-223.7
        ps). One select of the FMA (the product's top bit and the exponent
        compare) drives about 56 loads and gets no buffer tree in a large
        unit, so the path that meets with 212 ps to spare in the FMA alone
-       misses inside the units. The other eight units meet, the tightest
-       being mel_csr (+33.8 ps) and mel_sched (+48.9 ps). Synthesis's own
-       layout estimate, which buffers such nets, reports the clock met
-       with 105 ps to spare. Two attempts were made on these paths (the
-       mel_fmap and mel_norm stages, then the token fetch of mel_fmap,
-       which now meets, and an FMA select moved into stage 2, which moved
-       the miss one stage later and was reverted). The last mel_fmap change
-       is not in the whole-design figure.
+       misses inside the units. mel_csr (-232.9 ps) and mel_sched (-102.6
+       ps) also miss in this run, and their failing paths have not been
+       examined. The previous run of ``make synth``, on the RTL before the
+       last change to the token fetch of mel_fmap and with mel_csr
+       unchanged, gave -375.4 ps for mel_top with mel_csr at +33.8 ps and
+       mel_sched at +48.9 ps, because synthesis trades slack for area
+       against its own layout estimate. That estimate, which buffers such
+       nets, reports the clock met with 35 ps to spare (105 ps in the
+       previous run). Two attempts were made on the FMA paths (the mel_fmap
+       and mel_norm stages, then the token fetch of mel_fmap and an FMA
+       select moved into stage 2, which moved the miss one stage later and
+       was reverted).
    * - Macros timed at one corner
      - The ASAP7 memory macros have typical libraries only (0.7 V, 25 C),
        so paths into and out of them mix slow cells with typical macros.

@@ -118,15 +118,18 @@ Performance and accuracy:
 | Outputs within 1 BF16 ulp of a float64 recurrence over 2,048 tokens, decays in [0.9, 1) | at least 99.9% | 99.995% to 100% | `make test` (model_numpy) |
 
 Synthesis at 333 MHz, ASAP7 slow corner (memory macros at their only,
-typical, corner), worst setup slack of the synthesized netlist:
+typical, corner), worst setup slack of the synthesized netlist before any
+buffering of high-fanout nets:
 
 | Design | Target | Worst slack | Total negative slack | Cells | Make target |
 |---|---|---|---|---|---|
-| mel_top (default build, macro mapping) | 0 ps or more | -375.4 ps | -210,643 ps | 3,000,548 | `make synth` |
-| mel_array / mel_norm / mel_fmap within mel_top | 0 ps or more | -375.4 / -165.2 / -150.4 ps | -171,391 / -25,237 / -14,015 ps | 2,089,466 / 304,446 / 222,849 | `make synth` |
-| mel_csr, mel_sched, mel_wr, mel_err, mel_rd, mel_ctx, mel_sbuf, mel_prof within mel_top | 0 ps or more | +33.8, +48.9, +353.6, +390.1, +419.7, +582.6, +755.1, +1,308.6 ps | 0 | | `make synth` |
-| mel_fmap alone, after the token fetch change | 0 ps or more | -64.4 ps | -63,057 ps | | `make synth-unit TOP=mel_fmap` |
+| mel_top (default build, macro mapping) | 0 ps or more | -455.2 ps | -406,675 ps | 2,997,171 | `make synth` |
+| mel_array / mel_fmap / mel_csr / mel_norm / mel_sched within mel_top | 0 ps or more | -455.2 / -223.7 / -232.9 / -153.9 / -102.6 ps | -336,002 / -44,143 / -2,034 / -24,128 / -368 ps | 2,084,988 / 222,695 / 13,388 / 304,300 / 105,157 | `make synth` |
+| mel_err, mel_sbuf, mel_rd, mel_wr, mel_ctx, mel_prof within mel_top | 0 ps or more | +80.7, +281.7, +353.5, +371.4, +390.9, +1,145.0 ps | 0 | | `make synth` |
 | mel_fp_mul, mel_fp_add, mel_fp_fma alone | 0 ps or more | +243.6, +279.4, +105.6 ps | 0 | | `make synth-unit TOP=...` |
+
+Synthesis's own layout estimate, which buffers those nets, reports the
+clock of mel_top met with 35 ps to spare in the same run.
 
 Layout of single units at 333 MHz, slack after extraction at the slow (WC)
 and fast (BC) corners. Every unit below has all nets routed, no router DRC
