@@ -149,6 +149,6 @@ violation, and its routed netlist proved equal to its RTL:
 
 mel_prof (24 fakeregfile_128x64 macros) does not route, and the other units
 have not been laid out. The performance figures come from the testbench's
-own AXI memory model. The design misses 333 MHz in its FP32 FMA paths and
+own AXI memory model. The design misses 333 MHz in synthesis and
 is not a release; the open points are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
