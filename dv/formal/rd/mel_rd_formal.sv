@@ -232,12 +232,28 @@ module mel_rd_formal
   a_capped :
   assert property (@(posedge clk) !rst_n || capped_open <= 5'd8);
 
-  // reachability
-  c_split_request :
-  cover property (@(posedge clk) rst_n && done_valid && done.dst == MEL_RD_TOKEN &&
-                  done.dst_off == '0 && expect_done);
+  // reachability, for the clients that are on
+  c_request_reuse :
+  cover property (@(posedge clk) rst_n && dut.request_alloc && dut.request_recycled);
 
-  c_copy_done :
-  cover property (@(posedge clk) rst_n && done_valid && done.dst == MEL_RD_COPY);
+  c_burst_reuse :
+  cover property (@(posedge clk) rst_n && dut.burst_alloc && dut.burst_recycled);
+
+  if (CLIENTS_ON[MEL_RDC_TOKEN]) begin : g_token_covers
+    c_split_request :
+    cover property (@(posedge clk) rst_n && done_valid && done.dst == MEL_RD_TOKEN &&
+                    done.dst_off == '0 && expect_done);
+  end
+
+  if (CLIENTS_ON[MEL_RDC_COPY]) begin : g_copy_covers
+    c_copy_done :
+    cover property (@(posedge clk) rst_n && done_valid && done.dst == MEL_RD_COPY);
+  end
+
+  if (CLIENTS_ON[MEL_RDC_FILL]) begin : g_fill_covers
+    c_cap_held :
+    cover property (@(posedge clk) rst_n && capped_open == 5'd8 && dut.active[MEL_RDC_FILL] &&
+                    !dut.issue_grant[MEL_RDC_FILL]);
+  end
 
 endmodule

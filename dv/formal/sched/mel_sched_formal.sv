@@ -214,6 +214,7 @@ module mel_sched_formal
   logic [PAGES-1:0] sbuf_spill_open;
   logic [PAGES-1:0] norm_spill_open;
   logic [PAGES-1:0] page_reading;
+  logic [1:0] copy_open;
   logic admit_in_order;
   logic lookup_in_order;
   logic page_free;
@@ -221,6 +222,10 @@ module mel_sched_formal
   logic grant_looked_up;
   logic alloc_entry_free;
   logic record_first;
+  logic update_after_copy;
+  logic record_after_copy;
+  logic context_shared;
+  logic page_reused;
   logic [JOBS-1:0] entry_live;
   logic [PAGES-1:0] page_held;
 
@@ -251,6 +256,9 @@ module mel_sched_formal
       .fill_req_valid(fill_req_valid),
       .fill_req_ready(fill_req_ready),
       .fill_req(fill_req),
+      .copy_rd_req_valid(copy_rd_req_valid),
+      .copy_rd_req_ready(copy_rd_req_ready),
+      .copy_rd_req(copy_rd_req),
       .page_setup_valid(page_setup_valid),
       .page_setup(page_setup),
       .page_abort(page_abort),
@@ -285,6 +293,7 @@ module mel_sched_formal
       .sbuf_spill_open(sbuf_spill_open),
       .norm_spill_open(norm_spill_open),
       .page_reading(page_reading),
+      .copy_open(copy_open),
       .admit_in_order(admit_in_order),
       .lookup_in_order(lookup_in_order),
       .page_free(page_free),
@@ -292,6 +301,10 @@ module mel_sched_formal
       .grant_looked_up(grant_looked_up),
       .alloc_entry_free(alloc_entry_free),
       .record_first(record_first),
+      .update_after_copy(update_after_copy),
+      .record_after_copy(record_after_copy),
+      .context_shared(context_shared),
+      .page_reused(page_reused),
       .entry_live(entry_live),
       .page_held(page_held)
   );
@@ -322,6 +335,23 @@ module mel_sched_formal
     held_alloc <= alloc;
   end
 
+  // entries whose migration the copy engine has released
+  logic [JOBS-1:0] migrate_copied;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      migrate_copied <= '0;
+    end else begin
+      for (int job = 0; job < JOBS; job++) begin
+        if (alloc_valid && alloc_ready && int'(alloc_idx) == job) begin
+          migrate_copied[job] <= 1'b0;
+        end else if (dut.release_valid && int'(dut.release_job) == job) begin
+          migrate_copied[job] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // environment
   always_comb begin
     if (!started) begin
@@ -332,23 +362,21 @@ module mel_sched_formal
         assume (alloc_valid && alloc == held_alloc);
       end
 
-      // copies are left to the unit tests, so no MIGRATE is posted
-      if (alloc_valid && alloc.is_cmd) begin
-        assume (alloc.cmd.op != MEL_CMD_MIGRATE);
-      end
-
-      // read engine: one descriptor beat then its done, and a done per fill
+      // read engine: one descriptor beat then its done, a done per fill, and a done
+      // without data beats per copy read
       if (rd_beat_valid) begin
         assume (rd_beat.dst == MEL_RD_DESC && int'(rd_beat.dst_idx) < JOBS);
         assume (desc_open[rd_beat.dst_idx[JobIndexW-1:0]] &&
                 !desc_beat_seen[rd_beat.dst_idx[JobIndexW-1:0]]);
       end
       if (rd_done_valid) begin
-        assume (rd_done.dst inside {MEL_RD_DESC, MEL_RD_STATE, MEL_RD_ZNORM});
+        assume (rd_done.dst inside {MEL_RD_DESC, MEL_RD_STATE, MEL_RD_ZNORM, MEL_RD_COPY});
         if (rd_done.dst == MEL_RD_DESC) begin
           assume (int'(rd_done.dst_idx) < JOBS);
           assume (desc_beat_seen[rd_done.dst_idx[JobIndexW-1:0]] &&
                   desc_open[rd_done.dst_idx[JobIndexW-1:0]]);
+        end else if (rd_done.dst == MEL_RD_COPY) begin
+          assume (int'(rd_done.dst_idx) < 2 && copy_open[rd_done.dst_idx[0]]);
         end else begin
           assume (int'(rd_done.dst_idx) < PAGES && fill_open[rd_done.dst_idx[PageIndexW-1:0]]);
         end
@@ -410,11 +438,33 @@ module mel_sched_formal
   a_record_once :
   assert property (@(posedge clk) !rst_n || !(rec_valid && rec_ready) || record_first);
 
+  a_update_after_copy :
+  assert property (@(posedge clk) !rst_n || !(ctxu_valid && ctxu_ready) || update_after_copy);
+
+  a_record_after_copy :
+  assert property (@(posedge clk) !rst_n || !(rec_valid && rec_ready) || record_after_copy);
+
   // reachability
   c_two_pages :
   cover property (@(posedge clk) rst_n && page_setup_valid && page_held != '0);
 
   c_record :
   cover property (@(posedge clk) rst_n && rec_valid && rec_ready && !rec_done.dropped);
+
+  c_page_setup :
+  cover property (@(posedge clk) rst_n && page_setup_valid);
+
+  c_page_reused :
+  cover property (@(posedge clk) rst_n && page_setup_valid && page_reused);
+
+  c_context_shared :
+  cover property (@(posedge clk) rst_n && page_setup_valid && context_shared);
+
+  c_migrate_read :
+  cover property (@(posedge clk) rst_n && copy_rd_req_valid && copy_rd_req_ready);
+
+  c_migrate_record :
+  cover property (@(posedge clk) rst_n && rec_valid && rec_ready &&
+                  migrate_copied[rec.job[JobIndexW-1:0]]);
 
 endmodule

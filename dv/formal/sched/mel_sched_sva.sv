@@ -28,6 +28,9 @@ module mel_sched_sva
     input logic fill_req_valid,
     input logic fill_req_ready,
     input mel_rd_req_t fill_req,
+    input logic copy_rd_req_valid,
+    input logic copy_rd_req_ready,
+    input mel_rd_req_t copy_rd_req,
     input logic page_setup_valid,
     input mel_page_setup_t page_setup,
     input logic [15:0] page_abort,
@@ -64,6 +67,7 @@ module mel_sched_sva
   logic [PAGES-1:0] sbuf_spill_open;
   logic [PAGES-1:0] norm_spill_open;
   logic [PAGES-1:0] page_reading;
+  logic [1:0] copy_open;
   logic admit_in_order;
   logic lookup_in_order;
   logic page_free;
@@ -71,6 +75,10 @@ module mel_sched_sva
   logic grant_looked_up;
   logic alloc_entry_free;
   logic record_first;
+  logic update_after_copy;
+  logic record_after_copy;
+  logic context_shared;
+  logic page_reused;
   logic [JOBS-1:0] entry_live;
   logic [PAGES-1:0] page_held;
 
@@ -101,6 +109,9 @@ module mel_sched_sva
       .fill_req_valid(fill_req_valid),
       .fill_req_ready(fill_req_ready),
       .fill_req(fill_req),
+      .copy_rd_req_valid(copy_rd_req_valid),
+      .copy_rd_req_ready(copy_rd_req_ready),
+      .copy_rd_req(copy_rd_req),
       .page_setup_valid(page_setup_valid),
       .page_setup(page_setup),
       .page_abort(page_abort),
@@ -135,6 +146,7 @@ module mel_sched_sva
       .sbuf_spill_open(sbuf_spill_open),
       .norm_spill_open(norm_spill_open),
       .page_reading(page_reading),
+      .copy_open(copy_open),
       .admit_in_order(admit_in_order),
       .lookup_in_order(lookup_in_order),
       .page_free(page_free),
@@ -142,6 +154,10 @@ module mel_sched_sva
       .grant_looked_up(grant_looked_up),
       .alloc_entry_free(alloc_entry_free),
       .record_first(record_first),
+      .update_after_copy(update_after_copy),
+      .record_after_copy(record_after_copy),
+      .context_shared(context_shared),
+      .page_reused(page_reused),
       .entry_live(entry_live),
       .page_held(page_held)
   );
@@ -182,6 +198,17 @@ module mel_sched_sva
   a_record_once :
   assert property (@(posedge clk) disable iff (!rst_n) rec_valid && rec_ready |-> record_first)
   else $error("mel_sched_sva: record of entry %0d that is free or already recorded", rec.job);
+
+  // migrations
+  a_update_after_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) ctxu_valid && ctxu_ready |->
+                   update_after_copy)
+  else $error("mel_sched_sva: table update of entry %0d with a copy read open", ctxu.job);
+
+  a_record_after_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_valid && rec_ready |->
+                   record_after_copy)
+  else $error("mel_sched_sva: record of entry %0d with a copy read open", rec.job);
 
   /* verilator lint_on SYNCASYNCNET */
 

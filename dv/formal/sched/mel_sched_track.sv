@@ -28,6 +28,9 @@ module mel_sched_track
     input logic fill_req_valid,
     input logic fill_req_ready,
     input mel_rd_req_t fill_req,
+    input logic copy_rd_req_valid,
+    input logic copy_rd_req_ready,
+    input mel_rd_req_t copy_rd_req,
     input logic page_setup_valid,
     input mel_page_setup_t page_setup,
     input logic [15:0] page_abort,
@@ -68,6 +71,7 @@ module mel_sched_track
     output logic [PAGES-1:0] sbuf_spill_open,
     output logic [PAGES-1:0] norm_spill_open,
     output logic [PAGES-1:0] page_reading,
+    output logic [1:0] copy_open,
 
     // facts for the properties
     output logic admit_in_order,
@@ -77,6 +81,10 @@ module mel_sched_track
     output logic grant_looked_up,
     output logic alloc_entry_free,
     output logic record_first,
+    output logic update_after_copy,
+    output logic record_after_copy,
+    output logic context_shared,
+    output logic page_reused,
     output logic [JOBS-1:0] entry_live,
     output logic [PAGES-1:0] page_held
 );
@@ -273,6 +281,46 @@ module mel_sched_track
     end
   end
 
+  // copy reads open, per half of the copy buffer
+  logic copy_fire;
+  logic copy_back;
+  logic [MEL_JOB_W-1:0] copy_job[2];
+
+  assign copy_fire = copy_rd_req_valid && copy_rd_req_ready;
+  assign copy_back = rd_done_valid && rd_done.dst == MEL_RD_COPY;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_open <= '0;
+      copy_job[0] <= '0;
+      copy_job[1] <= '0;
+    end else begin
+      for (int half = 0; half < 2; half++) begin
+        if (copy_fire && int'(copy_rd_req.dst_idx) == half) begin
+          copy_open[half] <= 1'b1;
+          copy_job[half]  <= copy_rd_req.job;
+        end else if (copy_back && int'(rd_done.dst_idx) == half) begin
+          copy_open[half] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // pages that have been set up and released since reset
+  logic [PAGES-1:0] page_released;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      page_released <= '0;
+    end else begin
+      for (int page = 0; page < PAGES; page++) begin
+        if (page_held[page] && (page_abort[page] || (spilled_sbuf[page] && spilled_norm[page]))) begin
+          page_released[page] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // facts for this cycle
   job_idx_t admit_idx;
   job_idx_t grant_idx;
@@ -303,6 +351,26 @@ module mel_sched_track
       if (page_held[page] && page_owner[page] != grant_idx &&
           entry_ctx[page_owner[page]] == entry_ctx[grant_idx]) begin
         context_alone = 1'b0;
+      end
+    end
+
+    context_shared = 1'b0;
+    for (int job = 0; job < JOBS; job++) begin
+      if (entry_live[job] && entry_pinned[job] && job_idx_t'(job) != grant_idx &&
+          entry_ctx[job] == entry_ctx[grant_idx]) begin
+        context_shared = 1'b1;
+      end
+    end
+    page_reused = page_released[page_idx_t'(page_setup.page)];
+
+    update_after_copy = 1'b1;
+    record_after_copy = 1'b1;
+    for (int half = 0; half < 2; half++) begin
+      if (copy_open[half] && copy_job[half] == ctxu.job) begin
+        update_after_copy = 1'b0;
+      end
+      if (copy_open[half] && copy_job[half] == rec.job) begin
+        record_after_copy = 1'b0;
       end
     end
 
