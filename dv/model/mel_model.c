@@ -15,6 +15,7 @@
 #define MAX_HEADS 32
 #define MAX_DIM 128
 #define MAX_TOKENS 4096
+#define MAX_CONTEXTS 65536
 
 enum {
   CODE_OK = 0x00,
@@ -98,6 +99,9 @@ static int write_error_count;
 
 static uint64_t ctx_table_base;
 static uint32_t num_contexts = 4096;
+
+/* the engine's fault bit per context, kept apart from the entry */
+static uint8_t fault_bit[MAX_CONTEXTS];
 
 /* sparse memory */
 
@@ -241,6 +245,7 @@ void mel_model_reset(void)
   profile_count = 0;
   profile_capacity = 0;
 
+  memset(fault_bit, 0, sizeof fault_bit);
   mel_model_clear_errors();
 }
 
@@ -374,27 +379,32 @@ static void store_entry(uint32_t ctx, const ctx_entry_t *entry)
     mel_model_mem_write32(addr + offset, 0);
 }
 
-/* on an injected table write error the shadow keeps the entry the engine
-   caches, which is the old entry marked FAULTED */
-static int commit_entry(uint32_t ctx, const ctx_entry_t *entry)
+/* a failed table write leaves the shadow on the entry as it was and sets the fault bit,
+   which only a RESET, DELETE or RESUME written OKAY clears */
+static int commit_entry(uint32_t ctx, const ctx_entry_t *entry, int clears_fault)
 {
   if (touches_error(write_errors, write_error_count, entry_addr(ctx), ENTRY_BYTES)) {
-    ctx_entry_t faulted = read_entry(ctx);
-
-    faulted.state = CTX_FAULTED;
-    faulted.fault_code = CODE_TABLE_WRITE;
-    store_entry(ctx, &faulted);
+    fault_bit[ctx] = 1;
     return CODE_TABLE_WRITE;
   }
   store_entry(ctx, entry);
+  if (clears_fault)
+    fault_bit[ctx] = 0;
   return CODE_OK;
 }
 
 static void fault_context(uint32_t ctx, ctx_entry_t entry, int code)
 {
+  fault_bit[ctx] = 1;
   entry.state = CTX_FAULTED;
   entry.fault_code = (uint32_t)code;
-  commit_entry(ctx, &entry);
+  commit_entry(ctx, &entry, 0);
+}
+
+/* the state the engine acts on */
+static uint32_t context_state(uint32_t ctx, const ctx_entry_t *entry)
+{
+  return fault_bit[ctx] ? CTX_FAULTED : entry->state;
 }
 
 /* jobs */
@@ -437,11 +447,13 @@ static int admission_check(const uint32_t desc[16], const job_t *job)
 
 static int start_check(const job_t *job, const ctx_entry_t *entry, const mel_profile_t *profile)
 {
-  if (entry->state == CTX_INVALID)
+  uint32_t state = context_state(job->ctx, entry);
+
+  if (state == CTX_INVALID)
     return CODE_CTX_INVALID;
-  if (entry->state == CTX_SUSPENDED)
+  if (state == CTX_SUSPENDED)
     return CODE_CTX_SUSPENDED;
-  if (entry->state == CTX_FAULTED)
+  if (state == CTX_FAULTED)
     return CODE_CTX_FAULTED;
   if (job->head0 + job->head_count > entry->head_count)
     return CODE_HEAD_RANGE;
@@ -674,7 +686,7 @@ int mel_model_run_job(const uint32_t desc[16], int version, uint32_t record[4])
   /* commit */
   updated.host_tag = job.host_tag;
   updated.commit_count = entry.commit_count + 1;
-  code = commit_entry(job.ctx, &updated);
+  code = commit_entry(job.ctx, &updated, 0);
   fill_record(record, &job, code, nonfinite, version);
   return code;
 }
@@ -738,7 +750,7 @@ static int migrate(uint32_t ctx, ctx_entry_t entry, uint64_t new_a, uint64_t new
   entry.area[0] = new_a;
   entry.area[1] = new_b;
   entry.select = 0;
-  return commit_entry(ctx, &entry);
+  return commit_entry(ctx, &entry, 0);
 }
 
 int mel_model_run_cmd(const uint32_t cmd[8], uint32_t record[4])
@@ -750,6 +762,7 @@ int mel_model_run_cmd(const uint32_t cmd[8], uint32_t record[4])
   uint32_t opcode = cmd[7] & 0xFu;
   int all = (cmd[7] >> 8) & 1u;
   ctx_entry_t entry;
+  uint32_t state;
   int code = CODE_OK;
 
   record[0] = cmd[6];
@@ -762,6 +775,7 @@ int mel_model_run_cmd(const uint32_t cmd[8], uint32_t record[4])
     code = CODE_BAD_CTX;
   } else {
     entry = read_entry(ctx);
+    state = context_state(ctx, &entry);
     switch (opcode) {
     case CMD_RESET:
       if ((config & 0x3Fu) == 0 || (config & 0x3Fu) > MAX_HEADS) {
@@ -780,30 +794,30 @@ int mel_model_run_cmd(const uint32_t cmd[8], uint32_t record[4])
       entry.fault_code = 0;
       entry.commit_count = 0;
       entry.host_tag = cmd[6];
-      code = commit_entry(ctx, &entry);
+      code = commit_entry(ctx, &entry, 1);
       break;
     case CMD_DELETE:
       entry.state = CTX_INVALID;
-      code = commit_entry(ctx, &entry);
+      code = commit_entry(ctx, &entry, 1);
       break;
     case CMD_SUSPEND:
-      if (entry.state != CTX_ACTIVE) {
-        code = state_code(entry.state);
+      if (state != CTX_ACTIVE) {
+        code = state_code(state);
         break;
       }
       entry.state = CTX_SUSPENDED;
-      code = commit_entry(ctx, &entry);
+      code = commit_entry(ctx, &entry, 0);
       break;
     case CMD_RESUME:
-      if (entry.state != CTX_SUSPENDED && entry.state != CTX_FAULTED) {
+      if (state != CTX_SUSPENDED && state != CTX_FAULTED) {
         code = CODE_CTX_INVALID;
         break;
       }
       entry.state = CTX_ACTIVE;
-      code = commit_entry(ctx, &entry);
+      code = commit_entry(ctx, &entry, 1);
       break;
     case CMD_MIGRATE:
-      if (entry.state == CTX_INVALID) {
+      if (state == CTX_INVALID) {
         code = CODE_CTX_INVALID;
         break;
       }
