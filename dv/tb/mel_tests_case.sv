@@ -642,10 +642,9 @@ module mel_tests_case;
     host.inject_read_error(host.contexts[0].area_a + HeadBytes + 5 * 64, 64, RespSlvErr);
     host.inject_write_error(entry_addr(0), 64, RespSlvErr);
 
-    // memory keeps the old entry while the model keeps the FAULTED one the engine holds
+    // memory and the model keep the old entry, and the fault bit blocks the context
     tests.run_job(1, 0, 0, 2, 2, 1);
     job = host.make_job(0, 0, 0, 2, 4);
-    job.skip_entry = 1'b1;
     host.submit(job, 0);
     tests.run_job(1, 0, 0, 2, 2, 1);
     host.wait_done();
@@ -653,7 +652,6 @@ module mel_tests_case;
     host.clear_injected();
 
     job = host.make_job(0, 0, 0, 2, 2);
-    job.skip_entry = 1'b1;
     host.submit(job, 0);
     host.wait_done();
 
@@ -661,7 +659,6 @@ module mel_tests_case;
     host.post_cmd(CmdInvalidate, 0, 0);
     host.outstanding[host.last_tag()].expect_code = 0;
     host.wait_done();
-    for (int w = 0; w < 16; w++) mel_model_mem_write32(entry_addr(0) + 4 * w, old_entry[32*w+:32]);
     for (int j = 0; j < 2; j++) begin
       job = host.make_job(0, 0, 0, 2, 2);
       job.expect_code = CodeCtxFaulted;
@@ -672,7 +669,6 @@ module mel_tests_case;
     if (host.entry_line(0) != old_entry) host.fail("a CTX_FAULTED job changed the entry");
 
     host.post_cmd(CmdResume, 0, 0);
-    host.outstanding[host.last_tag()].expect_code = 0;
     host.wait_done();
     if (host.entry_line(0) != old_entry)
       host.fail($sformatf("entry after RESUME %h, expected the old entry %h", host.entry_line(0),

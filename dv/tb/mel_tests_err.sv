@@ -79,8 +79,6 @@ module mel_tests_err;
     else host.inject_write_error(addr, 64, resp);
     old_entry = host.entry_line(0);
 
-    // the table write error leaves memory on the old entry while the line holds FAULTED
-    job.skip_entry = error_kind == "table_write";
     background(1, 1, 1);
     host.submit(job, 0);
     failed_tag = job.tag;
@@ -94,7 +92,6 @@ module mel_tests_err;
     host.clear_injected();
 
     job = host.make_job(0, 0, 0, 2, 2);
-    job.skip_entry = error_kind == "table_write";
     host.submit(job, 0);
     background(1, 1, 1);
     if ($test$plusargs("resume")) begin
