@@ -92,8 +92,9 @@ The AXI4 manager port issues INCR bursts of 1 to 64 beats of 64 bytes
 boundary. ``AxCACHE`` is 0011 and ``AxPROT`` is 000. Read data and write
 responses are always accepted (``m_axi_rready`` and ``m_axi_bready`` are
 high outside reset). The engine never has a read outstanding to an address
-that it has a write outstanding to. Completion records of ring n are
-written with AXI ID n, so their responses return in order. Every other
+that it has a write outstanding to, provided that software keeps the areas
+apart as section Overlapping areas requires. Completion records of ring n
+are written with AXI ID n, so their responses return in order. Every other
 transaction uses IDs 4 to 15, and the host must not assume any order among
 them. Write strobes are all ones except for completion records, which
 enable exactly the 16 bytes of the record.
@@ -623,6 +624,32 @@ write returns OKAY. The engine writes the table entry whenever it changes
 the entry (commit, fault, command), always as a whole 64-byte write, and
 never reads an entry while a write to it is outstanding.
 
+Overlapping areas
+~~~~~~~~~~~~~~~~~
+
+The span of an area is the part that the context's heads use: for every
+head h below the head count, the 4d^2 bytes of state at
+``area + 65536 * h`` and the 4d bytes of ``z`` at
+``area + 32 * 65536 + 512 * h``. Software must keep the spans of a
+context's A and B areas apart. It must also keep the span of a MIGRATE's new
+area A apart from the areas that the MIGRATE copies from, which are
+``area[select[h]]`` of every non-FRESH head. No completion code reports an
+overlap.
+
+When software overlaps them anyway, the engine still reads and writes only
+where the rules above say. A job reads head h from ``area[select[h]]`` and
+writes it to ``area[!select[h]]``, and a MIGRATE reads from
+``area[select[h]]`` and writes to the new area A. The order between the
+reads and the writes of one job or MIGRATE is free, so a byte that it both
+reads and writes may be read with its old or its new value, and a read and
+a write of that byte may be outstanding at once. Whatever the engine
+computes or copies from such a byte is undefined, and a byte written twice
+holds one of the values written, so the outputs and the NONFINITE flag of
+such a job are undefined too. The completion code, the selects and the rest
+of the table entry do not depend on the data, so they are as they would be
+for separate areas. The engine neither hangs nor breaks the AXI rules of
+section Ports, and other contexts are unaffected.
+
 Profiles
 --------
 
@@ -773,8 +800,9 @@ non-FRESH head and keeps the FRESH bits, the host tag, the commit count,
 the state and the fault code. A context whose every head is FRESH has its
 entry written at once.
 INVALIDATE always completes with code 0, whatever the entry read from
-memory holds. RESUME keeps the fault code of the entry, and only RESET
-clears it. An aborted job that
+memory holds. RESUME keeps the fault code of the cached entry, which after a
+failed table write is the code from before that write (section Errors), and
+only RESET clears it. An aborted job that
 has not started completes at once with ABORTED. One that has started stops
 issuing passes, discards its pages without writing them back, waits for all
 its outstanding reads and writes, and completes with ABORTED, so the
@@ -864,8 +892,9 @@ Completion codes:
      - job fails, no select changes, context FAULTED
    * - table entry write error
      - TABLE_WRITE (0x16)
-     - the job or command fails, the cached select is unchanged and the
-       context counts as FAULTED, whatever the entry in memory holds
+     - the job or command fails, the cached entry keeps every field it had
+       before the write, and the context counts as FAULTED, whatever the
+       entry in memory holds
    * - record write error
      - none
      - the completion ring is FAULTED and its submission ring stops
@@ -888,6 +917,16 @@ it is cleared only when the table write of a RESET, DELETE or RESUME
 returns OKAY. While it is set the context counts as FAULTED even if its
 entry in memory, read again after an eviction or an INVALIDATE, says
 otherwise, so a failed job is never skipped silently.
+
+A table entry write that returns an error changes nothing in the cached
+entry. Its areas, selects, FRESH bits, state, fault code, host tag and
+commit count stay as they were before the write, and only the fault bit is
+set. The next whole-entry write of the context (a RESUME, for example)
+writes the cached entry with that write's own change, so the fault code in
+memory is still the code the entry had before the failed write. TABLE_WRITE
+appears only in the record of the job or command whose write failed. The
+cached entry therefore never holds a value whose write did not return
+OKAY.
 
 Other contexts keep running through every case but the watchdog fault. A
 failed job writes its context's table entry with state FAULTED and the
@@ -934,6 +973,10 @@ Where requests meet
      - free order
    * - Areas shared by two contexts
      - not allowed; the result is undefined
+   * - Overlapping A and B areas of a context, or a MIGRATE's new area A
+       over the areas it copies from
+     - not allowed; what is read and written is given in section
+       Overlapping areas
    * - Host write of a table entry while the context is cached
      - not allowed; use SUSPEND, write, INVALIDATE
    * - Interrupt and CQ_HEAD write in the same cycle
