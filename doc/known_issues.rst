@@ -3,7 +3,8 @@ Known issues
 
 Every item below is open. A release needs all features, every target met,
 ``make pnr`` passing and no known data corruption or hang, so the block is
-not yet a release. No test is listed as a known failure.
+not yet a release. One test is listed as a known failure, in the first
+row below.
 
 .. list-table::
    :header-rows: 1
@@ -11,6 +12,14 @@ not yet a release. No test is listed as a known failure.
 
    * - Item
      - Reason
+   * - RESUME writes TABLE_WRITE as the fault code
+     - top_table_write_resume fails. After a commit whose table write gets
+       SLVERR, the engine keeps the old selects, host tag, commit count and
+       state, but the RESUME that follows without an INVALIDATE writes the
+       entry with fault code TABLE_WRITE (0x16). Section Errors of the
+       interface specification requires the code the entry held before the
+       failed write. The records, the fault bit and the states follow the
+       specification.
    * - 333 MHz missed in the whole design
      - The synthesis step of ``make gates`` times mel_top (2,991,038 cells,
        739,052 um2) at -503.3 ps of worst setup slack and -1,403,815 ps of
@@ -119,13 +128,6 @@ not yet a release. No test is listed as a known failure.
    * - INVALIDATE takes a pin
      - INVALIDATE of one context pins its line while it runs, as the
        consistency protocol page states. The ALL form takes no pin.
-   * - Reference model keeps a failed entry
-     - After a failed table write the model's copy of the entry is FAULTED
-       with the TABLE_WRITE code, while the engine keeps the old entry and
-       sets the context's fault bit. The two agree on every record, and
-       top_fault_write_error follows the engine's rule after INVALIDATE. A
-       RESUME without INVALIDATE would leave the model and the engine with
-       different fault codes in the entry.
    * - Overlapping areas are not refused
      - Nothing in the specification keeps the new area of a MIGRATE clear
        of the areas it copies from, or the A and B areas of a context clear

@@ -152,6 +152,17 @@ does not fire. Errors are injected on the named transaction only.
        CTX_FAULTED, including those after the INVALIDATE has reread the
        ACTIVE entry. The RESUME writes the old entry back unchanged, and
        the last job and the other context match the model.
+   * - top_table_write_resume
+     - A state read error and a RESUME leave STATE_READ as the fault code
+       in the entry of a 2-head context, and a one-head job leaves its
+       selects mixed. A commit of the context then gets SLVERR on its table
+       write, beside traffic of another context. A job, a RESUME with no
+       INVALIDATE, a job, an INVALIDATE and a last job follow.
+     - Every record matches the model, TABLE_WRITE for the failed commit
+       and CTX_FAULTED for the job before the RESUME included. After each
+       step the entry in memory equals the model's, so the RESUME writes
+       the entry as it was before the failed write, with its old fault
+       code, and the fault bit no longer blocks the jobs after it.
    * - top_commit_held_queued
      - Two jobs of different lengths hold version 1 of slot 0. Three
        commits follow: the first becomes current at once, the second waits

@@ -49,6 +49,7 @@ module mel_tests_case;
                                                    "slverr_last_state_write", "decay_edges",
                                                    "small_denominator", "interleave",
                                                    "reset_recovery", "fault_write_error",
+                                                   "table_write_resume",
                                                    "prefill_d64", "long_2048"})) begin
       $display("TEST FAILED");
       $fatal(1, "unknown case '%s'", chosen);
@@ -678,6 +679,82 @@ module mel_tests_case;
     tests.close();
   endtask
 
+  // table entry in memory against the model, field by field
+  task automatic expect_model_entry(input string what, input int ctx);
+    bit [511:0] seen = host.entry_line(ctx);
+    bit [511:0] expected;
+    for (int w = 0; w < 16; w++)
+      expected[32*w+:32] = mel_model_mem_read32(entry_addr(ctx) + 4 * w);
+    $display("table_write_resume: %s: state %0d fault code %h host tag %0d commits %0d select %h",
+             what, seen[193:192], seen[223:216], seen[255:224], seen[287:256], seen[159:128]);
+    if (seen != expected)
+      host.fail($sformatf("%s: ctx %0d table entry\n  seen     %h\n  expected %h", what, ctx,
+                          seen, expected));
+  endtask
+
+  // failed table write of a commit, then RESUME with no INVALIDATE between
+  task automatic test_table_write_resume();
+    job_t job;
+    bit [511:0] kept;
+    bit [511:0] expected;
+    longint unsigned errors_before;
+    tests.bring_up(2);
+    host.profile_commit(0, host.param0(1'b0, FmapElu1, GateVector, 1'b1), Eps);
+    host.ctx_create(0, 2, 1'b0, 0, '0);
+    host.ctx_create(1, 2, 1'b0, 1, '0);
+
+    // a state read error and RESUME leave a fault code in the entry, and a one-head job
+    // leaves the selects mixed
+    host.inject_read_error(host.contexts[0].area_a + HeadBytes + 3 * 64, 64, RespSlvErr);
+    tests.run_job(0, 0, 0, 2, 2);
+    tests.run_job(1, 0, 0, 2, 2, 1);
+    host.wait_done();
+    host.clear_injected();
+    host.post_cmd(CmdResume, 0, 0);
+    host.wait_done();
+    tests.run_job(0, 0, 0, 1, 2);
+    host.wait_done();
+    kept = host.entry_line(0);
+    expect_model_entry("before the failed commit", 0);
+
+    // SLVERR on the table write of a commit, with the other context running
+    errors_before = tb_top.mem.write_errors_sent;
+    host.inject_write_error(entry_addr(0), 64, RespSlvErr);
+    tests.run_job(1, 0, 0, 2, 2, 1);
+    tests.run_job(0, 0, 0, 2, 3);
+    tests.run_job(1, 0, 0, 2, 1, 1);
+    host.wait_done();
+    host.clear_injected();
+    if (tb_top.mem.write_errors_sent == errors_before)
+      host.fail("the table write of the commit met no injected error");
+    if (host.entry_line(0) != kept) host.fail("the failed table write changed the entry");
+    expect_model_entry("after the failed commit", 0);
+
+    // the fault bit holds until RESUME, which writes the cached entry as it was
+    tests.run_job(0, 0, 0, 2, 1);
+    host.wait_done();
+    host.post_cmd(CmdResume, 0, 0);
+    host.wait_done();
+    expect_model_entry("after RESUME", 0);
+    for (int w = 0; w < 16; w++)
+      expected[32*w+:32] = mel_model_mem_read32(entry_addr(0) + 4 * w);
+    if (expected != kept)
+      host.fail($sformatf("the model's entry after RESUME %h is not the entry %h", expected, kept
+                ));
+
+    tests.run_job(0, 0, 0, 2, 2);
+    tests.run_job(1, 0, 0, 2, 1, 1);
+    host.wait_done();
+    expect_model_entry("after a job behind RESUME", 0);
+
+    // INVALIDATE rereads the entry, and the cleared fault bit lets the next job run
+    host.post_cmd(CmdInvalidate, 0, 0);
+    tests.run_job(0, 0, 0, 2, 2);
+    host.wait_done();
+    expect_model_entry("after INVALIDATE and a job", 0);
+    tests.close();
+  endtask
+
   // d = 64 prefill load
   task automatic test_prefill_d64();
     job_t batch[$];
@@ -774,6 +851,7 @@ module mel_tests_case;
   initial if (selected("interleave")) test_interleave();
   initial if (selected("reset_recovery")) test_reset_recovery();
   initial if (selected("fault_write_error")) test_fault_write_error();
+  initial if (selected("table_write_resume")) test_table_write_resume();
   initial if (selected("prefill_d64")) test_prefill_d64();
   initial if (selected("long_2048")) test_long_2048();
 
