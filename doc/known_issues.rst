@@ -128,12 +128,11 @@ row below.
    * - INVALIDATE takes a pin
      - INVALIDATE of one context pins its line while it runs, as the
        consistency protocol page states. The ALL form takes no pin.
-   * - Overlapping areas are not refused
-     - Nothing in the specification keeps the new area of a MIGRATE clear
-       of the areas it copies from, or the A and B areas of a context clear
-       of each other. With an overlap at a shifted offset the engine can
-       have a read and a write of one address outstanding at once. The
-       AXI monitor of the testbench flags that case, and no test builds it.
+   * - Overlapping A and B areas of one context not tested
+     - The specification states what is read and written when software
+       overlaps the areas of a context. mig_overlap and mig_overlap_d128
+       cover a MIGRATE onto its source area at a shifted offset, but no
+       test overlaps the A and B areas of one context.
    * - Two single-port macro shapes never chosen
      - The least-area rule of mel_ram_1p never picks fakeram7_64x256 or
        fakeram7_256x256 for any shape, so their two instance branches are

@@ -127,6 +127,21 @@ does not fire. Errors are injected on the named transaction only.
        a job.
      - The table names the new areas after the MIGRATE and after the job,
        so the line did not fall back to the old ones.
+   * - mig_overlap, mig_overlap_d128
+     - A 4-head context whose heads 0 and 1 select B and heads 2 and 3
+       select A is migrated to a new area A that starts 4, 8 or 12 KiB above
+       its old area A, while two other contexts run jobs on another ring.
+       The context is then reset and runs a job. The AXI monitor accepts a
+       read and a write outstanding together only on the bytes that the
+       MIGRATE both reads and writes.
+     - The MIGRATE yields one record, with OK, within the cycle limit, and
+       the response watchdog does not fire. Every read that touches the
+       context's old or new areas lies in the state and z spans of the
+       heads it copies, every such write lies in their spans in the new
+       area A, and every line of those spans is written OKAY. The entry
+       matches the model and names the new areas, and every span copied
+       from bytes that the MIGRATE does not write matches the model. The
+       other contexts and the job after the RESET match the model.
    * - desc_error_halt
      - Three jobs of one context on one ring, with DECERR on the first
        descriptor. The ring is then restarted and the jobs resubmitted.

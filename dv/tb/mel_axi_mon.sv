@@ -73,6 +73,11 @@ module mel_axi_mon (
   int unsigned line_pending[longint unsigned];
   bit line_failed[longint unsigned];
 
+  // byte ranges where a test lets a read and a write of one address be outstanding at once
+  longint unsigned shared_lo[$];
+  longint unsigned shared_hi[$];
+  int unsigned shared_hits = 0;
+
   // results
   int unsigned violations = 0;
   int unsigned table_checks = 0;
@@ -131,6 +136,31 @@ module mel_axi_mon (
   function automatic bit overlaps(input longint unsigned a, input int unsigned alen,
                                   input longint unsigned b, input int unsigned blen);
     return a < b + (blen + 1) * LineBytes && b < a + (alen + 1) * LineBytes;
+  endfunction
+
+  task automatic allow_shared(input longint unsigned lo, input longint unsigned hi);
+    shared_lo.push_back(lo);
+    shared_hi.push_back(hi);
+  endtask
+
+  task automatic clear_shared();
+    shared_lo.delete();
+    shared_hi.delete();
+  endtask
+
+  // the bytes two overlapping bursts have in common lie in one allowed range
+  function automatic bit shared_ok(input longint unsigned a, input int unsigned alen,
+                                   input longint unsigned b, input int unsigned blen);
+    longint unsigned lo = a > b ? a : b;
+    longint unsigned a_end = a + (alen + 1) * LineBytes;
+    longint unsigned b_end = b + (blen + 1) * LineBytes;
+    longint unsigned hi = a_end < b_end ? a_end : b_end;
+    foreach (shared_lo[i])
+    if (lo >= shared_lo[i] && hi <= shared_hi[i]) begin
+      shared_hits++;
+      return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   function automatic bit in_table(input longint unsigned addr);
@@ -297,12 +327,14 @@ module mel_axi_mon (
         if (arid < NumRings) violation($sformatf("read at %h on record id %0d", araddr, arid));
         for (int id = 0; id < 16; id++)
         for (int i = 0; i < awaiting_resp[id].size(); i++)
-        if (overlaps(araddr, arlen, awaiting_resp[id][i].addr, awaiting_resp[id][i].len))
+        if (overlaps(araddr, arlen, awaiting_resp[id][i].addr, awaiting_resp[id][i].len) &&
+            !shared_ok(araddr, arlen, awaiting_resp[id][i].addr, awaiting_resp[id][i].len))
           violation(
               $sformatf(
               "read at %h while a write at %h is outstanding", araddr, awaiting_resp[id][i].addr));
         foreach (awaiting_data[i])
-        if (overlaps(araddr, arlen, awaiting_data[i].addr, awaiting_data[i].len))
+        if (overlaps(araddr, arlen, awaiting_data[i].addr, awaiting_data[i].len) &&
+            !shared_ok(araddr, arlen, awaiting_data[i].addr, awaiting_data[i].len))
           violation($sformatf(
                     "read at %h while a write at %h is outstanding", araddr, awaiting_data[i].addr
                     ));
@@ -325,7 +357,8 @@ module mel_axi_mon (
         end
         for (int id = 0; id < 16; id++)
         for (int i = 0; i < reads_open[id].size(); i++)
-        if (overlaps(awaddr, awlen, reads_open[id][i].addr, reads_open[id][i].len))
+        if (overlaps(awaddr, awlen, reads_open[id][i].addr, reads_open[id][i].len) &&
+            !shared_ok(awaddr, awlen, reads_open[id][i].addr, reads_open[id][i].len))
           violation($sformatf(
                     "write at %h while a read at %h is outstanding", awaddr, reads_open[id][i].addr
                     ));

@@ -22,6 +22,7 @@ module mel_tests_mig;
   localparam longint unsigned HeadBytes = 65536;
   localparam longint unsigned NormOffset = 32 * 65536;
   localparam longint unsigned AreaBytes = NormOffset + 32 * 512;
+  localparam bit [15:0] RegStatus = 16'h00C;
   localparam bit [15:0] RegCmd = 16'h300;
   localparam bit [15:0] RegCmdPost = 16'h31C;
 
@@ -111,6 +112,71 @@ module mel_tests_mig;
     table_aw_cycle = 0;
     table_b_cycle = 0;
   endfunction
+
+  // reads and writes that touch the areas of one context, against the spans it may use
+  typedef struct {
+    longint unsigned lo;
+    longint unsigned hi;
+  } span_t;
+
+  span_t guard_areas[$];
+  span_t guard_reads[$];
+  span_t guard_writes[$];
+  bit guard_on = 1'b0;
+  int unsigned guard_read_lines = 0;
+  int unsigned guard_write_lines = 0;
+  int unsigned guard_faults = 0;
+  longint unsigned guard_aw[16][$];
+  int unsigned guard_aw_beats[16][$];
+  bit guard_written[longint unsigned];
+
+  function automatic bit in_spans(input longint unsigned addr, input span_t spans[$]);
+    foreach (spans[i]) if (addr >= spans[i].lo && addr < spans[i].hi) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic void guard_burst(input bit write, input longint unsigned addr,
+                                      input int unsigned beats);
+    for (int unsigned beat = 0; beat < beats; beat++) begin
+      longint unsigned line = addr + 64 * beat;
+      if (!in_spans(line, guard_areas)) continue;
+      if (write) guard_write_lines++;
+      else guard_read_lines++;
+      if (!in_spans(line, write ? guard_writes : guard_reads)) begin
+        guard_faults++;
+        if (guard_faults <= 10)
+          host.fail($sformatf("%s of line %h is outside the spans the MIGRATE may %s",
+                              write ? "write" : "read", line, write ? "write" : "read"));
+      end
+    end
+  endfunction
+
+  // write responses are paired with their addresses from reset on, so that a response to a
+  // write issued before the MIGRATE is never taken for a copy write
+  always @(posedge tb_top.clk) begin
+    if (!tb_top.rst_n) begin
+      for (int id = 0; id < 16; id++) begin
+        guard_aw[id].delete();
+        guard_aw_beats[id].delete();
+      end
+    end else begin
+      if (guard_on && tb_top.m_axi_arvalid && tb_top.m_axi_arready)
+        guard_burst(1'b0, tb_top.m_axi_araddr, tb_top.m_axi_arlen + 1);
+      if (tb_top.m_axi_awvalid && tb_top.m_axi_awready) begin
+        if (guard_on) guard_burst(1'b1, tb_top.m_axi_awaddr, tb_top.m_axi_awlen + 1);
+        guard_aw[tb_top.m_axi_awid].push_back(tb_top.m_axi_awaddr);
+        guard_aw_beats[tb_top.m_axi_awid].push_back(tb_top.m_axi_awlen + 1);
+      end
+      if (tb_top.m_axi_bvalid && tb_top.m_axi_bready && guard_aw[tb_top.m_axi_bid].size() != 0)
+      begin
+        automatic longint unsigned addr = guard_aw[tb_top.m_axi_bid].pop_front();
+        automatic int unsigned beats = guard_aw_beats[tb_top.m_axi_bid].pop_front();
+        if (tb_top.m_axi_bresp == 2'b00)
+          for (int unsigned beat = 0; beat < beats; beat++)
+          if (in_spans(addr + 64 * beat, guard_writes)) guard_written[addr+64*beat] = 1'b1;
+      end
+    end
+  end
 
   // selected areas in device memory against the model's last committed state
   function automatic void compare_area(input string what, input longint unsigned seen_addr,
@@ -528,6 +594,135 @@ module mel_tests_mig;
     tests.close();
   endtask
 
+  // state and z spans of the heads a MIGRATE copies, from the area each head selects
+  function automatic void copy_spans(input bit [511:0] entry, input longint unsigned new_area,
+                                     output span_t sources[$], output span_t targets[$]);
+    int unsigned dim = entry[208] ? 128 : 64;
+    sources.delete();
+    targets.delete();
+    for (int h = 0; h < entry[205:200] && h < 32; h++) begin
+      longint unsigned source = entry[128+h] ? entry[127:64] : entry[63:0];
+      if (entry[160+h]) continue;
+      sources.push_back('{source + h * HeadBytes, source + h * HeadBytes + dim * dim * 4});
+      sources.push_back('{source + NormOffset + h * 512, source + NormOffset + h * 512 + dim * 4});
+      targets.push_back('{new_area + h * HeadBytes, new_area + h * HeadBytes + dim * dim * 4});
+      targets.push_back('{new_area + NormOffset + h * 512,
+                          new_area + NormOffset + h * 512 + dim * 4});
+    end
+  endfunction
+
+  function automatic bit spans_meet(input span_t one, input span_t others[$]);
+    foreach (others[i]) if (one.lo < others[i].hi && others[i].lo < one.hi) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // MIGRATE onto a new area A that overlaps its source area at a shifted offset, while two
+  // other contexts run jobs
+  task automatic test_overlap();
+    bit [511:0] entry;
+    bit [511:0] expected;
+    bit [31:0] status;
+    span_t sources[$];
+    span_t targets[$];
+    longint unsigned old_a;
+    longint unsigned old_b;
+    longint unsigned new_area;
+    longint unsigned shift = 4096 * $urandom_range(1, 3);
+    longint unsigned started;
+    int unsigned migrate_tag;
+    int unsigned lines_expected = 0;
+    int unsigned lines_missing = 0;
+    tests.bring_up(2);
+    tb_top.mem.set_latency(60, 40);
+    host.profile_commit(0, param(), Eps);
+    host.ctx_create(0, 4, tests.is128(), 0, unused_heads(4));
+    host.ctx_create(1, 2, tests.is128(), 1, unused_heads(2));
+    host.ctx_create(2, 3, tests.is128(), 1, unused_heads(3));
+
+    // heads 0 and 1 move to area B, so the copy reads both areas
+    tests.run_job(0, 0, 0, 2, 2);
+    host.wait_done();
+    entry = host.entry_line(0);
+    old_a = entry[63:0];
+    old_b = entry[127:64];
+    new_area = old_a + shift;
+    copy_spans(entry, new_area, sources, targets);
+
+    // the monitor lets reads and writes meet only on the bytes both read and written
+    foreach (sources[i])
+      foreach (targets[j])
+        if (sources[i].lo < targets[j].hi && targets[j].lo < sources[i].hi)
+          tb_top.mon.allow_shared(sources[i].lo > targets[j].lo ? sources[i].lo : targets[j].lo,
+                                  sources[i].hi < targets[j].hi ? sources[i].hi : targets[j].hi);
+    if (tb_top.mon.shared_lo.size() == 0) host.fail("the new area does not overlap the source");
+    guard_areas = '{'{old_a, old_a + AreaBytes}, '{old_b, old_b + AreaBytes},
+                    '{new_area, new_area + AreaBytes}};
+    guard_reads = sources;
+    guard_writes = targets;
+    guard_written.delete();
+    foreach (targets[i]) lines_expected += (targets[i].hi - targets[i].lo) / 64;
+    $display("mig_overlap: area A %h to %h (shift %0d bytes), %0d byte ranges both read and written",
+             old_a, new_area, shift, tb_top.mon.shared_lo.size());
+
+    for (int j = 0; j < 2; j++) begin
+      tests.run_job(1, 0, 0, 2, 1 + j, 1);
+      tests.run_job(2, 0, 0, 3, 2, 1);
+    end
+    host.contexts[0].area_a = new_area;
+    host.contexts[0].area_b = host.alloc(AreaBytes, 4096);
+    guard_areas.push_back('{host.contexts[0].area_b, host.contexts[0].area_b + AreaBytes});
+    watch(0, new_area);
+    guard_on = 1'b1;
+    started = tb_top.cycle;
+    host.post_cmd(CmdMigrate, 0, 0);
+    migrate_tag = host.last_tag();
+    for (int j = 0; j < 3; j++) begin
+      tests.run_job(1, 0, 0, 2, 2, 1);
+      tests.run_job(2, 0, 1, 2, 1, 1);
+    end
+    host.wait_tag(migrate_tag, 500_000);
+    guard_on = 1'b0;
+    host.wait_done(2_000_000);
+    tb_top.mon.clear_shared();
+
+    foreach (guard_written[line]) lines_missing++;
+    lines_missing = lines_expected - lines_missing;
+    $display(
+        "mig_overlap: MIGRATE completed with %h after %0d cycles, %0d lines read and %0d written in its areas, %0d table writes, %0d shared accesses",
+        code_of(migrate_tag), tb_top.cycle - started, guard_read_lines, guard_write_lines,
+        table_writes, tb_top.mon.shared_hits);
+    if (code_of(migrate_tag) != CodeOk) host.fail("the MIGRATE did not complete with OK");
+    if (lines_missing != 0)
+      host.fail($sformatf("%0d lines of the new area were not written OKAY", lines_missing));
+    if (table_writes != 1)
+      host.fail($sformatf("the MIGRATE wrote its table entry %0d times", table_writes));
+    host.reg_read(RegStatus, status);
+    if (status[1]) host.fail("the response watchdog fired");
+
+    // the entry follows the model, and so does every head copied from bytes nothing wrote
+    entry = host.entry_line(0);
+    for (int w = 0; w < 16; w++)
+      expected[32*w+:32] = mel_model_mem_read32(host.table_base + 4 * w);
+    if (entry != expected)
+      host.fail($sformatf("after the MIGRATE: ctx 0 table entry\n  seen     %h\n  expected %h",
+                          entry, expected));
+    if (area_a_of(0) != new_area)
+      host.fail($sformatf("ctx 0 names area A %h after the MIGRATE to %h", area_a_of(0), new_area));
+    for (int i = 0; i < sources.size(); i++)
+      if (!spans_meet(sources[i], targets))
+        compare_area($sformatf("copy of span %0d", i), targets[i].lo, targets[i].lo,
+                     targets[i].hi - targets[i].lo);
+
+    // a RESET starts the context over on its new areas
+    host.post_cmd(CmdReset, 0, 0, 4, tests.is128());
+    host.wait_done();
+    tests.run_job(0, 0, 0, 4, 2);
+    tests.run_job(1, 0, 0, 2, 1, 1);
+    host.wait_done();
+    check_ctx(0, "after the RESET and a job");
+    tests.close();
+  endtask
+
   initial if (selected("mig_read_error")) test_read_error();
   initial if (selected("mig_write_error")) test_write_error();
   initial if (selected("mig_reset_fill")) test_reset_fill();
@@ -536,5 +731,6 @@ module mel_tests_mig;
   initial if (selected("mig_two")) test_two();
   initial if (selected("mig_behind_invalidate_all")) test_behind_invalidate_all();
   initial if (selected("mig_starve")) test_starve();
+  initial if (selected("mig_overlap")) test_overlap();
 
 endmodule
