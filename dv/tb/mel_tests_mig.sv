@@ -142,7 +142,7 @@ module mel_tests_mig;
       if (!in_spans(line, guard_areas)) continue;
       if (write) guard_write_lines++;
       else guard_read_lines++;
-      if (!in_spans(line, write ? guard_writes : guard_reads)) begin
+      if (write ? !in_spans(line, guard_writes) : !in_spans(line, guard_reads)) begin
         guard_faults++;
         if (guard_faults <= 10)
           host.fail($sformatf("%s of line %h is outside the spans the MIGRATE may %s",
