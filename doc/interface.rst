@@ -892,9 +892,8 @@ Completion codes:
      - job fails, no select changes, context FAULTED
    * - table entry write error
      - TABLE_WRITE (0x16)
-     - the job or command fails, the cached entry keeps every field it had
-       before the write, and the context counts as FAULTED, whatever the
-       entry in memory holds
+     - the job or command fails, the cached entry is unchanged and the
+       context counts as FAULTED, whatever the entry in memory holds
    * - record write error
      - none
      - the completion ring is FAULTED and its submission ring stops
@@ -924,9 +923,7 @@ commit count stay as they were before the write, and only the fault bit is
 set. The next whole-entry write of the context (a RESUME, for example)
 writes the cached entry with that write's own change, so the fault code in
 memory is still the code the entry had before the failed write. TABLE_WRITE
-appears only in the record of the job or command whose write failed. The
-cached entry therefore never holds a value whose write did not return
-OKAY.
+appears only in the record of the job or command whose write failed.
 
 Other contexts keep running through every case but the watchdog fault. A
 failed job writes its context's table entry with state FAULTED and the
