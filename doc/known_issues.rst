@@ -3,7 +3,8 @@ Known issues
 
 Every item below is open. A release needs all features, every target met,
 ``make pnr`` passing and no known data corruption or hang, so the block is
-not yet a release. No test is listed as a known failure.
+not yet a release. One test is listed as a known failure, in the first
+row below.
 
 .. list-table::
    :header-rows: 1
@@ -11,6 +12,14 @@ not yet a release. No test is listed as a known failure.
 
    * - Item
      - Reason
+   * - RESUME writes TABLE_WRITE as the fault code
+     - top_table_write_resume fails. After a commit whose table write gets
+       SLVERR, the engine keeps the old selects, host tag, commit count and
+       state, but the RESUME that follows without an INVALIDATE writes the
+       entry with fault code TABLE_WRITE (0x16). Section Errors of the
+       interface specification requires the code the entry held before the
+       failed write. The records, the fault bit and the states follow the
+       specification.
    * - 333 MHz missed in the whole design
      - The synthesis step of ``make gates`` times mel_top (2,991,038 cells,
        739,052 um2) at -503.3 ps of worst setup slack and -1,403,815 ps of
@@ -119,19 +128,11 @@ not yet a release. No test is listed as a known failure.
    * - INVALIDATE takes a pin
      - INVALIDATE of one context pins its line while it runs, as the
        consistency protocol page states. The ALL form takes no pin.
-   * - Reference model keeps a failed entry
-     - After a failed table write the model's copy of the entry is FAULTED
-       with the TABLE_WRITE code, while the engine keeps the old entry and
-       sets the context's fault bit. The two agree on every record, and
-       top_fault_write_error follows the engine's rule after INVALIDATE. A
-       RESUME without INVALIDATE would leave the model and the engine with
-       different fault codes in the entry.
-   * - Overlapping areas are not refused
-     - Nothing in the specification keeps the new area of a MIGRATE clear
-       of the areas it copies from, or the A and B areas of a context clear
-       of each other. With an overlap at a shifted offset the engine can
-       have a read and a write of one address outstanding at once. The
-       AXI monitor of the testbench flags that case, and no test builds it.
+   * - Overlapping A and B areas of one context not tested
+     - The specification states what is read and written when software
+       overlaps the areas of a context. mig_overlap and mig_overlap_d128
+       cover a MIGRATE onto its source area at a shifted offset, but no
+       test overlaps the A and B areas of one context.
    * - Two single-port macro shapes never chosen
      - The least-area rule of mel_ram_1p never picks fakeram7_64x256 or
        fakeram7_256x256 for any shape, so their two instance branches are
