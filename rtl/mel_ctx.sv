@@ -100,17 +100,13 @@ module mel_ctx
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // A failed table write leaves the stored fields as they were and is shown through the
-  // line flags, so the store needs no read-modify-write.
-  function automatic mel_ctx_fields_t shown(input mel_ctx_fields_t fields, input logic fault,
-                                            input logic table_err);
+  // A failed table write leaves the stored fields as they were, so the line's fault bit alone
+  // shows the context as faulted and the entry keeps its old fault code.
+  function automatic mel_ctx_fields_t shown(input mel_ctx_fields_t fields, input logic fault);
     mel_ctx_fields_t result;
     result = fields;
     if (fault) begin
       result.state = MEL_CTX_FAULTED;
-    end
-    if (table_err) begin
-      result.fault_code = MEL_ERR_TABLE_WRITE;
     end
     return result;
   endfunction
@@ -185,7 +181,6 @@ module mel_ctx
   logic fault_read_fault;
   line_vec_t line_valid;
   line_vec_t line_fault;
-  line_vec_t line_table_err;
   logic lines_idle;
 
   assign ctxu_fire = ctxu_valid && ctxu_ready;
@@ -240,7 +235,6 @@ module mel_ctx
       .fault_read_fault   (fault_read_fault),
       .line_valid         (line_valid),
       .line_fault         (line_fault),
-      .line_table_err     (line_table_err),
       .idle               (lines_idle)
   );
 
@@ -293,9 +287,7 @@ module mel_ctx
 
   assign update_job = job_index_t'(update_request.job);
   assign update_line = update_request.cslot;
-  assign update_old_fields = shown(
-      store_read_fields[1], line_fault[update_line], line_table_err[update_line]
-  );
+  assign update_old_fields = shown(store_read_fields[1], line_fault[update_line]);
 
   always_comb begin
     update_new_fields = update_old_fields;
@@ -563,7 +555,7 @@ module mel_ctx
 
   assign read_commit_hit = |read_commit_match;
   assign read_stored = read_commit_hit ? write_fields[read_commit_job] : store_read_fields[0];
-  assign read_fields = shown(read_stored, line_fault[read_line_q], line_table_err[read_line_q]);
+  assign read_fields = shown(read_stored, line_fault[read_line_q]);
   assign read_valid = line_valid[read_line_q];
 
   assign idle = lines_idle && (write_valid == '0);

@@ -57,7 +57,6 @@ module mel_ctx_lines
     // line flags
     output logic        [MEL_CACHE_ENTRIES-1:0] line_valid,
     output logic        [MEL_CACHE_ENTRIES-1:0] line_fault,
-    output logic        [MEL_CACHE_ENTRIES-1:0] line_table_err,
     output logic                                idle
 );
 
@@ -512,11 +511,10 @@ module mel_ctx_lines
     end
   end
 
-  // line copies of the fault bit and of a failed table write
+  // line copies of the fault bit
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      line_fault     <= '0;
-      line_table_err <= '0;
+      line_fault <= '0;
     end else begin
       for (int line = 0; line < Entries; line++) begin
         automatic cslot_t index = cslot_t'(line);
@@ -524,17 +522,10 @@ module mel_ctx_lines
         if (alloc_q && (alloc_line_q == index)) begin
           line_fault[line] <= fault_read_fault;
         end
-        if (alloc && (victim_line == index)) begin
-          line_table_err[line] <= 1'b0;
-        end
-        if (beat_valid && (beat_line == index)) begin
-          line_table_err[line] <= 1'b0;
-        end
         if (done_valid && done_err && (done_line == index)) begin
           line_fault[line] <= 1'b1;
         end
         if (result_valid && (result_line == index)) begin
-          line_table_err[line] <= result_err;
           if (result_err) begin
             line_fault[line] <= 1'b1;
           end else if (result_clears) begin
@@ -667,11 +658,6 @@ module mel_ctx_lines
   a_line_consistent :
   assert property (@(posedge clk) disable iff (!rst_n) !line_conflict)
   else $error("mel_ctx_lines: line holds a write during a fill or a stale fill flag");
-
-  a_table_err_faulted :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (line_table_err & line_valid & ~line_fault) == '0)
-  else $error("mel_ctx_lines: failed table write shown on a line without its fault bit");
 
   // back-to-back lookups
   logic last_alloc;

@@ -847,8 +847,8 @@ module tb_ctx;
     job_b_seen[write.job] = 1'b1;
     job_b_err[write.job]  = write.err;
     if (write.err) begin
+      // the entry keeps its fields and old fault code, and only shows FAULTED
       view[write.ctx].state = MEL_CTX_FAULTED;
-      view[write.ctx].fault_code = MEL_ERR_TABLE_WRITE;
       fault_set_now.push_back(write.ctx);
     end else begin
       mem[write.ctx]  = write.data;
