@@ -239,8 +239,8 @@ request and the fill request leave mel_ctx from registers. On an OKAY write
 response the entry is copied into the RAM in the first cycle that lands no
 fill beat, and the update is answered then. Until the copy, the read port
 takes the entry from the job's register. A failed write leaves the RAM as
-it was and sets two line flags, which show the line as FAULTED with the
-TABLE_WRITE code.
+it was and sets the line's fault bit, which shows the line as FAULTED. The
+entry keeps its old fault code, and the record carries TABLE_WRITE.
 
 The fault bit of a context is read when a lookup takes a line for it, one
 cycle later through a registered port. The copy in the line then follows
