@@ -912,10 +912,12 @@ The engine keeps one fault bit per context. It is set when a context
 table read fails, when a job fails, and when a table entry write fails (a
 failed copy of a MIGRATE leaves it as it was, because the old areas still
 hold the state), and
-it is cleared only when the table write of a RESET, DELETE or RESUME
-returns OKAY. While it is set the context counts as FAULTED even if its
-entry in memory, read again after an eviction or an INVALIDATE, says
-otherwise, so a failed job is never skipped silently.
+it is cleared when the table write of a RESET, DELETE or RESUME returns
+OKAY. While it is set the context counts as FAULTED even if its entry in
+memory, read again after an eviction or an INVALIDATE, says otherwise, so
+a failed job is never skipped silently. An engine reset clears every fault
+bit, and the state of each context is then the one its entry in memory
+holds.
 
 A table entry write that returns an error changes nothing in the cached
 entry. Its areas, selects, FRESH bits, state, fault code, host tag and

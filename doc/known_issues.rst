@@ -3,8 +3,7 @@ Known issues
 
 Every item below is open. A release needs all features, every target met,
 ``make pnr`` passing and no known data corruption or hang, so the block is
-not yet a release. One test is listed as a known failure, in the first
-row below.
+not yet a release. No test is listed as a known failure.
 
 .. list-table::
    :header-rows: 1
@@ -12,14 +11,6 @@ row below.
 
    * - Item
      - Reason
-   * - RESUME writes TABLE_WRITE as the fault code
-     - top_table_write_resume fails. After a commit whose table write gets
-       SLVERR, the engine keeps the old selects, host tag, commit count and
-       state, but the RESUME that follows without an INVALIDATE writes the
-       entry with fault code TABLE_WRITE (0x16). Section Errors of the
-       interface specification requires the code the entry held before the
-       failed write. The records, the fault bit and the states follow the
-       specification.
    * - 333 MHz missed in the whole design
      - The synthesis step of ``make gates`` times mel_top (2,991,038 cells,
        739,052 um2) at -503.3 ps of worst setup slack and -1,403,815 ps of
