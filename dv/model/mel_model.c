@@ -249,6 +249,11 @@ void mel_model_reset(void)
   mel_model_clear_errors();
 }
 
+void mel_model_engine_reset(void)
+{
+  memset(fault_bit, 0, sizeof fault_bit);
+}
+
 void mel_model_set_ctx_table_base(uint64_t base)
 {
   ctx_table_base = base;

@@ -9,6 +9,8 @@ extern "C" {
 
 /* shadow memory */
 void mel_model_reset(void);
+/* an engine reset clears the fault bits and keeps memory */
+void mel_model_engine_reset(void);
 void mel_model_mem_write8(uint64_t addr, uint8_t data);
 uint8_t mel_model_mem_read8(uint64_t addr);
 void mel_model_mem_write32(uint64_t addr, uint32_t data);

@@ -2,6 +2,7 @@ package mel_model_dpi;
 
   // shadow memory
   import "DPI-C" function void mel_model_reset();
+  import "DPI-C" function void mel_model_engine_reset();
   import "DPI-C" function void mel_model_mem_write8(
     input longint unsigned addr,
     input byte unsigned data

@@ -260,6 +260,7 @@ module tb_top;
     @(negedge clk);
     rst_n = 1'b0;
     mem_rst_n = 1'b0;
+    mel_model_dpi::mel_model_engine_reset();
     repeat (cycles) @(negedge clk);
     rst_n = 1'b1;
     mem_rst_n = 1'b1;
