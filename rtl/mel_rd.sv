@@ -200,6 +200,7 @@ module mel_rd
   logic [3:0] capped_inflight;
   logic [2:0] copy_passed;
   logic copy_due;
+  logic capped_full;
   logic ctrl_rr;
   logic [MEL_AXI_ID_W-1:0] next_id;
   axi_a_t ar_entry;
@@ -227,20 +228,24 @@ module mel_rd
   end
 
   // burst issue priority: token, then descriptor and context, then fill, then copy
-  // after seven bursts have passed a waiting copy, the copy alone may issue, even if that
-  // holds the others until a capped burst returns, so that it gets one burst in eight
-  assign issue_room = live && !stop && ar_push_ready && burst_available;
-  assign copy_due   = active[MEL_RDC_COPY] && copy_passed == CopyTurn;
+  // a copy that seven bursts have passed is due and goes first, and while the cap holds it
+  // back only fills wait with it, so that it takes the first capped slot to free
+  assign issue_room  = live && !stop && ar_push_ready && burst_available;
+  assign copy_due    = active[MEL_RDC_COPY] && copy_passed == CopyTurn;
+  assign capped_full = capped_inflight >= FillCap;
 
   always_comb begin
     issue_want = active & {Clients{issue_room}};
-    if (capped_inflight >= FillCap) begin
+    if (capped_full) begin
       issue_want[MEL_RDC_FILL] = 1'b0;
       issue_want[MEL_RDC_COPY] = 1'b0;
     end
-    issue_grant = '0;
     if (copy_due) begin
-      issue_grant[MEL_RDC_COPY] = issue_want[MEL_RDC_COPY];
+      issue_want[MEL_RDC_FILL] = 1'b0;
+    end
+    issue_grant = '0;
+    if (copy_due && issue_want[MEL_RDC_COPY]) begin
+      issue_grant[MEL_RDC_COPY] = 1'b1;
     end else if (issue_want[MEL_RDC_TOKEN]) begin
       issue_grant[MEL_RDC_TOKEN] = 1'b1;
     end else if (issue_want[MEL_RDC_DESC] && issue_want[MEL_RDC_CTXE]) begin
@@ -341,7 +346,7 @@ module mel_rd
       end
       if (issue_grant[MEL_RDC_COPY]) begin
         copy_passed <= '0;
-      end else if (issue_fire && active[MEL_RDC_COPY]) begin
+      end else if (issue_fire && active[MEL_RDC_COPY] && !copy_due) begin
         copy_passed <= copy_passed + 1'b1;
       end
       if (issue_fire) begin
@@ -705,7 +710,8 @@ module mel_rd
   else $error("mel_rd: issue while stopped");
 
   a_copy_turn :
-  assert property (@(posedge clk) disable iff (!rst_n) copy_due |-> !issue_fire || issue_grant[MEL_RDC_COPY])
+  assert property (@(posedge clk) disable iff (!rst_n) copy_due && issue_fire |-> issue_grant[MEL_RDC_COPY]
+      || (capped_full && !issue_grant[MEL_RDC_FILL]))
   else $error("mel_rd: burst issued past a copy that was due");
 
   a_copy_request :

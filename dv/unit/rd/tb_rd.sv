@@ -10,6 +10,8 @@ module tb_rd;
   localparam int unsigned CopyTurn = 8;
   localparam int unsigned CopyHalves = 2;
   localparam int unsigned StallLimit = 20000;
+  localparam int unsigned ReturnSeen = 2;
+  localparam int unsigned CapWait = 64;
   localparam int unsigned Pages = mel_pkg::MEL_CFG_DEFAULT.num_pages;
 
   typedef struct {
@@ -160,6 +162,7 @@ module tb_rd;
 
   // client drivers
   int drive_serial[Clients];
+  int directed_beats[Clients][$];
 
   // memory model state
   mem_burst_t id_queue[16][$];
@@ -173,6 +176,16 @@ module tb_rd;
   bit kick = 1'b0;
   bit kick_held = 1'b0;
   int quiesce_ar_count = 0;
+  bit hold_capped = 1'b0;
+  int capped_release = 0;
+
+  // capped bursts as the engine counts them, which sees a return two cycles after rlast
+  int capped_view = 0;
+  int capped_return_cycle[$];
+  int capped_full_cycle = -1000;
+  int ar_cycle[$];
+  int client_ar[Clients];
+  int first_capped_ar = -1;
 
   // statistics
   int stat_requests = 0;
@@ -187,6 +200,7 @@ module tb_rd;
   int stat_copy_window_ar = 0;
   int stat_copy_run = 0;
   int stat_copy_worst_run = 0;
+  int stat_copy_capped_pass = 0;
   int stat_copy_done = 0;
   int stat_copy_bad = 0;
 
@@ -207,15 +221,19 @@ module tb_rd;
     end
     for (int i = 0; i < 16; i++) id_queue[i].delete();
     for (int p = 0; p < Pages; p++) page_model[p] = 0;
-    axi_bursts = 0;
+    axi_bursts  = 0;
     fill_bursts = 0;
+    capped_view = 0;
+    capped_return_cycle.delete();
+    ar_cycle.delete();
     r_fire_q = 1'b0;
     r_fire_q2 = 1'b0;
     stat_copy_run = 0;
   endfunction
 
   // build a request and reserve its destination slots
-  function automatic bit make_request(int c, output mel_rd_req_t made, output int serial);
+  function automatic bit make_request(int c, output mel_rd_req_t made, output int serial,
+                                      input int forced_beats = 0);
     request_rec_t rec;
     int beats;
     int offset;
@@ -252,6 +270,7 @@ module tb_rd;
     endcase
     if (mode == "throughput") beats = 1;
     if (mode == "serial") beats = 1 + rand_below(4);
+    if (forced_beats != 0) beats = forced_beats;
     // a copy read is one burst into its half of the copy buffer
     offset = (dst == MEL_RD_COPY) ? rand_below(64 - beats + 1) : rand_below(1024 - beats + 1);
     for (int b = 0; b < beats; b++) begin
@@ -260,6 +279,7 @@ module tb_rd;
     page = 64'(rand_below(1 << 20));
     line = chance(50) ? 64 - rand_below(8) - 1 : rand_below(64);
     if (dst == MEL_RD_COPY) line = rand_below(64 - beats + 1);
+    if (forced_beats != 0) line = 0;
     rec.serial = next_serial++;
     rec.client = c;
     rec.addr = (64'(c) << 40) | (page << 12) | (64'(line) << 6);
@@ -340,6 +360,16 @@ module tb_rd;
       r_gap_pct = 0;
       max_latency = 60;
       client_rate_pct = '{20, 20, 100, 100, 100};
+    end else if (mode == "copy_cap") begin
+      // directed requests first, then random traffic
+      run_cycles = 12000;
+      inject_errors = 1'b0;
+      do_resets = 1'b0;
+      do_quiesce = 1'b0;
+      ar_stall_pct = 0;
+      r_gap_pct = 0;
+      max_latency = 8;
+      client_rate_pct = '{0, 0, 0, 0, 0};
     end
     serial = mode == "serial";
     ctrl   = '0;
@@ -406,10 +436,13 @@ module tb_rd;
           bit want;
           want = generating && client_outstanding[c] < ((c == MEL_RDC_COPY) ? CopyHalves : 12) &&
               chance(client_rate_pct[c]) && !(serial && open_total != 0);
+          if (directed_beats[c].size() != 0) want = 1'b1;
           if (want) begin
             mel_rd_req_t made;
             int made_serial;
-            if (make_request(c, made, made_serial)) begin
+            int forced_beats;
+            forced_beats = (directed_beats[c].size() != 0) ? directed_beats[c].pop_front() : 0;
+            if (make_request(c, made, made_serial, forced_beats)) begin
               req[c] <= made;
               req_valid[c] <= 1'b1;
               drive_serial[c] = made_serial;
@@ -430,6 +463,10 @@ module tb_rd;
     if (!rst_n) begin
       ar_ready <= 1'b0;
     end else begin
+      while (capped_return_cycle.size() != 0 && capped_return_cycle[0] + ReturnSeen <= cycle) begin
+        void'(capped_return_cycle.pop_front());
+        capped_view--;
+      end
       if (s_ar_valid && ar_ready) begin
         int c;
         int len;
@@ -441,6 +478,8 @@ module tb_rd;
         c = int'(s_ar.addr[42:40]);
         len = int'(s_ar.len) + 1;
         to_boundary = 64 - int'(s_ar.addr[11:6]);
+        if (c < Clients) client_ar[c]++;
+        if (first_capped_ar < 0 && c inside {MEL_RDC_FILL, MEL_RDC_COPY}) first_capped_ar = c;
         if (s_ar.addr[5:0] != 0) fail("ar unaligned");
         if (len > to_boundary) fail($sformatf("ar %h len %0d crosses 4 KiB", s_ar.addr, len));
         if (s_ar.id < 4) fail($sformatf("ar on record id %0d", s_ar.id));
@@ -449,6 +488,11 @@ module tb_rd;
           if (c == MEL_RDC_COPY) begin
             stat_copy_ar++;
             stat_copy_run = 0;
+          end else if (c inside {MEL_RDC_TOKEN, MEL_RDC_DESC, MEL_RDC_CTXE}
+                       && ar_cycle.size() == ArQueue && capped_full_cycle + ReturnSeen >= ar_cycle[0]) begin
+            // a burst outside the cap may pass a copy that the full cap holds back; the cap
+            // counts as full from two ar before this one, which may have been queued ahead of it
+            stat_copy_capped_pass++;
           end else begin
             stat_copy_run++;
             if (stat_copy_run > stat_copy_worst_run) stat_copy_worst_run = stat_copy_run;
@@ -493,11 +537,17 @@ module tb_rd;
         burst.client = c;
         id_queue[s_ar.id].push_back(burst);
         axi_bursts++;
-        if (c == MEL_RDC_FILL || c == MEL_RDC_COPY) fill_bursts++;
+        if (c == MEL_RDC_FILL || c == MEL_RDC_COPY) begin
+          fill_bursts++;
+          capped_view++;
+        end
+        ar_cycle.push_back(cycle);
+        if (ar_cycle.size() > ArQueue) void'(ar_cycle.pop_front());
         if (axi_bursts > MaxBursts) fail($sformatf("%0d read bursts outstanding", axi_bursts));
         if (fill_bursts > FillCap)
           fail($sformatf("%0d fill and copy bursts outstanding", fill_bursts));
       end
+      if (capped_view >= FillCap - 1) capped_full_cycle = cycle;
       if (!(ctrl.quiesce || fatal)) quiesce_ar_count = 0;
       if (quiesce_ar_count > ArQueue) fail("ar issued while stopped");
       ar_ready <= !chance(ar_stall_pct);
@@ -517,13 +567,17 @@ module tb_rd;
       if (s_beat_valid && s_beat.data !== r_data_q2) fail("beat data differs from r");
       r_fire_q2 = r_fire_q;
       r_data_q2 = r_data_q;
-      r_fire_q = fired;
-      r_data_q = r.data;
+      r_fire_q  = fired;
+      r_data_q  = r.data;
       if (fired) begin
         last_activity = cycle;
         id_queue[r_id_driven][0].beat++;
         if (r.last) begin
-          if (id_queue[r_id_driven][0].client inside {MEL_RDC_FILL, MEL_RDC_COPY}) fill_bursts--;
+          if (id_queue[r_id_driven][0].client inside {MEL_RDC_FILL, MEL_RDC_COPY}) begin
+            fill_bursts--;
+            capped_return_cycle.push_back(cycle);
+            if (capped_release > 0) capped_release--;
+          end
           void'(id_queue[r_id_driven].pop_front());
           axi_bursts--;
         end
@@ -532,7 +586,9 @@ module tb_rd;
         int ready_ids[$];
         ready_ids.delete();
         for (int i = 0; i < 16; i++) begin
-          if (id_queue[i].size() != 0 && id_queue[i][0].ready_cycle <= cycle)
+          if (id_queue[i].size() != 0 && id_queue[i][0].ready_cycle <= cycle
+              && !(hold_capped && capped_release == 0
+                   && id_queue[i][0].client inside {MEL_RDC_FILL, MEL_RDC_COPY}))
             ready_ids.push_back(i);
         end
         if (ready_ids.size() != 0 && !chance(r_gap_pct)) begin
@@ -650,6 +706,69 @@ module tb_rd;
     end
   end
 
+  // wait for a condition with a bound, and fail on the bound
+  task automatic wait_for(ref int value, input int target, input string what);
+    int start;
+    start = cycle;
+    while (value < target) begin
+      @(posedge clk);
+      if (cycle - start > StallLimit) begin
+        fail($sformatf("%s: %0d of %0d after %0d cycles", what, value, target, StallLimit));
+        return;
+      end
+    end
+  endtask
+
+  // the cap is full of fill bursts whose data is held, a copy is due, and token and
+  // descriptor requests arrive: they issue past the copy, and the copy takes the first slot
+  // that a returning fill frees, ahead of the fill bursts still waiting
+  task automatic copy_cap_sequence();
+    int token_before;
+    int desc_before;
+    int copy_before;
+    int fill_before;
+    int start;
+    hold_capped = 1'b1;
+    directed_beats[MEL_RDC_FILL].push_back(16 * 64);
+    wait_for(client_ar[MEL_RDC_FILL], FillCap, "fill bursts up to the cap");
+    repeat (16) @(posedge clk);
+    if (client_ar[MEL_RDC_FILL] != FillCap)
+      fail($sformatf("%0d fill bursts issued with the cap at %0d", client_ar[MEL_RDC_FILL], FillCap
+           ));
+
+    directed_beats[MEL_RDC_COPY].push_back(64);
+    wait_for(client_outstanding[MEL_RDC_COPY], 1, "copy accepted");
+    directed_beats[MEL_RDC_TOKEN].push_back((CopyTurn - 1) * 64);
+    wait_for(client_ar[MEL_RDC_TOKEN], CopyTurn - 1, "token bursts before the copy turn");
+
+    token_before = client_ar[MEL_RDC_TOKEN];
+    desc_before  = client_ar[MEL_RDC_DESC];
+    copy_before  = client_ar[MEL_RDC_COPY];
+    fill_before  = client_ar[MEL_RDC_FILL];
+    directed_beats[MEL_RDC_TOKEN].push_back(1);
+    directed_beats[MEL_RDC_DESC].push_back(1);
+    start = cycle;
+    while (!(client_ar[MEL_RDC_TOKEN] > token_before && client_ar[MEL_RDC_DESC] > desc_before)
+           && cycle - start < CapWait)
+      @(posedge clk);
+    if (client_ar[MEL_RDC_TOKEN] == token_before || client_ar[MEL_RDC_DESC] == desc_before)
+      fail($sformatf(
+           "token and descriptor bursts held for %0d cycles behind a copy due with the cap full",
+           CapWait
+           ));
+    if (client_ar[MEL_RDC_COPY] != copy_before || client_ar[MEL_RDC_FILL] != fill_before)
+      fail("capped burst issued while no capped burst returned");
+
+    first_capped_ar = -1;
+    capped_release = 1;
+    start = cycle;
+    while (first_capped_ar < 0 && cycle - start < StallLimit) @(posedge clk);
+    if (first_capped_ar != MEL_RDC_COPY)
+      fail($sformatf("client %0d took the freed cap slot before the due copy", first_capped_ar));
+    hold_capped = 1'b0;
+    client_rate_pct = '{20, 20, 10, 30, 10};
+  endtask
+
   // test sequence: traffic, stops, resets, drain
   initial begin
     int reset_at;
@@ -657,6 +776,7 @@ module tb_rd;
     reset_at   = do_resets ? run_cycles / 3 + rand_below(run_cycles / 3) : -1;
     quiesce_at = do_quiesce ? run_cycles / 5 : -1;
     wait (rst_n);
+    if (mode == "copy_cap") copy_cap_sequence();
     while (cycle < run_cycles) begin
       @(posedge clk);
       if (cycle == quiesce_at || cycle == quiesce_at + 3 * run_cycles / 5) begin
@@ -704,9 +824,9 @@ module tb_rd;
         mode, seed, stat_requests, stat_beats, stat_bad, stat_ar, stat_resets, stat_window_ar,
         stat_window_cycles, stat_token_worst);
     $display(
-        "rd %s seed %0d: copy %0d of %0d ar while a copy waited, worst run %0d, %0d copies done, %0d bad",
-        mode, seed, stat_copy_ar, stat_copy_window_ar, stat_copy_worst_run, stat_copy_done,
-        stat_copy_bad);
+        "rd %s seed %0d: copy %0d of %0d ar while a copy waited, worst run %0d, %0d passed under the cap, %0d copies done, %0d bad",
+        mode, seed, stat_copy_ar, stat_copy_window_ar, stat_copy_worst_run, stat_copy_capped_pass,
+        stat_copy_done, stat_copy_bad);
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
