@@ -145,8 +145,8 @@ module mel_wr
   end
 
   // records and table writes first, then round-robin among the bulk writers, then copy
-  // after seven bursts have passed a waiting copy, the copy alone may issue, so that it
-  // gets one burst in eight
+  // a copy that seven bursts have passed is due and only records may pass it, because they
+  // alone do not take the next id whose full track queue can hold the copy back
   assign copy_due = active[MEL_WR_COPY] && copy_passed == CopyTurn;
 
   always_comb begin
@@ -161,6 +161,7 @@ module mel_wr
     issue_grant = '0;
     if (copy_due) begin
       issue_grant[MEL_WR_COPY] = issue_want[MEL_WR_COPY];
+      issue_grant[MEL_WR_REC]  = issue_want[MEL_WR_REC] && !issue_want[MEL_WR_COPY];
     end else if (issue_want[MEL_WR_REC]) begin
       issue_grant[MEL_WR_REC] = 1'b1;
     end else if (issue_want[MEL_WR_TABLE]) begin
@@ -258,7 +259,7 @@ module mel_wr
       end
       if (issue_grant[MEL_WR_COPY]) begin
         copy_passed <= '0;
-      end else if (issue_fire && active[MEL_WR_COPY]) begin
+      end else if (issue_fire && active[MEL_WR_COPY] && !copy_due) begin
         copy_passed <= copy_passed + 1'b1;
       end
       if (issue_fire && issue_src != MEL_WR_REC) begin
@@ -606,7 +607,8 @@ module mel_wr
   else $error("mel_wr: request accepted while stopped");
 
   a_copy_turn :
-  assert property (@(posedge clk) disable iff (!rst_n) copy_due |-> !issue_fire || issue_grant[MEL_WR_COPY])
+  assert property (@(posedge clk) disable iff (!rst_n) copy_due && issue_fire |-> issue_grant[MEL_WR_COPY]
+      || (issue_grant[MEL_WR_REC] && !issue_want[MEL_WR_COPY]))
   else $error("mel_wr: burst issued past a copy that was due");
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -9,6 +9,10 @@ module tb_wr;
   localparam int CopyTurn = 8;
   localparam int AwQueue = 4;
   localparam int CopyBeatsHeld = 128;
+  localparam int IdDepth = 4;
+  localparam int FirstWriteId = 4;
+  localparam int WriteIds = 12;
+  localparam int CopyWait = 64;
 
   typedef struct {
     int serial;
@@ -177,6 +181,8 @@ module tb_wr;
   int next_serial = 0;
   int job_model[Jobs];
   int drive_serial[Clients];
+  int directed_beats[Clients][$];
+  int directed_cq[Clients][$];
   logic [63:0] data_queue[Clients][$];
   int owed_beats = 0;
 
@@ -188,6 +194,17 @@ module tb_wr;
   bit b_fire_q = 1'b0;
   bit kick = 1'b0;
   bit kick_held = 1'b0;
+  bit hold_b = 1'b0;
+  int b_release[16];
+
+  // write ids in use, as the memory sees them
+  int id_open[16];
+  int id_full_cycle = -1000;
+  int aw_cycle[$];
+  int client_aw[Clients];
+  int client_accepted[Clients];
+  int next_write_id = FirstWriteId;
+  int first_write_aw = -1;
 
   // statistics
   int stat_requests = 0;
@@ -202,6 +219,7 @@ module tb_wr;
   int stat_copy_window_aw = 0;
   int stat_copy_run = 0;
   int stat_copy_worst_run = 0;
+  int stat_copy_record_pass = 0;
   int stat_copy_bevt = 0;
   int stat_copy_bad = 0;
 
@@ -219,15 +237,20 @@ module tb_wr;
       data_queue[c].delete();
     end
     for (int j = 0; j < Jobs; j++) job_model[j] = 0;
-    for (int i = 0; i < 16; i++) b_queue[i].delete();
+    for (int i = 0; i < 16; i++) begin
+      b_queue[i].delete();
+      id_open[i] = 0;
+    end
+    aw_cycle.delete();
     w_expect.delete();
     bevt_expect.delete();
-    b_fire_q   = 1'b0;
+    b_fire_q = 1'b0;
     owed_beats = 0;
     stat_copy_run = 0;
   endfunction
 
-  function automatic mel_wr_req_t make_request(int c, output int serial);
+  function automatic mel_wr_req_t make_request(int c, output int serial, input int forced_beats = 0,
+                                               input int forced_cq = -1);
     request_rec_t rec;
     mel_wr_req_t made;
     int beats;
@@ -245,12 +268,17 @@ module tb_wr;
     if (c == MEL_WR_SPILL && chance(50)) line = 0;
     // a copy write is one burst, from one half of the copy buffer
     if (c == MEL_WR_COPY) line = rand_below(64 - beats + 1);
+    if (forced_beats != 0) begin
+      beats = forced_beats;
+      line  = 0;
+    end
     rec.serial = next_serial++;
     rec.client = c;
     rec.addr = (64'(c) << 40) | (64'(rand_below(1 << 20)) << 12) | (64'(line) << 6);
     rec.beats = beats;
     rec.job = rand_below(Jobs);
     rec.cq = rand_below(4);
+    if (forced_cq >= 0) rec.cq = forced_cq;
     rec.accept_cycle = -1;
     rec.written = 0;
     requests[rec.serial] = rec;
@@ -323,6 +351,17 @@ module tb_wr;
       data_gap_pct = 0;
       max_latency = 40;
       client_rate_pct = '{100, 100, 100, 30, 30, 100};
+    end else if (mode == "copy_id") begin
+      // directed requests first, then random traffic
+      run_cycles = 15000;
+      inject_errors = 1'b0;
+      do_resets = 1'b0;
+      do_quiesce = 1'b0;
+      aw_stall_pct = 0;
+      w_stall_pct = 0;
+      data_gap_pct = 0;
+      max_latency = 8;
+      client_rate_pct = '{0, 0, 0, 0, 0, 0};
     end
     ctrl = '0;
     fatal = 1'b0;
@@ -360,14 +399,24 @@ module tb_wr;
           rec = requests[drive_serial[c]];
           requests[drive_serial[c]].accept_cycle = cycle;
           open_requests[drive_serial[c]] = 1'b1;
+          client_accepted[c]++;
           aw_order[c].push_back(rec.serial);
           job_model[rec.job] += burst_count(rec.addr, rec.beats);
           owed_beats += rec.beats;
           req_valid[c] <= 1'b0;
         end
         if (!(req_valid[c] && !s_req_ready[c])) begin
-          if (generating && data_queue[c].size() < ((c == MEL_WR_COPY) ? CopyBeatsHeld : 2048)
-              && chance(client_rate_pct[c])) begin
+          if (directed_beats[c].size() != 0) begin
+            int serial;
+            req[c] <= make_request(
+                c, serial, directed_beats[c].pop_front(), directed_cq[c].pop_front()
+            );
+            req_valid[c] <= 1'b1;
+            drive_serial[c] = serial;
+          end else if (generating && data_queue[c].size() < ((c == MEL_WR_COPY) ? CopyBeatsHeld : 2048)
+              && chance(
+                  client_rate_pct[c]
+              )) begin
             int serial;
             req[c] <= make_request(c, serial);
             req_valid[c] <= 1'b1;
@@ -434,11 +483,21 @@ module tb_wr;
         burst.aw_cycle = cycle;
         burst.serial = -1;
         burst.last = 1'b0;
+        if (c < Clients) client_aw[c]++;
+        if (c != MEL_WR_REC) begin
+          if (first_write_aw < 0) first_write_aw = c;
+          next_write_id = (int'(s_aw.id) == FirstWriteId + WriteIds - 1) ? FirstWriteId : int'(s_aw.id) + 1;
+        end
         if (aw_order[MEL_WR_COPY].size() != 0) begin
           stat_copy_window_aw++;
           if (c == MEL_WR_COPY) begin
             stat_copy_aw++;
             stat_copy_run = 0;
+          end else if (c == MEL_WR_REC && aw_cycle.size() == AwQueue
+                       && id_full_cycle + 2 >= aw_cycle[0]) begin
+            // a record may pass a copy that a full write id holds back; the id counts as full
+            // from the aw that may have been queued four ahead of this one
+            stat_copy_record_pass++;
           end else begin
             stat_copy_run++;
             if (stat_copy_run > stat_copy_worst_run) stat_copy_worst_run = stat_copy_run;
@@ -474,6 +533,12 @@ module tb_wr;
         end
         w_expect.push_back(burst);
         stat_bursts++;
+        id_open[s_aw.id]++;
+        aw_cycle.push_back(cycle);
+        if (aw_cycle.size() > AwQueue) void'(aw_cycle.pop_front());
+      end
+      for (int i = FirstWriteId; i < 16; i++) begin
+        if (id_open[i] >= IdDepth - 1) id_full_cycle = cycle;
       end
       aw_ready <= !chance(aw_stall_pct);
     end
@@ -532,9 +597,11 @@ module tb_wr;
         bevt_rec_t  expected;
         last_activity = cycle;
         burst = b_queue[b_id_driven].pop_front();
-        expected.src = mel_wr_src_e'(burst.client);
-        expected.job = (burst.serial >= 0) ? requests[burst.serial].job : -1;
-        expected.cq = (burst.serial >= 0) ? requests[burst.serial].cq : -1;
+        id_open[b_id_driven]--;
+        if (b_release[b_id_driven] > 0) b_release[b_id_driven]--;
+        expected.src  = mel_wr_src_e'(burst.client);
+        expected.job  = (burst.serial >= 0) ? requests[burst.serial].job : -1;
+        expected.cq   = (burst.serial >= 0) ? requests[burst.serial].cq : -1;
         expected.last = burst.last;
         expected.resp = burst_resp(burst.addr);
         bevt_expect.push_back(expected);
@@ -543,7 +610,9 @@ module tb_wr;
         int ready_ids[$];
         ready_ids.delete();
         for (int i = 0; i < 16; i++) begin
-          if (b_queue[i].size() != 0 && b_queue[i][0].ready_cycle <= cycle) ready_ids.push_back(i);
+          if (b_queue[i].size() != 0 && b_queue[i][0].ready_cycle <= cycle
+              && !(hold_b && i >= FirstWriteId && b_release[i] == 0))
+            ready_ids.push_back(i);
         end
         if (ready_ids.size() != 0 && chance(70)) begin
           int id;
@@ -624,6 +693,67 @@ module tb_wr;
     end
   end
 
+  task automatic wait_for(ref int value, input int target, input string what);
+    int start;
+    start = cycle;
+    while (value < target) begin
+      @(posedge clk);
+      if (cycle - start > StallLimit) begin
+        fail($sformatf("%s: %0d of %0d after %0d cycles", what, value, target, StallLimit));
+        return;
+      end
+    end
+  endtask
+
+  // every write id is full of spill bursts whose responses are held, a copy is due, and a
+  // record and a table write arrive: the record issues on its ring id past the copy, and the
+  // copy takes the first write id that frees, ahead of the table write
+  task automatic copy_id_sequence();
+    int spill_bursts;
+    int table_before;
+    int copy_before;
+    int start;
+    spill_bursts = WriteIds * IdDepth;
+    hold_b = 1'b1;
+    for (int n = 0; n < spill_bursts / 16; n++) begin
+      directed_beats[MEL_WR_SPILL].push_back(16 * 64);
+      directed_cq[MEL_WR_SPILL].push_back(-1);
+    end
+    wait_for(client_aw[MEL_WR_SPILL], spill_bursts, "spill bursts up to the id depth");
+
+    directed_beats[MEL_WR_COPY].push_back(64);
+    directed_cq[MEL_WR_COPY].push_back(-1);
+    wait_for(client_accepted[MEL_WR_COPY], 1, "copy accepted");
+    for (int n = 0; n < CopyTurn - 1; n++) begin
+      directed_beats[MEL_WR_REC].push_back(1);
+      directed_cq[MEL_WR_REC].push_back(n % 4);
+    end
+    wait_for(client_aw[MEL_WR_REC], CopyTurn - 1, "records before the copy turn");
+
+    table_before = client_aw[MEL_WR_TABLE];
+    copy_before  = client_aw[MEL_WR_COPY];
+    directed_beats[MEL_WR_REC].push_back(1);
+    directed_cq[MEL_WR_REC].push_back(3);
+    directed_beats[MEL_WR_TABLE].push_back(1);
+    directed_cq[MEL_WR_TABLE].push_back(-1);
+    start = cycle;
+    while (client_aw[MEL_WR_REC] < CopyTurn && cycle - start < CopyWait) @(posedge clk);
+    if (client_aw[MEL_WR_REC] < CopyTurn)
+      fail($sformatf(
+           "record held for %0d cycles behind a copy due with every write id full", CopyWait));
+    if (client_aw[MEL_WR_TABLE] != table_before || client_aw[MEL_WR_COPY] != copy_before)
+      fail("write issued on a full id");
+
+    first_write_aw = -1;
+    b_release[next_write_id] = 1;
+    start = cycle;
+    while (first_write_aw < 0 && cycle - start < StallLimit) @(posedge clk);
+    if (first_write_aw != MEL_WR_COPY)
+      fail($sformatf("client %0d took the freed write id before the due copy", first_write_aw));
+    hold_b = 1'b0;
+    client_rate_pct = '{3, 5, 10, 5, 10, 3};
+  endtask
+
   // test sequence
   initial begin
     int reset_at;
@@ -631,6 +761,7 @@ module tb_wr;
     reset_at   = do_resets ? run_cycles / 3 + rand_below(run_cycles / 3) : -1;
     quiesce_at = do_quiesce ? run_cycles / 5 : -1;
     wait (rst_n);
+    if (mode == "copy_id") copy_id_sequence();
     while (cycle < run_cycles) begin
       @(posedge clk);
       if (cycle == quiesce_at || cycle == quiesce_at + 3 * run_cycles / 5) begin
@@ -676,9 +807,10 @@ module tb_wr;
         "wr %s seed %0d: %0d requests, %0d bursts, %0d beats, %0d bad, %0d clears, %0d resets, w gaps %0d/%0d",
         mode, seed, stat_requests, stat_bursts, stat_beats, stat_bad, stat_clears, stat_resets,
         stat_window_gaps, stat_window_cycles);
-    $display("wr %s seed %0d: copy %0d of %0d aw while a copy waited, worst run %0d, %0d copy b, %0d bad",
-             mode, seed, stat_copy_aw, stat_copy_window_aw, stat_copy_worst_run, stat_copy_bevt,
-             stat_copy_bad);
+    $display(
+        "wr %s seed %0d: copy %0d of %0d aw while a copy waited, worst run %0d, %0d records passed a held copy, %0d copy b, %0d bad",
+        mode, seed, stat_copy_aw, stat_copy_window_aw, stat_copy_worst_run, stat_copy_record_pass,
+        stat_copy_bevt, stat_copy_bad);
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
