@@ -184,6 +184,33 @@ nothing. When the migration is stopped by an error or an abort, the engine
 issues no new read or write request, lets the issued reads complete and the
 issued writes drain, and leaves full and failed halves undrained.
 
+Read and write arbitration
+--------------------------
+
+mel_rd accepts one request per cycle from its five clients in round-robin
+order and splits each into bursts. One burst is issued per cycle, with
+token inputs first, then descriptors and context entries in turn, then state
+fills, and copy reads last. Fill and copy bursts share a cap of eight in
+flight, which keeps a backlog of fills from delaying token inputs by more
+than a few bursts.
+
+A copy read that has been passed by seven bursts is due. A due copy is
+issued ahead of every other client whenever the cap has room. While the cap
+is full, only fills wait with it: token, descriptor and context reads keep
+issuing, and the copy count stops at seven. When a fill or copy burst
+returns, the due copy takes the freed slot before any fill.
+
+mel_wr ranks completion records, then table entries, then spills, ``z``
+spills and outputs in round-robin order, then copy writes, with the same
+turn of one burst in eight for a waiting copy. Its AW issue waits for room
+in the track queue of the ID that the burst takes, not for write data. A due
+copy write can therefore be held only by a full queue on the next rotating
+ID, which table and bulk writes would take as well. Records take the ID of
+their ring, so they are issued past a held copy, and the copy takes the
+next rotating ID as soon as a response frees it. The copy engine queues a
+write only for a full buffer half, so a copy write never waits for data
+that is still being read from memory.
+
 Array and wavefront
 -------------------
 

@@ -71,9 +71,10 @@ described in the consistency protocol page.
        bursts in flight are capped, and the prefetch covers the backlog. A
        copy takes no page. It streams through its own two-half copy buffer
        and gets at least one burst in every eight on each AXI channel while
-       it waits.
+       it waits and can be issued. A copy held by the cap holds back only
+       fills, so token inputs still pass it.
      - target_reconfig in ``make targets``, top_migrate_starve,
-       migrate_load, rd_copy_1, wr_copy_1
+       migrate_load, rd_copy_1, rd_copy_cap, wr_copy_1, wr_copy_id
    * - R8
      - The write channel must carry about 79% in decode, so any gap between
        bursts loses the decode target.

@@ -98,11 +98,15 @@ transaction uses IDs 4 to 15, and the host must not assume any order among
 them. Write strobes are all ones except for completion records, which
 enable exactly the 16 bytes of the record.
 
-Migration copies have the lowest rank on both channels. While a copy read
-waits, at least one read burst in every eight issued is a copy read, and at
-most eight state fill and copy read bursts are outstanding at once. While a
-copy write waits, at least one write burst in every eight issued is a copy
-write.
+Migration copies have the lowest rank on both channels, with a floor. At
+most eight state fill and copy read bursts are outstanding at once. A copy
+read that has waited while seven read bursts were issued is due. It is the
+next read burst issued while fewer than eight fill and copy reads are
+outstanding. While eight are outstanding, descriptor, context and
+token-input reads can still be issued, and the due copy is the next fill or
+copy read burst issued. A copy write that has waited while seven write
+bursts were issued is due in the same way, and only completion record
+writes can be issued before it.
 
 Reset
 -----

@@ -110,12 +110,6 @@ not yet a release. No test is listed as a known failure.
      - The copy engine serves one MIGRATE at a time through its two buffer
        halves. Several heads of that migration are in flight at once, and
        other MIGRATE commands wait their turn.
-   * - A copy turn can hold token inputs
-     - When a waiting copy read is due its turn in mel_rd, nothing else is
-       issued until it goes, and it waits while the cap of fill and copy
-       bursts in flight is full. Token inputs can then wait until a fill or
-       copy burst returns. The prefill and reconfiguration targets are met
-       with this behaviour.
    * - INVALIDATE takes a pin
      - INVALIDATE of one context pins its line while it runs, as the
        consistency protocol page states. The ALL form takes no pin.

@@ -459,6 +459,22 @@ refused commands, the response watchdog and the macro RAMs.
    * - common_ram_1r1w_asap7, common_ram_1p_asap7
      - As common_ram_1r1w and common_ram_1p, on the macro shapes above.
      - Every read, and the macro, fold, rows and columns of each shape.
+   * - rd_copy_cap
+     - Eight fill bursts whose data the memory holds fill the cap, with
+       more fill bursts waiting. A copy read waits while seven token bursts
+       pass it, and a token and a descriptor request follow. The memory then
+       returns one fill burst, and random traffic follows.
+     - The token and descriptor bursts appear on AR within 64 cycles while
+       the cap is full, no fill or copy burst appears before the return,
+       and the first fill or copy burst after it is the copy.
+   * - wr_copy_id
+     - 48 spill bursts whose responses the memory holds fill the four
+       places of every write ID. A copy write waits while seven records
+       pass it, and a record and a table write follow. The memory then
+       answers one burst of the next write ID, and random traffic follows.
+     - The record appears on AW within 64 cycles, no table or copy write
+       appears before the response, and the first write after it other
+       than a record is the copy.
 
 Target runs
 -----------
