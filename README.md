@@ -62,8 +62,9 @@ error, an abort or a reset never exposes a half-written state.
   bits, a per-context fault bit, and the context commands RESET, DELETE,
   SUSPEND, RESUME, MIGRATE and INVALIDATE.
 - Migration through its own two-half copy buffer, with at least one burst in
-  every eight on each AXI channel while a copy waits, so contexts move to new
-  areas during a full prefill load.
+  every eight on each AXI channel while a copy waits and can be issued, so
+  contexts move to new areas during a full prefill load without holding
+  token inputs.
 - Per-job error codes for every AXI error case, a response watchdog, and
   in-order admission so a command never overtakes an older job.
 
@@ -125,8 +126,8 @@ Performance and accuracy:
 | Prefill array busy (8 contexts of 8 heads, 512 tokens, d = 128, 150-cycle latency) | at least 85% | 98.16% | `make targets` (target_prefill) |
 | Prefill array busy, the same load at d = 64 | none, for information | 97.15% | `make targets` (target_prefill_d64) |
 | Decode R channel busy (64 contexts of 32 heads, one-token jobs) | at least 80% | 99.85% (W 98.99%, no WREADY backpressure) | `make targets` (target_decode) |
-| Throughput loss of the prefill contexts with commits every 2,000 cycles to a held slot and nine migrations during the load | at most 1% | 0.08%, every migration done before the load's last record | `make targets` (target_reconfig) |
-| Commit retirement after the old bank drains, under that load | within 32 cycles | at most 20 cycles (61 commits measured) | `make targets` (target_reconfig) |
+| Throughput loss of the prefill contexts with commits every 2,000 cycles to a held slot and nine migrations during the load | at most 1% | 0.07%, every migration done before the load's last record | `make targets` (target_reconfig) |
+| Commit retirement after the old bank drains, under that load | within 32 cycles | at most 21 cycles (61 commits measured) | `make targets` (target_reconfig) |
 | Commit retirement with a second commit queued behind the held bank | within 32 cycles | at most 10 cycles | `make test` (top_commit_held_queued) |
 | Outputs within 1 BF16 ulp of a float64 recurrence over 2,048 tokens, decays in [0.9, 1) | at least 99.9% | 99.995% to 100% | `make test` (model_numpy) |
 
