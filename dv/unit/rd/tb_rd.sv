@@ -441,8 +441,9 @@ module tb_rd;
             mel_rd_req_t made;
             int made_serial;
             int forced_beats;
-            forced_beats = (directed_beats[c].size() != 0) ? directed_beats[c].pop_front() : 0;
+            forced_beats = (directed_beats[c].size() != 0) ? directed_beats[c][0] : 0;
             if (make_request(c, made, made_serial, forced_beats)) begin
+              if (forced_beats != 0) void'(directed_beats[c].pop_front());
               req[c] <= made;
               req_valid[c] <= 1'b1;
               drive_serial[c] = made_serial;
@@ -547,6 +548,7 @@ module tb_rd;
         if (fill_bursts > FillCap)
           fail($sformatf("%0d fill and copy bursts outstanding", fill_bursts));
       end
+      // one capped burst of the engine's count can still wait in the ar queue
       if (capped_view >= FillCap - 1) capped_full_cycle = cycle;
       if (!(ctrl.quiesce || fatal)) quiesce_ar_count = 0;
       if (quiesce_ar_count > ArQueue) fail("ar issued while stopped");

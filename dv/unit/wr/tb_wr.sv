@@ -537,6 +537,7 @@ module tb_wr;
         aw_cycle.push_back(cycle);
         if (aw_cycle.size() > AwQueue) void'(aw_cycle.pop_front());
       end
+      // the aw queue can still hold one burst of each write id
       for (int i = FirstWriteId; i < 16; i++) begin
         if (id_open[i] >= IdDepth - 1) id_full_cycle = cycle;
       end
