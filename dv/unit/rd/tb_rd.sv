@@ -709,17 +709,12 @@ module tb_rd;
   end
 
   // wait for a condition with a bound, and fail on the bound
-  task automatic wait_for(ref int value, input int target, input string what);
-    int start;
-    start = cycle;
-    while (value < target) begin
-      @(posedge clk);
-      if (cycle - start > StallLimit) begin
-        fail($sformatf("%s: %0d of %0d after %0d cycles", what, value, target, StallLimit));
-        return;
-      end
-    end
-  endtask
+  // bound on a directed wait, which fails the test when it runs out
+  function automatic bit waited_too_long(int start, string what);
+    if (cycle - start <= StallLimit) return 1'b0;
+    fail($sformatf("no %s after %0d cycles", what, StallLimit));
+    return 1'b1;
+  endfunction
 
   // the cap is full of fill bursts whose data is held, a copy is due, and token and
   // descriptor requests arrive: they issue past the copy, and the copy takes the first slot
@@ -732,16 +727,28 @@ module tb_rd;
     int start;
     hold_capped = 1'b1;
     directed_beats[MEL_RDC_FILL].push_back(16 * 64);
-    wait_for(client_ar[MEL_RDC_FILL], FillCap, "fill bursts up to the cap");
+    start = cycle;
+    while (client_ar[MEL_RDC_FILL] < FillCap && !waited_too_long(
+        start, "fill bursts up to the cap"
+    ))
+      @(posedge clk);
     repeat (16) @(posedge clk);
     if (client_ar[MEL_RDC_FILL] != FillCap)
       fail($sformatf("%0d fill bursts issued with the cap at %0d", client_ar[MEL_RDC_FILL], FillCap
            ));
 
     directed_beats[MEL_RDC_COPY].push_back(64);
-    wait_for(client_outstanding[MEL_RDC_COPY], 1, "copy accepted");
+    start = cycle;
+    while (client_outstanding[MEL_RDC_COPY] < 1 && !waited_too_long(
+        start, "copy accepted"
+    ))
+      @(posedge clk);
     directed_beats[MEL_RDC_TOKEN].push_back((CopyTurn - 1) * 64);
-    wait_for(client_ar[MEL_RDC_TOKEN], CopyTurn - 1, "token bursts before the copy turn");
+    start = cycle;
+    while (client_ar[MEL_RDC_TOKEN] < CopyTurn - 1 && !waited_too_long(
+        start, "token bursts before the copy turn"
+    ))
+      @(posedge clk);
 
     token_before = client_ar[MEL_RDC_TOKEN];
     desc_before  = client_ar[MEL_RDC_DESC];

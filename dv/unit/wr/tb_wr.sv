@@ -694,17 +694,12 @@ module tb_wr;
     end
   end
 
-  task automatic wait_for(ref int value, input int target, input string what);
-    int start;
-    start = cycle;
-    while (value < target) begin
-      @(posedge clk);
-      if (cycle - start > StallLimit) begin
-        fail($sformatf("%s: %0d of %0d after %0d cycles", what, value, target, StallLimit));
-        return;
-      end
-    end
-  endtask
+  // bound on a directed wait, which fails the test when it runs out
+  function automatic bit waited_too_long(int start, string what);
+    if (cycle - start <= StallLimit) return 1'b0;
+    fail($sformatf("no %s after %0d cycles", what, StallLimit));
+    return 1'b1;
+  endfunction
 
   // every write id is full of spill bursts whose responses are held, a copy is due, and a
   // record and a table write arrive: the record issues on its ring id past the copy, and the
@@ -720,16 +715,28 @@ module tb_wr;
       directed_beats[MEL_WR_SPILL].push_back(16 * 64);
       directed_cq[MEL_WR_SPILL].push_back(-1);
     end
-    wait_for(client_aw[MEL_WR_SPILL], spill_bursts, "spill bursts up to the id depth");
+    start = cycle;
+    while (client_aw[MEL_WR_SPILL] < spill_bursts && !waited_too_long(
+        start, "spill bursts up to the id depth"
+    ))
+      @(posedge clk);
 
     directed_beats[MEL_WR_COPY].push_back(64);
     directed_cq[MEL_WR_COPY].push_back(-1);
-    wait_for(client_accepted[MEL_WR_COPY], 1, "copy accepted");
+    start = cycle;
+    while (client_accepted[MEL_WR_COPY] < 1 && !waited_too_long(
+        start, "copy accepted"
+    ))
+      @(posedge clk);
     for (int n = 0; n < CopyTurn - 1; n++) begin
       directed_beats[MEL_WR_REC].push_back(1);
       directed_cq[MEL_WR_REC].push_back(n % 4);
     end
-    wait_for(client_aw[MEL_WR_REC], CopyTurn - 1, "records before the copy turn");
+    start = cycle;
+    while (client_aw[MEL_WR_REC] < CopyTurn - 1 && !waited_too_long(
+        start, "records before the copy turn"
+    ))
+      @(posedge clk);
 
     table_before = client_aw[MEL_WR_TABLE];
     copy_before  = client_aw[MEL_WR_COPY];
