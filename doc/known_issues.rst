@@ -110,28 +110,14 @@ not yet a release. No test is listed as a known failure.
      - The copy engine serves one MIGRATE at a time through its two buffer
        halves. Several heads of that migration are in flight at once, and
        other MIGRATE commands wait their turn.
-   * - A copy turn can hold token inputs
-     - When a waiting copy read is due its turn in mel_rd, nothing else is
-       issued until it goes, and it waits while the cap of fill and copy
-       bursts in flight is full. Token inputs can then wait until a fill or
-       copy burst returns. The prefill and reconfiguration targets are met
-       with this behaviour.
    * - INVALIDATE takes a pin
      - INVALIDATE of one context pins its line while it runs, as the
        consistency protocol page states. The ALL form takes no pin.
-   * - Reference model keeps a failed entry
-     - After a failed table write the model's copy of the entry is FAULTED
-       with the TABLE_WRITE code, while the engine keeps the old entry and
-       sets the context's fault bit. The two agree on every record, and
-       top_fault_write_error follows the engine's rule after INVALIDATE. A
-       RESUME without INVALIDATE would leave the model and the engine with
-       different fault codes in the entry.
-   * - Overlapping areas are not refused
-     - Nothing in the specification keeps the new area of a MIGRATE clear
-       of the areas it copies from, or the A and B areas of a context clear
-       of each other. With an overlap at a shifted offset the engine can
-       have a read and a write of one address outstanding at once. The
-       AXI monitor of the testbench flags that case, and no test builds it.
+   * - Overlapping A and B areas of one context not tested
+     - The specification states what is read and written when software
+       overlaps the areas of a context. mig_overlap and mig_overlap_d128
+       cover a MIGRATE onto its source area at a shifted offset, but no
+       test overlaps the A and B areas of one context.
    * - Two single-port macro shapes never chosen
      - The least-area rule of mel_ram_1p never picks fakeram7_64x256 or
        fakeram7_256x256 for any shape, so their two instance branches are

@@ -127,6 +127,21 @@ does not fire. Errors are injected on the named transaction only.
        a job.
      - The table names the new areas after the MIGRATE and after the job,
        so the line did not fall back to the old ones.
+   * - mig_overlap, mig_overlap_d128
+     - A 4-head context whose heads 0 and 1 select B and heads 2 and 3
+       select A is migrated to a new area A that starts 4, 8 or 12 KiB above
+       its old area A, while two other contexts run jobs on another ring.
+       The context is then reset and runs a job. The AXI monitor accepts a
+       read and a write outstanding together only on the bytes that the
+       MIGRATE both reads and writes.
+     - The MIGRATE yields one record, with OK, within the cycle limit, and
+       the response watchdog does not fire. Every read that touches the
+       context's old or new areas lies in the state and z spans of the
+       heads it copies, every such write lies in their spans in the new
+       area A, and every line of those spans is written OKAY. The entry
+       matches the model and names the new areas, and every span copied
+       from bytes that the MIGRATE does not write matches the model. The
+       other contexts and the job after the RESET match the model.
    * - desc_error_halt
      - Three jobs of one context on one ring, with DECERR on the first
        descriptor. The ring is then restarted and the jobs resubmitted.
@@ -152,6 +167,17 @@ does not fire. Errors are injected on the named transaction only.
        CTX_FAULTED, including those after the INVALIDATE has reread the
        ACTIVE entry. The RESUME writes the old entry back unchanged, and
        the last job and the other context match the model.
+   * - top_table_write_resume
+     - A state read error and a RESUME leave STATE_READ as the fault code
+       in the entry of a 2-head context, and a one-head job leaves its
+       selects mixed. A commit of the context then gets SLVERR on its table
+       write, beside traffic of another context. A job, a RESUME with no
+       INVALIDATE, a job, an INVALIDATE and a last job follow.
+     - Every record matches the model, TABLE_WRITE for the failed commit
+       and CTX_FAULTED for the job before the RESUME included. After each
+       step the entry in memory equals the model's, so the RESUME writes
+       the entry as it was before the failed write, with its old fault
+       code, and the fault bit no longer blocks the jobs after it.
    * - top_commit_held_queued
      - Two jobs of different lengths hold version 1 of slot 0. Three
        commits follow: the first becomes current at once, the second waits
@@ -459,6 +485,22 @@ refused commands, the response watchdog and the macro RAMs.
    * - common_ram_1r1w_asap7, common_ram_1p_asap7
      - As common_ram_1r1w and common_ram_1p, on the macro shapes above.
      - Every read, and the macro, fold, rows and columns of each shape.
+   * - rd_copy_cap
+     - Eight fill bursts whose data the memory holds fill the cap, with
+       more fill bursts waiting. A copy read waits while seven token bursts
+       pass it, and a token and a descriptor request follow. The memory then
+       returns one fill burst, and random traffic follows.
+     - The token and descriptor bursts appear on AR within 64 cycles while
+       the cap is full, no fill or copy burst appears before the return,
+       and the first fill or copy burst after it is the copy.
+   * - wr_copy_id
+     - 48 spill bursts whose responses the memory holds fill the four
+       places of every write ID. A copy write waits while seven records
+       pass it, and a record and a table write follow. The memory then
+       answers one burst of the next write ID, and random traffic follows.
+     - The record appears on AW within 64 cycles, no table or copy write
+       appears before the response, and the first write after it other
+       than a record is the copy.
 
 Target runs
 -----------
