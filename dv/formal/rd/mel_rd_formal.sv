@@ -96,6 +96,8 @@ module mel_rd_formal
   logic request_reused;
   logic burst_reused;
   logic [4:0] capped_open;
+  logic copy_due;
+  logic copy_turn_kept;
 
   mel_rd_track #(
       .ID_DEPTH(4)
@@ -116,6 +118,7 @@ module mel_rd_formal
       .beat(beat),
       .done_valid(done_valid),
       .done(done),
+      .issue_grant(dut.issue_grant),
       .request_alloc(dut.request_alloc),
       .request_alloc_idx(dut.request_alloc_idx),
       .burst_alloc(dut.burst_alloc),
@@ -131,7 +134,9 @@ module mel_rd_formal
       .done_matches(done_matches),
       .request_reused(request_reused),
       .burst_reused(burst_reused),
-      .capped_open(capped_open)
+      .capped_open(capped_open),
+      .copy_due(copy_due),
+      .copy_turn_kept(copy_turn_kept)
   );
 
   // reset in the first cycle
@@ -232,6 +237,9 @@ module mel_rd_formal
   a_capped :
   assert property (@(posedge clk) !rst_n || capped_open <= 5'd8);
 
+  a_copy_turn :
+  assert property (@(posedge clk) !rst_n || copy_turn_kept);
+
   // reachability, for the clients that are on
   c_request_reuse :
   cover property (@(posedge clk) rst_n && dut.request_alloc && dut.request_recycled);
@@ -248,6 +256,16 @@ module mel_rd_formal
   if (CLIENTS_ON[MEL_RDC_COPY]) begin : g_copy_covers
     c_copy_done :
     cover property (@(posedge clk) rst_n && done_valid && done.dst == MEL_RD_COPY);
+
+    c_copy_due :
+    cover property (@(posedge clk) rst_n && copy_due && dut.issue_grant[MEL_RDC_COPY]);
+  end
+
+  if (CLIENTS_ON[MEL_RDC_COPY] && (CLIENTS_ON[MEL_RDC_DESC] || CLIENTS_ON[MEL_RDC_CTXE] ||
+                                   CLIENTS_ON[MEL_RDC_TOKEN])) begin : g_pass_covers
+    c_copy_passed_at_cap :
+    cover property (@(posedge clk) rst_n && copy_due && dut.issue_fire &&
+                    !dut.issue_grant[MEL_RDC_COPY]);
   end
 
   if (CLIENTS_ON[MEL_RDC_FILL]) begin : g_fill_covers

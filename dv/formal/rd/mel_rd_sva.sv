@@ -59,6 +59,8 @@ module mel_rd_sva
   logic request_reused;
   logic burst_reused;
   logic [4:0] capped_open;
+  logic copy_due;
+  logic copy_turn_kept;
 
   mel_rd_track #(
       .ID_DEPTH(MEL_MAX_RD_BURSTS)
@@ -79,6 +81,7 @@ module mel_rd_sva
       .beat(beat),
       .done_valid(done_valid),
       .done(done),
+      .issue_grant(issue_grant),
       .request_alloc(request_alloc),
       .request_alloc_idx(request_alloc_idx),
       .burst_alloc(burst_alloc),
@@ -94,7 +97,9 @@ module mel_rd_sva
       .done_matches(done_matches),
       .request_reused(request_reused),
       .burst_reused(burst_reused),
-      .capped_open(capped_open)
+      .capped_open(capped_open),
+      .copy_due(copy_due),
+      .copy_turn_kept(copy_turn_kept)
   );
 
   /* verilator lint_off SYNCASYNCNET */  // rst_n also gates the assertions, which is no logic
@@ -112,6 +117,11 @@ module mel_rd_sva
   a_capped :
   assert property (@(posedge clk) disable iff (!rst_n) capped_open <= 5'd8)
   else $error("mel_rd_sva: %0d fill and copy bursts in flight", capped_open);
+
+  a_copy_turn :
+  assert property (@(posedge clk) disable iff (!rst_n) copy_due && issue_grant != '0 |->
+                   copy_turn_kept)
+  else $error("mel_rd_sva: burst of client %0d issued past a due copy", $clog2(issue_grant));
 
   // beats and completions
   a_beat_once :

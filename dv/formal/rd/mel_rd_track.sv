@@ -21,7 +21,8 @@ module mel_rd_track
     input logic done_valid,
     input mel_rd_done_t done,
 
-    // entry allocation inside the engine
+    // burst issue and entry allocation inside the engine
+    input logic [MEL_RD_CLIENTS-1:0] issue_grant,
     input logic request_alloc,
     input logic [$clog2(MEL_MAX_RD_BURSTS)-1:0] request_alloc_idx,
     input logic burst_alloc,
@@ -38,7 +39,9 @@ module mel_rd_track
     output logic done_matches,
     output logic request_reused,
     output logic burst_reused,
-    output logic [4:0] capped_open
+    output logic [4:0] capped_open,
+    output logic copy_due,
+    output logic copy_turn_kept
 );
 
   localparam int unsigned Clients = MEL_RD_CLIENTS;
@@ -277,6 +280,40 @@ module mel_rd_track
       done.err == request_err[done_tag];
   assign request_reused = request_alloc && request_open[request_alloc_idx];
   assign burst_reused = burst_alloc && burst_open[burst_alloc_idx];
+  // copy turn: once seven bursts have passed a waiting copy, the copy goes next, and only
+  // uncapped bursts may pass it while the cap is full
+  logic copy_waiting;
+  logic [2:0] copy_passed;
+  logic [3:0] capped_issued;
+  logic capped_back;
+  logic issue_any;
+
+  assign issue_any = issue_grant != '0;
+  assign copy_due  = copy_waiting && copy_passed == 3'd7;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_waiting <= 1'b0;
+      copy_passed <= '0;
+      capped_issued <= '0;
+      capped_back <= 1'b0;
+    end else begin
+      copy_waiting <= (copy_waiting && !issue_grant[MEL_RDC_COPY]) ||
+          (req_valid[MEL_RDC_COPY] && req_ready[MEL_RDC_COPY]);
+      if (issue_grant[MEL_RDC_COPY]) begin
+        copy_passed <= '0;
+      end else if (issue_any && copy_waiting && !copy_due) begin
+        copy_passed <= copy_passed + 1'b1;
+      end
+      capped_back <= r_take && r.last && id_queue[r.id][0].capped;
+      capped_issued <= capped_issued + 4'(issue_grant[MEL_RDC_FILL] || issue_grant[MEL_RDC_COPY]) -
+          4'(capped_back);
+    end
+  end
+
+  assign copy_turn_kept = !(copy_due && issue_any) || issue_grant[MEL_RDC_COPY] ||
+      (capped_issued >= 4'd8 && !issue_grant[MEL_RDC_FILL]);
+
   assign r_head_len = id_queue[r.id][0].len;
   assign r_head_count = head_count[r.id];
 
