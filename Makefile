@@ -31,7 +31,7 @@ GATE_MODELS := $(sort $(wildcard $(GATE_CELLS)/*RVT*.v)) $(GATE_CELLS)/empty.v $
 
 RUNNER := $(PYTHON) dv/run_tests.py --sim '$(SIM_RUN)' --random-init '$(SIM_RANDOM_INIT)' --jobs $(JOBS)
 
-.PHONY: lint $(LINT_BUILDS) elab $(ELAB_BUILDS) test test-unit targets mutants model synth synth-unit coverage coverage-ci formal pnr $(PNR_TARGETS) gates clean
+.PHONY: lint $(LINT_BUILDS) elab $(ELAB_BUILDS) test test-unit targets mutants model synth synth-unit coverage coverage-ci formal formal-deep pnr $(PNR_TARGETS) gates clean
 
 lint: $(LINT_BUILDS)
 
@@ -88,6 +88,10 @@ coverage-ci:
 
 formal:
 	$(PYTHON) dv/formal/run_formal.py --jobs $(JOBS)
+
+# the long runs, outside CI
+formal-deep:
+	$(PYTHON) dv/formal/run_formal.py --jobs $(JOBS) --deep --timeout 10800
 
 pnr: $(PNR_TARGETS)
 

@@ -1,5 +1,9 @@
 #!/usr/bin/env python3
-"""Run every proof under dv/formal and fail on any proof that fails or stays undecided."""
+"""Run the proofs under dv/formal and fail on any proof that fails or stays undecided.
+
+Files named *_deep.sby hold the long runs. They are left out by default and run alone with
+--deep.
+"""
 
 import argparse
 import concurrent.futures
@@ -80,6 +84,8 @@ def run_proof(sby, timeout_s):
     for task, state, _ in tasks:
         task = Path(task).name.removeprefix(name + "_")
         detail.append(f"{task} ({describe(settings, task)}) {state}")
+    for cover, step in re.findall(r"reached cover statement \S*?\.?(c_\w+) at \S+ step (\d+)", text):
+        detail.append(f"{cover} step {step}")
     detail = ", ".join(detail)
     if code is None:
         return sby, "timeout", detail, seconds
@@ -91,9 +97,11 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=float, default=1800.0, help="limit per .sby file in seconds")
     parser.add_argument("--only", default="", help="regular expression on proof names")
+    parser.add_argument("--deep", action="store_true", help="run the *_deep.sby files instead")
     args = parser.parse_args()
 
-    proofs = sorted((ROOT / "dv" / "formal").rglob("*.sby"))
+    proofs = sorted(p for p in (ROOT / "dv" / "formal").rglob("*.sby")
+                    if p.stem.endswith("_deep") == args.deep)
     if args.only:
         proofs = [p for p in proofs if re.search(args.only, p.stem)]
     if not proofs:
