@@ -1,16 +1,28 @@
 [tasks]
 bmc
+pages small
+cover small
 
 [options]
-mode bmc
-depth 13
+bmc: mode bmc
+bmc: depth 13
+pages: mode bmc
+pages: depth 16
+cover: mode cover
+cover: depth 22
+cover: vcd off
 
 [engines]
-abc bmc3
+bmc: abc bmc3
+pages: smtbmc yices
+cover: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS --top mel_sched_formal mel_pkg.sv mel_fifo.sv mel_ram_1r1w.sv mel_sched_rr.sv mel_sched_admit.sv mel_sched_start.sv mel_sched_disp.sv mel_sched_retire.sv mel_sched_copy.sv mel_sched_jobs.sv mel_sched_pages.sv mel_sched.sv mel_sched_track.sv mel_sched_formal.sv
+~small: read_slang -D SYNTHESIS --top mel_sched_formal mel_pkg.sv mel_fifo.sv mel_ram_1r1w.sv mel_sched_rr.sv mel_sched_admit.sv mel_sched_start.sv mel_sched_disp.sv mel_sched_retire.sv mel_sched_copy.sv mel_sched_jobs.sv mel_sched_pages.sv mel_sched.sv mel_sched_track.sv mel_sched_formal.sv
+small: read_slang -D SYNTHESIS -G JOBS=2 -G PAGES=2 --top mel_sched_formal mel_pkg.sv mel_fifo.sv mel_ram_1r1w.sv mel_sched_rr.sv mel_sched_admit.sv mel_sched_start.sv mel_sched_disp.sv mel_sched_retire.sv mel_sched_copy.sv mel_sched_jobs.sv mel_sched_pages.sv mel_sched.sv mel_sched_track.sv mel_sched_formal.sv
 prep -top mel_sched_formal
+small: memory_map
+small: opt -fast
 
 [files]
 ../../../rtl/mel_pkg.sv
