@@ -84,7 +84,7 @@ def run_proof(sby, timeout_s):
     for task, state, _ in tasks:
         task = Path(task).name.removeprefix(name + "_")
         detail.append(f"{task} ({describe(settings, task)}) {state}")
-    for cover, step in re.findall(r"reached cover statement \S*?\.?(c_\w+) at \S+ step (\d+)", text):
+    for step, cover in re.findall(r"Reached cover statement in step (\d+) at \S+ \S*?(c_\w+)\n", text):
         detail.append(f"{cover} step {step}")
     detail = ", ".join(detail)
     if code is None:
