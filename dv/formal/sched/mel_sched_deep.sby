@@ -1,9 +1,13 @@
 [tasks]
 bmc
+cover
 
 [options]
-mode bmc
-depth 20
+bmc: mode bmc
+bmc: depth 20
+cover: mode cover
+cover: depth 22
+cover: vcd off
 
 [engines]
 smtbmc yices
