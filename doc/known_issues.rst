@@ -97,15 +97,17 @@ not yet a release. No test is listed as a known failure.
        stopped, so no full figure exists. Every other top-level test of the
        default build and all 35 top-level tests of the six other
        configurations passed in that run.
-   * - Formal proofs bounded and shallow
+   * - Formal proofs bounded
      - The context cache is proved to 12 cycles, the write engine to 11 and
        its copy client to 10, mel_rd to 9 with every client and to 11 with
-       the FILL and COPY clients, and mel_sched to 13 with four jobs and no
-       MIGRATE. The FIFO, mel_prof and the completion ring are proved
-       unbounded. Within these depths no page of mel_sched is set up and no
-       request entry of mel_rd is reused, so those properties and the cap of
-       eight FILL and COPY bursts are checked only by their assertions in
-       simulation.
+       the FILL and COPY clients, and mel_sched to 13 with four jobs and to
+       16 with two (20 in ``make formal-deep``). Entry reuse, the first page
+       setup, a shared context and a MIGRATE copy read lie within these
+       depths. The cap of eight FILL and COPY bursts (reached at step 13), a
+       due copy (step 14) and a page set up again after its release (step
+       21) lie beyond every proof, so they are checked only by their
+       assertions in simulation. A MIGRATE that moves state takes several
+       hundred cycles and is left to the unit tests.
    * - One migration at a time
      - The copy engine serves one MIGRATE at a time through its two buffer
        halves. Several heads of that migration are in flight at once, and

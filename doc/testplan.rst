@@ -664,8 +664,10 @@ test``).
 Formal proofs
 -------------
 
-``make formal`` runs every SymbiYosys file under ``dv/formal`` and fails when
-a task fails, stays undecided or runs past 30 minutes. The properties, the
+``make formal`` runs every SymbiYosys file under ``dv/formal`` except the
+``*_deep.sby`` files, and fails when a task fails, stays undecided or runs
+past 30 minutes. ``make formal-deep`` runs the ``*_deep.sby`` files, which
+are too long for CI. The properties, the
 constraints on each unit's neighbours and the reduced configurations are
 listed in the formal README beside the proofs. An unbounded proof holds in
 every reachable state. A bounded one holds only for the cycles after reset
@@ -707,13 +709,15 @@ assertion and bound into the unit testbench in the ``formal_*`` tests, which
      - no failure found
      - formal_wr_sva_1, formal_wr_sva_2
    * - mel_rd
-     - Bounded, 9 cycles with all five clients, and 11 cycles with the FILL
-       and COPY clients only
+     - Bounded, 9 cycles with all five clients and 11 cycles with the FILL
+       and COPY clients. Covers to 15 cycles.
      - no failure found
      - formal_rd_sva_1 to 3
    * - mel_sched
-     - Bounded, 13 cycles, four jobs, four pages, neighbours as free inputs,
-       no MIGRATE
+     - Bounded, 13 cycles with four jobs and four pages, 16 cycles with two
+       jobs and two pages, and 20 cycles with two jobs and two pages in
+       ``make formal-deep``. Neighbours as free inputs, MIGRATE allowed.
+       Covers to 17 cycles, and to 22 cycles in ``make formal-deep``.
      - no failure found
      - formal_sched_sva_1 to 4
 
@@ -721,11 +725,15 @@ The proofs of mel_prof and mel_csr_cq close by induction only with lemmas
 that tie the unit's registers to the checker's own count of references,
 credits and records. A proof that fails its induction step with no failure
 in the base case ends undecided, and ``make formal`` reports it as a failure.
-The bounded proofs of mel_rd and mel_sched are shallow. No page can be set
-up within 12 cycles of reset, so the page properties of mel_sched hold
-there without being exercised, and the reuse of a request entry and the cap
-of eight FILL and COPY bursts in mel_rd lie beyond both depths. These
-properties are checked only by their concurrent assertions in simulation.
+The cover tasks of mel_rd and mel_sched show at which step each case is
+first reached, and the formal README lists them. Entry reuse (steps 8 and
+9), the first page setup and a page for an entry that shares its context
+(step 15) and a MIGRATE copy read (step 13) lie within ``make formal``. A
+migration's record (step 16) and two pages held at once (step 19) lie
+within ``make formal-deep``. The cap of eight FILL and COPY bursts (step
+13), a due copy (step 14) and a page set up again after its release (step
+21) lie beyond both, so those cases are checked only by their concurrent
+assertions in simulation.
 The per-stream order of mel_rd is proved within each AXI ID, since beats of
 different IDs may return in any order and every beat carries its offset.
 
@@ -743,10 +751,12 @@ The assertion tests of the two newest proofs:
        IDs reordered by the memory model.
      - Burst order and addresses per client, the place of every beat, one
        completion per request, no reuse of a request or burst entry before
-       its last beat, and at most eight FILL and COPY bursts in flight.
+       its last beat, at most eight FILL and COPY bursts in flight, and the
+       turn of a due copy.
    * - formal_sched_sva_1 to 4
      - The mel_sched unit testbench in the multi, migrate_mix and reset
        tests.
      - Admission and lookups in fetch order, one holder per page, no pages
        for two entries of one context, pages only for entries that hold a
-       cache line, and one record per allocation.
+       cache line, one record per allocation, and no table update or record
+       while a copy read of the entry is open.

@@ -82,7 +82,8 @@ in [doc/interface.rst](doc/interface.rst). The units are described in
 `make lint`, `make elab`, `make mutants`, `make formal`, `make coverage-ci`
 (line and branch coverage of every unit test and ten top-level tests) and
 then `make test`. Other targets are `make targets` (the performance
-measurements, about ten minutes), `make model` (the protocol models), `make
+measurements, about ten minutes), `make model` (the protocol models),
+`make formal-deep` (the longer bounded proofs), `make
 coverage` (every test, over an hour), `make synth`,
 `make synth-unit TOP=module`, `make pnr` and `make gates`. The tools behind
 each target, and their versions, are listed in
