@@ -11,19 +11,28 @@ module mel_fp_fma (
   localparam int unsigned SliceWidth = 4;
   localparam int unsigned SliceCount = 24 / SliceWidth;
   localparam int unsigned PartialWidth = 24 + SliceWidth;
-  localparam int unsigned MantissaWidth = 48;
-  localparam int unsigned ExtraBits = 3;
-  localparam int unsigned OperandWidth = MantissaWidth + ExtraBits;
-  localparam int unsigned SumWidth = OperandWidth + 1;
-  localparam int unsigned LowWidth = 12;
-  localparam int unsigned ShiftLimit = OperandWidth;
-  localparam int unsigned ShiftWidth = MantissaWidth + ShiftLimit;
-  localparam int unsigned ShiftCountWidth = $clog2(ShiftLimit + 1);
-  localparam int unsigned CountWidth = $clog2(SumWidth + 1);
+  localparam int unsigned ProductWidth = 48;
+  localparam int unsigned AddendWidth = 24;
+  localparam int unsigned ProductLsb = 1;
+  localparam int unsigned WindowGap = 2;
+  localparam int unsigned WindowWidth = AddendWidth + WindowGap + ProductWidth + ProductLsb;
+  localparam int unsigned SumWidth = WindowWidth + 1;
+  localparam int unsigned AlignWidth = WindowWidth + AddendWidth;
+  localparam int unsigned ShiftLimit = WindowWidth;
+  localparam int unsigned ShiftWidth = $clog2(ShiftLimit + 1);
+  localparam int unsigned CountWidth = $clog2(WindowWidth + 1);
+  localparam int unsigned SelectLoads = 25;
+  localparam int unsigned AlignCopies = (AlignWidth + SelectLoads - 1) / SelectLoads;
+  localparam int unsigned WindowCopies = (WindowWidth + SelectLoads - 1) / SelectLoads;
   localparam logic signed [ExpWidth-1:0] Bias = ExpWidth'(127);
 
+  // biased exponent of the window's top bit is ea + eb - WindowBias when the product sets it
+  localparam logic signed [ExpWidth-1:0] WindowBias =
+      Bias + ExpWidth'(ProductWidth - 2 + ProductLsb + 1) - ExpWidth'(WindowWidth);
+
   typedef logic signed [ExpWidth-1:0] exp_t;
-  typedef logic [MantissaWidth-1:0] mantissa_t;
+  typedef logic [ShiftWidth-1:0] shift_t;
+  typedef logic [CountWidth-1:0] count_t;
 
   if (mel_pkg::MEL_FP_FMA_LAT != Stages) begin : g_latency_check
     $error("mel_fp_fma has %0d stages, mel_pkg says %0d", Stages, mel_pkg::MEL_FP_FMA_LAT);
@@ -39,10 +48,12 @@ module mel_fp_fma (
   logic a_nan;
   logic b_nan;
   logic c_nan;
+  logic product_zero;
   logic product_sign;
   logic product_inf;
   logic [23:0] a_mantissa;
   logic [23:0] b_mantissa;
+  logic [AddendWidth-1:0] addend_mantissa;
 
   assign a_zero = (a[30:23] == 8'd0);
   assign b_zero = (b[30:23] == 8'd0);
@@ -53,209 +64,246 @@ module mel_fp_fma (
   assign a_nan = (a[30:23] == 8'hFF) && (a[22:0] != 23'd0);
   assign b_nan = (b[30:23] == 8'hFF) && (b[22:0] != 23'd0);
   assign c_nan = (c[30:23] == 8'hFF) && (c[22:0] != 23'd0);
+  assign product_zero = a_zero || b_zero;
   assign product_sign = a[31] ^ b[31];
   assign product_inf = a_inf || b_inf;
-  assign a_mantissa = {1'b1, a[22:0]};
-  assign b_mantissa = {1'b1, b[22:0]};
 
-  // stage 1: partial products, one per slice of b
-  logic s1_product_sign;
-  exp_t s1_product_exponent;
-  exp_t s1_product_exponent_next;
+  // a zero operand clears its side, so the sum needs no special case
+  assign a_mantissa = {1'b1, a[22:0]};
+  assign b_mantissa = product_zero ? 24'd0 : {1'b1, b[22:0]};
+  assign addend_mantissa = c_zero ? '0 : {1'b1, c[22:0]};
+
+  // alignment from the exponents alone
+  exp_t   alignment;
+  exp_t   product_top_exponent;
+  logic   addend_leads;
+  shift_t shift;
+
+  assign alignment = exp_t'(a[30:23]) + exp_t'(b[30:23]) - exp_t'(c[30:23]) - WindowBias;
+  assign product_top_exponent = exp_t'(a[30:23]) + exp_t'(b[30:23]) - WindowBias;
+  assign addend_leads = !c_zero && (product_zero || (alignment < 0));
+
+  always_comb begin
+    if (product_zero || (alignment < 0)) begin
+      shift = '0;
+    end else if (alignment > exp_t'(ShiftLimit)) begin
+      shift = ShiftWidth'(ShiftLimit);
+    end else begin
+      shift = alignment[ShiftWidth-1:0];
+    end
+  end
+
+  // stage 1: partial products and the alignment shift count
   logic [PartialWidth-1:0] s1_partial[SliceCount];
-  logic s1_product_zero;
-  logic s1_addend_sign;
-  logic [7:0] s1_addend_exponent;
-  logic [22:0] s1_addend_fraction;
-  logic s1_addend_zero;
+  logic [AddendWidth-1:0] s1_addend;
+  shift_t s1_shift[AlignCopies];
+  logic s1_subtract[WindowCopies];
+  exp_t s1_exponent;
+  logic s1_product_sign;
+  logic s1_zero_sign;
   logic s1_inf;
   logic s1_inf_sign;
   logic s1_nan;
 
   always_ff @(posedge clk) begin
-    s1_product_sign <= product_sign;
-    s1_product_exponent <= exp_t'(a[30:23]) + exp_t'(b[30:23]) - Bias;
-    s1_product_exponent_next <= exp_t'(a[30:23]) + exp_t'(b[30:23]) - Bias + exp_t'(1);
     for (int i = 0; i < SliceCount; i++) begin
       s1_partial[i] <= a_mantissa * b_mantissa[i*SliceWidth+:SliceWidth];
     end
-    s1_product_zero <= a_zero || b_zero;
-    s1_addend_sign <= c[31];
-    s1_addend_exponent <= c[30:23];
-    s1_addend_fraction <= c[22:0];
-    s1_addend_zero <= c_zero;
+    s1_addend <= addend_mantissa;
+    for (int copy = 0; copy < AlignCopies; copy++) begin
+      s1_shift[copy] <= shift;
+    end
+    for (int copy = 0; copy < WindowCopies; copy++) begin
+      s1_subtract[copy] <= product_sign ^ c[31];
+    end
+    s1_exponent <= addend_leads ? exp_t'(c[30:23]) : product_top_exponent;
+    s1_product_sign <= product_sign;
+    s1_zero_sign <= product_sign & c[31];
     s1_inf <= product_inf || c_inf;
     s1_inf_sign <= product_inf ? product_sign : c[31];
     s1_nan <= a_nan || b_nan || c_nan || (a_inf && b_zero) || (a_zero && b_inf) ||
         (product_inf && c_inf && (product_sign != c[31]));
   end
 
-  // stage 2: product, normalized to bit 47
-  logic [47:0] product;
+  // stage 2: product sum beside the addend shift
+  logic [ProductWidth-1:0] product;
 
   always_comb begin
     product = '0;
     for (int i = 0; i < SliceCount; i++) begin
-      product = product + (48'(s1_partial[i]) << (i * SliceWidth));
+      product = product + (ProductWidth'(s1_partial[i]) << (i * SliceWidth));
     end
   end
 
+  // each copy of the shift count selects one group of bits in every level
+  logic [AlignWidth-1:0] align_level[ShiftWidth+1];
+
+  assign align_level[0] = {s1_addend, WindowWidth'(0)};
+
+  for (genvar level = 0; level < ShiftWidth; level++) begin : g_align_level
+    logic [AlignWidth-1:0] moved;
+
+    assign moved = align_level[level] >> (2 ** level);
+
+    for (genvar copy = 0; copy < AlignCopies; copy++) begin : g_group
+      localparam int unsigned Low = copy * SelectLoads;
+      localparam int unsigned High =
+          ((copy + 1) * SelectLoads > AlignWidth) ? AlignWidth - 1 : (copy + 1) * SelectLoads - 1;
+
+      assign align_level[level+1][High:Low] =
+          s1_shift[copy][level] ? moved[High:Low] : align_level[level][High:Low];
+    end
+  end
+
+  // bits shifted out of the window stay as one sticky bit below the product
+  logic [WindowWidth-1:0] aligned;
+  logic [WindowWidth-1:0] addend_term;
+
+  assign aligned = {
+    align_level[ShiftWidth][AlignWidth-1-:WindowWidth-1], |align_level[ShiftWidth][AddendWidth:0]
+  };
+
+  for (genvar copy = 0; copy < WindowCopies; copy++) begin : g_invert
+    localparam int unsigned Low = copy * SelectLoads;
+    localparam int unsigned High =
+        ((copy + 1) * SelectLoads > WindowWidth) ? WindowWidth - 1 : (copy + 1) * SelectLoads - 1;
+
+    assign addend_term[High:Low] = aligned[High:Low] ^ {(High - Low + 1) {s1_subtract[copy]}};
+  end
+
+  logic [ProductWidth-1:0] s2_product;
+  logic [SumWidth-1:0] s2_addend;
+  logic s2_subtract;
+  exp_t s2_exponent;
   logic s2_product_sign;
-  exp_t s2_product_exponent;
-  mantissa_t s2_product_mantissa;
-  logic s2_product_zero;
-  logic s2_addend_sign;
-  exp_t s2_addend_exponent;
-  mantissa_t s2_addend_mantissa;
-  logic s2_addend_zero;
+  logic s2_zero_sign;
   logic s2_inf;
   logic s2_inf_sign;
   logic s2_nan;
 
-  // both exponents come from stage 1, so the late product[47] only selects
   always_ff @(posedge clk) begin
+    s2_product <= product;
+    s2_addend <= {s1_subtract[0], addend_term};
+    s2_subtract <= s1_subtract[0];
+    s2_exponent <= s1_exponent;
     s2_product_sign <= s1_product_sign;
-    s2_product_exponent <= product[47] ? s1_product_exponent_next : s1_product_exponent;
-    s2_product_mantissa <= product[47] ? product : {product[46:0], 1'b0};
-    s2_product_zero <= s1_product_zero;
-    s2_addend_sign <= s1_addend_sign;
-    s2_addend_exponent <= exp_t'(s1_addend_exponent);
-    s2_addend_mantissa <= {1'b1, s1_addend_fraction, 24'd0};
-    s2_addend_zero <= s1_addend_zero;
+    s2_zero_sign <= s1_zero_sign;
     s2_inf <= s1_inf;
     s2_inf_sign <= s1_inf_sign;
     s2_nan <= s1_nan;
   end
 
-  // a zero side never wins the compare, so its exponent is don't-care
-  logic addend_larger;
-  logic addend_exponent_larger;
-  exp_t product_minus_addend;
-  exp_t addend_minus_product;
-  exp_t big_exponent;
-  mantissa_t big_mantissa;
-  mantissa_t small_mantissa;
-  exp_t exponent_difference;
-  logic [ShiftCountWidth-1:0] shift;
-  logic [ShiftWidth-1:0] small_shifted;
-  logic [OperandWidth-1:0] small_aligned;
+  // stage 3: product minus or plus the aligned addend, in two's complement
+  logic [SumWidth-1:0] sum;
 
-  assign addend_larger = !s2_addend_zero && (s2_product_zero ||
-      (s2_addend_exponent > s2_product_exponent) ||
-      ((s2_addend_exponent == s2_product_exponent) &&
-       (s2_addend_mantissa > s2_product_mantissa)));
+  assign sum = SumWidth'({s2_product, ProductLsb'(0)}) + s2_addend + SumWidth'(s2_subtract);
 
-  // exponents alone choose the shift, because equal exponents shift by zero either way
-  assign addend_exponent_larger = !s2_addend_zero &&
-      (s2_product_zero || (s2_addend_exponent > s2_product_exponent));
-  assign product_minus_addend = s2_product_exponent - s2_addend_exponent;
-  assign addend_minus_product = s2_addend_exponent - s2_product_exponent;
-  assign big_exponent = addend_exponent_larger ? s2_addend_exponent : s2_product_exponent;
-  assign exponent_difference = addend_exponent_larger ? addend_minus_product : product_minus_addend;
-
-  assign big_mantissa = addend_larger ? s2_addend_mantissa :
-      (s2_product_zero ? '0 : s2_product_mantissa);
-  assign small_mantissa = addend_larger ? (s2_product_zero ? '0 : s2_product_mantissa) :
-      (s2_addend_zero ? '0 : s2_addend_mantissa);
-
-  // a negative difference only comes with a zero small side
-  assign shift = ((exponent_difference < 0) || (exponent_difference > exp_t'(ShiftLimit))) ?
-      ShiftCountWidth'(ShiftLimit) : exponent_difference[ShiftCountWidth-1:0];
-
-  assign small_shifted = {small_mantissa, ShiftLimit'(0)} >> shift;
-  assign small_aligned = {
-    small_shifted[ShiftWidth-1-:OperandWidth-1], |small_shifted[ShiftWidth-OperandWidth:0]
-  };
-
-  // the low bits of the sum are added here to shorten the carry chain of stage 4
-  logic subtract;
-  logic [OperandWidth-1:0] big_extended;
-  logic [OperandWidth-1:0] small_addend;
-  logic [LowWidth:0] sum_low;
-
-  assign subtract = s2_product_sign ^ s2_addend_sign;
-  assign big_extended = {big_mantissa, ExtraBits'(0)};
-  assign small_addend = subtract ? ~small_aligned : small_aligned;
-  assign sum_low = {1'b0, big_extended[LowWidth-1:0]} + {1'b0, small_addend[LowWidth-1:0]} +
-      (LowWidth + 1)'(subtract);
-
-  // stage 3: swapped and aligned, low bits summed
-  logic s3_subtract;
-  logic s3_sign;
-  logic s3_zero_sign;
+  logic [WindowWidth-1:0] s3_sum;
+  logic s3_negative[WindowCopies];
   exp_t s3_exponent;
-  logic [OperandWidth-1:LowWidth] s3_big;
-  logic [OperandWidth-1:LowWidth] s3_small;
-  logic [LowWidth:0] s3_sum_low;
+  logic s3_product_sign;
+  logic s3_zero_sign;
   logic s3_inf;
   logic s3_inf_sign;
   logic s3_nan;
 
   always_ff @(posedge clk) begin
-    s3_subtract <= subtract;
-    s3_sign <= addend_larger ? s2_addend_sign : s2_product_sign;
-    s3_zero_sign <= s2_product_sign & s2_addend_sign;
-    s3_exponent <= big_exponent + exp_t'(1);
-    s3_big <= big_extended[OperandWidth-1:LowWidth];
-    s3_small <= small_addend[OperandWidth-1:LowWidth];
-    s3_sum_low <= sum_low;
+    s3_sum <= sum[WindowWidth-1:0];
+    for (int copy = 0; copy < WindowCopies; copy++) begin
+      s3_negative[copy] <= sum[SumWidth-1];
+    end
+    s3_exponent <= s2_exponent;
+    s3_product_sign <= s2_product_sign;
+    s3_zero_sign <= s2_zero_sign;
     s3_inf <= s2_inf;
     s3_inf_sign <= s2_inf_sign;
     s3_nan <= s2_nan;
   end
 
-  // stage 4: upper bits of the sum
-  logic [SumWidth-1:LowWidth] sum_high;
-  logic [SumWidth-1:0] sum;
+  // stage 4: magnitude and leading zeros
+  logic [WindowWidth-1:0] flipped;
+  logic [WindowWidth-1:0] magnitude;
+  count_t leading_zeros;
+  logic sum_zero;
 
-  assign sum_high = {1'b0, s3_big} + {s3_subtract, s3_small} + (SumWidth - LowWidth)'(s3_sum_low[LowWidth]);
-  assign sum = {sum_high, s3_sum_low[LowWidth-1:0]};
+  for (genvar copy = 0; copy < WindowCopies; copy++) begin : g_negate
+    localparam int unsigned Low = copy * SelectLoads;
+    localparam int unsigned High =
+        ((copy + 1) * SelectLoads > WindowWidth) ? WindowWidth - 1 : (copy + 1) * SelectLoads - 1;
 
-  logic s4_sign;
-  logic s4_zero_sign;
+    assign flipped[High:Low] = s3_sum[High:Low] ^ {(High - Low + 1) {s3_negative[copy]}};
+  end
+
+  assign magnitude = flipped + WindowWidth'(s3_negative[0]);
+  assign sum_zero  = (s3_sum == '0) && !s3_negative[0];
+
+  mel_fp_lzc #(
+      .WIDTH(WindowWidth)
+  ) u_lzc (
+      .value(magnitude),
+      .count(leading_zeros)
+  );
+
+  logic [WindowWidth-1:0] s4_magnitude;
+  count_t s4_count[WindowCopies];
   exp_t s4_exponent;
-  logic [SumWidth-1:0] s4_sum;
+  logic s4_sign;
+  logic s4_zero;
   logic s4_inf;
   logic s4_nan;
 
   always_ff @(posedge clk) begin
-    s4_sign <= s3_inf ? s3_inf_sign : s3_sign;
-    s4_zero_sign <= s3_zero_sign;
-    s4_exponent <= s3_exponent;
-    s4_sum <= sum;
-    s4_inf <= s3_inf;
-    s4_nan <= s3_nan;
+    s4_magnitude <= magnitude;
+    for (int copy = 0; copy < WindowCopies; copy++) begin
+      s4_count[copy] <= leading_zeros;
+    end
+    s4_exponent <= s3_exponent - exp_t'(leading_zeros);
+    if (s3_inf) begin
+      s4_sign <= s3_inf_sign;
+    end else if (sum_zero) begin
+      s4_sign <= s3_zero_sign;
+    end else begin
+      s4_sign <= s3_product_sign ^ s3_negative[WindowCopies-1];
+    end
+    s4_zero <= sum_zero;
+    s4_inf  <= s3_inf;
+    s4_nan  <= s3_nan;
   end
 
   // stage 5: normalize, round and pack
-  logic [CountWidth-1:0] leading_zeros;
-  logic sum_zero;
-  logic [SumWidth-1:0] normalized;
-  exp_t result_exponent;
-  logic result_sign;
+  logic [WindowWidth-1:0] normal_level[CountWidth+1];
+
+  assign normal_level[0] = s4_magnitude;
+
+  for (genvar level = 0; level < CountWidth; level++) begin : g_normal_level
+    logic [WindowWidth-1:0] moved;
+
+    assign moved = normal_level[level] << (2 ** level);
+
+    for (genvar copy = 0; copy < WindowCopies; copy++) begin : g_group
+      localparam int unsigned Low = copy * SelectLoads;
+      localparam int unsigned High =
+          ((copy + 1) * SelectLoads > WindowWidth) ? WindowWidth - 1 : (copy + 1) * SelectLoads - 1;
+
+      assign normal_level[level+1][High:Low] =
+          s4_count[copy][level] ? moved[High:Low] : normal_level[level][High:Low];
+    end
+  end
+
+  logic [WindowWidth-1:0] normalized;
   logic [31:0] packed_result;
 
-  mel_fp_lzc #(
-      .WIDTH(SumWidth)
-  ) u_lzc (
-      .value(s4_sum),
-      .count(leading_zeros)
-  );
-
-  assign sum_zero = (s4_sum == '0);
-  assign normalized = s4_sum << leading_zeros;
-  assign result_exponent = s4_exponent - exp_t'(leading_zeros);
-  assign result_sign = (sum_zero && !s4_inf) ? s4_zero_sign : s4_sign;
+  assign normalized = normal_level[CountWidth];
 
   mel_fp_pack #(
       .EXP_WIDTH(ExpWidth)
   ) u_pack (
-      .sign(result_sign),
-      .exponent(result_exponent),
-      .fraction(normalized[SumWidth-2-:23]),
-      .guard(normalized[SumWidth-25]),
-      .sticky(|normalized[SumWidth-26:0]),
-      .zero(sum_zero),
+      .sign(s4_sign),
+      .exponent(s4_exponent),
+      .fraction(normalized[WindowWidth-2-:23]),
+      .guard(normalized[WindowWidth-25]),
+      .sticky(|normalized[WindowWidth-26:0]),
+      .zero(s4_zero),
       .infinity(s4_inf),
       .nan(s4_nan),
       .result(packed_result)
