@@ -328,6 +328,135 @@ module tb_fp;
     return '{1'b1, a, b, c, model(op, a, b, c), source};
   endfunction
 
+  function automatic void push_fma(word_t a, word_t b, word_t c, string source);
+    fma_directed.push_back(make_entry(OP_FMA, a, b, c, source));
+  endfunction
+
+  // fma cases aimed at the alignment, the cancellation and the sign of the sum
+  function automatic void add_fma_cases();
+    word_t a;
+    word_t b;
+    word_t c;
+    word_t product;
+    int product_exponent;
+    word_t tie_a[$];
+    word_t tie_b[$];
+    word_t zero_factors[$];
+    word_t other_factors[$];
+    word_t addends[$];
+    int far_above[$];
+    int far_below[$];
+
+    // near-total cancellation with equal exponents
+    for (int i = 0; i < 200; i++) begin
+      a = make_float(1'($urandom), range(100, 150), 23'($urandom) >> 2);
+      b = make_float(1'($urandom), range(100, 150), 23'($urandom) >> 2);
+      product = mel_model_fp_mul(a, b);
+      c = product ^ 32'h8000_0000;
+      for (int delta = -2; delta <= 2; delta++) begin
+        push_fma(a, b, {c[31], 31'(c[30:0] + delta)}, "cancel equal");
+      end
+    end
+
+    // exponents one apart: the product just below a power of two with the addend above, and
+    // just above one with the addend below
+    for (int i = 0; i < 200; i++) begin
+      product_exponent = range(60, 190);
+      a = make_float(1'($urandom), 127, 23'h7F_FF00 | 23'($urandom % 256));
+      b = make_float(1'($urandom), product_exponent, 23'($urandom % 256));
+      c = make_float(!(a[31] ^ b[31]), product_exponent + 1, 23'($urandom % 4));
+      push_fma(a, b, c, "cancel addend above");
+      a = make_float(1'($urandom), 127, 23'($urandom % 256));
+      b = make_float(1'($urandom), product_exponent, 23'($urandom % 256));
+      c = make_float(!(a[31] ^ b[31]), product_exponent - 1, 23'h7F_FF00 | 23'($urandom % 256));
+      push_fma(a, b, c, "cancel addend below");
+    end
+
+    // the sum changes sign: the addend just larger than the product, in both orders of sign
+    push_fma(32'h3FC0_0000, 32'h3FC0_0000, 32'hC010_0001, "negative sum");
+    push_fma(32'hBFC0_0000, 32'h3FC0_0000, 32'h4010_0001, "negative sum");
+    push_fma(32'h3FFF_FFFF, 32'h3F80_0001, 32'hC000_0000, "negative sum");
+    push_fma(32'h3FFF_FFFF, 32'h3FFF_FFFF, 32'hC080_0000, "negative sum");
+    push_fma(32'h3F80_0001, 32'h3F80_0001, 32'hBF80_0003, "negative sum");
+    push_fma(32'h3F80_0001, 32'h3F80_0001, 32'hBF80_0002, "positive sum");
+    push_fma(32'h4040_0000, 32'hC0A0_0000, 32'h4170_0000, "exact cancellation");
+    push_fma(32'hC040_0000, 32'hC0A0_0000, 32'hC170_0000, "exact cancellation");
+
+    // products whose rounding is an exact tie (1.5 + 1.5 ulp) or just off one
+    tie_a = '{32'h3F80_0001, 32'h3F80_0001, 32'h3F80_0003};
+    tie_b = '{32'h3FC0_0000, 32'hBFC0_0000, 32'h3FC0_0000};
+    far_above = '{24, 25, 26, 27, 30, 47, 48, 49, 50, 51, 60, 100};
+    far_below = '{22, 23, 24, 25, 26, 47, 48, 49, 50, 51, 72, 73, 74, 75, 76, 77, 90, 120};
+
+    // addend far above the product, where the product only rounds or breaks a tie
+    foreach (far_above[i]) begin
+      foreach (tie_a[j]) begin
+        for (int sign = 0; sign < 2; sign++) begin
+          c = make_float(1'(sign), 127 + far_above[i], 23'd0);
+          push_fma(tie_a[j], tie_b[j], c, "addend far above");
+          push_fma(tie_a[j], tie_b[j], c | 32'd1, "addend far above");
+          push_fma(tie_a[j], tie_b[j], c | 23'h7F_FFFF, "addend far above");
+        end
+      end
+    end
+
+    // the product is exactly half an ulp of the addend, or just above or below that
+    push_fma(32'h3F80_0000, 32'h3380_0000, 32'h3F80_0000, "addend far above");
+    push_fma(32'h3F80_0001, 32'h3380_0000, 32'h3F80_0000, "addend far above");
+    push_fma(32'h3F80_0000, 32'h3380_0000, 32'h3F80_0001, "addend far above");
+    push_fma(32'hBF80_0000, 32'h3300_0000, 32'h3F80_0000, "addend far above");
+    push_fma(32'hBF80_0001, 32'h3300_0000, 32'h3F80_0000, "addend far above");
+    push_fma(32'hBF7F_FFFF, 32'h3300_0000, 32'h3F80_0000, "addend far above");
+    push_fma(32'hBF80_0000, 32'h0D80_0000, 32'h3F80_0000, "addend far above");
+    push_fma(32'h0080_0000, 32'h0080_0000, 32'hFF7F_FFFF, "addend far above");
+
+    // addend far below the product, which it reaches only through the sticky bit
+    foreach (far_below[i]) begin
+      foreach (tie_a[j]) begin
+        for (int sign = 0; sign < 2; sign++) begin
+          c = make_float(1'(sign), 127 - far_below[i], 23'd0);
+          push_fma(tie_a[j], tie_b[j], c, "addend far below");
+          push_fma(tie_a[j], tie_b[j], c | 23'h7F_FFFF, "addend far below");
+        end
+      end
+    end
+    push_fma(32'h7F00_0000, 32'h4000_0000, 32'h0080_0000, "addend far below");
+    push_fma(32'h7F7F_FFFF, 32'h3F80_0000, 32'h8080_0000, "addend far below");
+    push_fma(32'h5F80_0000, 32'h5F80_0000, 32'h8100_0000, "addend far below");
+
+    // a zero product returns the addend, whatever the other factor's exponent
+    zero_factors = '{32'h0000_0000, 32'h8000_0000, 32'h0000_0001, 32'h807F_FFFF};
+    other_factors = '{32'h3F80_0000, 32'h7F7F_FFFF, 32'h0080_0000, 32'hC040_0000, 32'h7F00_0000};
+    addends = '{32'h3F80_0000, 32'hC040_0000, 32'h0080_0000, 32'h7F7F_FFFF, 32'h8080_0001};
+    foreach (zero_factors[i]) begin
+      foreach (other_factors[j]) begin
+        foreach (addends[k]) begin
+          push_fma(zero_factors[i], other_factors[j], addends[k], "zero product");
+          push_fma(other_factors[j], zero_factors[i], addends[k], "zero product");
+        end
+      end
+    end
+
+    // signs of zeros, infinities and nans
+    push_fma(32'h0000_0000, 32'h3F80_0000, 32'h8000_0000, "zero sign");
+    push_fma(32'h8000_0000, 32'h3F80_0000, 32'h8000_0000, "zero sign");
+    push_fma(32'h8000_0000, 32'hBF80_0000, 32'h8000_0000, "zero sign");
+    push_fma(32'h8000_0000, 32'h3F80_0000, 32'h0000_0000, "zero sign");
+    push_fma(32'h0000_0001, 32'hBF80_0000, 32'h8000_0001, "zero sign");
+    push_fma(32'h7F80_0000, 32'hC000_0000, 32'h7F80_0000, "inf sign");
+    push_fma(32'hFF80_0000, 32'hC000_0000, 32'h7F80_0000, "inf sign");
+    push_fma(32'hFF80_0000, 32'h4000_0000, 32'h3F80_0000, "inf sign");
+    push_fma(32'h3F80_0000, 32'h4000_0000, 32'hFF80_0000, "inf sign");
+    push_fma(32'h7F7F_FFFF, 32'h7F7F_FFFF, 32'hFF80_0000, "inf sign");
+    push_fma(32'h7F7F_FFFF, 32'h7F7F_FFFF, 32'hFF7F_FFFF, "inf sign");
+    push_fma(32'hFF7F_FFFF, 32'h7F7F_FFFF, 32'h7F7F_FFFF, "inf sign");
+    push_fma(32'h7F80_0000, 32'h8000_0000, 32'h3F80_0000, "nan");
+    push_fma(32'h0000_0001, 32'hFF80_0000, 32'h3F80_0000, "nan");
+    push_fma(32'hFF80_0000, 32'hBF80_0000, 32'hFF80_0000, "nan");
+    push_fma(32'h3F80_0000, 32'h3F80_0000, 32'hFFC0_0001, "nan");
+    push_fma(32'h7F80_0001, 32'h0000_0000, 32'h7F80_0000, "nan");
+  endfunction
+
   function automatic void build_directed();
     spec_case_t cases[$];
     word_t result;
@@ -378,6 +507,8 @@ module tb_fp;
         default: fma_directed.push_back(entry);
       endcase
     end
+
+    add_fma_cases();
 
     // every pair and triple of special values
     foreach (special[i]) begin
