@@ -24,6 +24,8 @@ module mel_fp_fma (
   localparam int unsigned SelectLoads = 25;
   localparam int unsigned AlignCopies = (AlignWidth + SelectLoads - 1) / SelectLoads;
   localparam int unsigned WindowCopies = (WindowWidth + SelectLoads - 1) / SelectLoads;
+  localparam int unsigned NormalWidth = WindowWidth + 1;
+  localparam int unsigned NormalCopies = (NormalWidth + SelectLoads - 1) / SelectLoads;
   localparam logic signed [ExpWidth-1:0] Bias = ExpWidth'(127);
 
   // biased exponent of the window's top bit is ea + eb - WindowBias when the product sets it
@@ -220,7 +222,7 @@ module mel_fp_fma (
     s3_nan <= s2_nan;
   end
 
-  // stage 4: magnitude and leading zeros
+  // stage 4: magnitude, with the leading zeros counted beside its increment
   logic [WindowWidth-1:0] flipped;
   logic [WindowWidth-1:0] magnitude;
   count_t leading_zeros;
@@ -240,12 +242,12 @@ module mel_fp_fma (
   mel_fp_lzc #(
       .WIDTH(WindowWidth)
   ) u_lzc (
-      .value(magnitude),
+      .value(flipped),
       .count(leading_zeros)
   );
 
   logic [WindowWidth-1:0] s4_magnitude;
-  count_t s4_count[WindowCopies];
+  count_t s4_count[NormalCopies];
   exp_t s4_exponent;
   logic s4_sign;
   logic s4_zero;
@@ -254,7 +256,7 @@ module mel_fp_fma (
 
   always_ff @(posedge clk) begin
     s4_magnitude <= magnitude;
-    for (int copy = 0; copy < WindowCopies; copy++) begin
+    for (int copy = 0; copy < NormalCopies; copy++) begin
       s4_count[copy] <= leading_zeros;
     end
     s4_exponent <= s3_exponent - exp_t'(leading_zeros);
@@ -271,38 +273,49 @@ module mel_fp_fma (
   end
 
   // stage 5: normalize, round and pack
-  logic [WindowWidth-1:0] normal_level[CountWidth+1];
+  logic [NormalWidth-1:0] normal_level[CountWidth+1];
 
-  assign normal_level[0] = s4_magnitude;
+  assign normal_level[0] = {1'b0, s4_magnitude};
 
   for (genvar level = 0; level < CountWidth; level++) begin : g_normal_level
-    logic [WindowWidth-1:0] moved;
+    logic [NormalWidth-1:0] moved;
 
     assign moved = normal_level[level] << (2 ** level);
 
-    for (genvar copy = 0; copy < WindowCopies; copy++) begin : g_group
+    for (genvar copy = 0; copy < NormalCopies; copy++) begin : g_group
       localparam int unsigned Low = copy * SelectLoads;
       localparam int unsigned High =
-          ((copy + 1) * SelectLoads > WindowWidth) ? WindowWidth - 1 : (copy + 1) * SelectLoads - 1;
+          ((copy + 1) * SelectLoads > NormalWidth) ? NormalWidth - 1 : (copy + 1) * SelectLoads - 1;
 
       assign normal_level[level+1][High:Low] =
           s4_count[copy][level] ? moved[High:Low] : normal_level[level][High:Low];
     end
   end
 
-  logic [WindowWidth-1:0] normalized;
+  // The count was taken before the increment of a negated sum, so a magnitude that is a power
+  // of two lands one bit high. It is passed on as all ones with guard and sticky set, which
+  // rounds up to that power of two at the counted exponent plus one.
+  logic [NormalWidth-1:0] normalized;
+  logic overshoot;
+  logic [22:0] fraction;
+  logic guard;
+  logic sticky;
   logic [31:0] packed_result;
 
   assign normalized = normal_level[CountWidth];
+  assign overshoot = normalized[NormalWidth-1];
+  assign fraction = normalized[NormalWidth-3-:23] | {23{overshoot}};
+  assign guard = normalized[NormalWidth-26] | overshoot;
+  assign sticky = (|normalized[NormalWidth-27:0]) | overshoot;
 
   mel_fp_pack #(
       .EXP_WIDTH(ExpWidth)
   ) u_pack (
       .sign(s4_sign),
       .exponent(s4_exponent),
-      .fraction(normalized[WindowWidth-2-:23]),
-      .guard(normalized[WindowWidth-25]),
-      .sticky(|normalized[WindowWidth-26:0]),
+      .fraction(fraction),
+      .guard(guard),
+      .sticky(sticky),
       .zero(s4_zero),
       .infinity(s4_inf),
       .nan(s4_nan),
