@@ -24,8 +24,8 @@ module mel_fp_fma (
   localparam int unsigned SelectLoads = 25;
   localparam int unsigned AlignCopies = (AlignWidth + SelectLoads - 1) / SelectLoads;
   localparam int unsigned WindowCopies = (WindowWidth + SelectLoads - 1) / SelectLoads;
-  localparam int unsigned NormalWidth = WindowWidth + 1;
-  localparam int unsigned NormalCopies = (NormalWidth + SelectLoads - 1) / SelectLoads;
+  localparam int unsigned SumCopies = (SumWidth + SelectLoads - 1) / SelectLoads;
+  localparam int unsigned ProductCopies = (ProductWidth + SelectLoads - 1) / SelectLoads;
   localparam logic signed [ExpWidth-1:0] Bias = ExpWidth'(127);
 
   // biased exponent of the window's top bit is ea + eb - WindowBias when the product sets it
@@ -70,9 +70,9 @@ module mel_fp_fma (
   assign product_sign = a[31] ^ b[31];
   assign product_inf = a_inf || b_inf;
 
-  // a zero operand clears its side, so the sum needs no special case
+  // a zero addend is cleared here and a zero product after its sum, so the add needs no case
   assign a_mantissa = {1'b1, a[22:0]};
-  assign b_mantissa = product_zero ? 24'd0 : {1'b1, b[22:0]};
+  assign b_mantissa = {1'b1, b[22:0]};
   assign addend_mantissa = c_zero ? '0 : {1'b1, c[22:0]};
 
   // alignment from the exponents alone
@@ -97,6 +97,7 @@ module mel_fp_fma (
 
   // stage 1: partial products and the alignment shift count
   logic [PartialWidth-1:0] s1_partial[SliceCount];
+  logic s1_product_zero[ProductCopies];
   logic [AddendWidth-1:0] s1_addend;
   shift_t s1_shift[AlignCopies];
   logic s1_subtract[WindowCopies];
@@ -110,6 +111,9 @@ module mel_fp_fma (
   always_ff @(posedge clk) begin
     for (int i = 0; i < SliceCount; i++) begin
       s1_partial[i] <= a_mantissa * b_mantissa[i*SliceWidth+:SliceWidth];
+    end
+    for (int copy = 0; copy < ProductCopies; copy++) begin
+      s1_product_zero[copy] <= product_zero;
     end
     s1_addend <= addend_mantissa;
     for (int copy = 0; copy < AlignCopies; copy++) begin
@@ -135,6 +139,16 @@ module mel_fp_fma (
     for (int i = 0; i < SliceCount; i++) begin
       product = product + (ProductWidth'(s1_partial[i]) << (i * SliceWidth));
     end
+  end
+
+  logic [ProductWidth-1:0] kept_product;
+
+  for (genvar copy = 0; copy < ProductCopies; copy++) begin : g_product_zero
+    localparam int unsigned Low = copy * SelectLoads;
+    localparam int unsigned High =
+        ((copy + 1) * SelectLoads > ProductWidth) ? ProductWidth - 1 : (copy + 1) * SelectLoads - 1;
+
+    assign kept_product[High:Low] = s1_product_zero[copy] ? '0 : product[High:Low];
   end
 
   // each copy of the shift count selects one group of bits in every level
@@ -175,7 +189,7 @@ module mel_fp_fma (
 
   logic [ProductWidth-1:0] s2_product;
   logic [SumWidth-1:0] s2_addend;
-  logic s2_subtract;
+  logic s2_subtract[SumCopies];
   exp_t s2_exponent;
   logic s2_product_sign;
   logic s2_zero_sign;
@@ -184,9 +198,11 @@ module mel_fp_fma (
   logic s2_nan;
 
   always_ff @(posedge clk) begin
-    s2_product <= product;
-    s2_addend <= {s1_subtract[0], addend_term};
-    s2_subtract <= s1_subtract[0];
+    s2_product <= kept_product;
+    s2_addend  <= {s1_subtract[0], addend_term};
+    for (int copy = 0; copy < SumCopies; copy++) begin
+      s2_subtract[copy] <= s1_subtract[WindowCopies-1];
+    end
     s2_exponent <= s1_exponent;
     s2_product_sign <= s1_product_sign;
     s2_zero_sign <= s1_zero_sign;
@@ -195,12 +211,36 @@ module mel_fp_fma (
     s2_nan <= s1_nan;
   end
 
-  // stage 3: product minus or plus the aligned addend, in two's complement
+  // stage 3: the sum and its complement, from one carry tree
+  logic [SumWidth-1:0] product_term;
+  logic [SumWidth-1:0] partial_sum;
+  logic [SumWidth-1:0] partial_sum_plus_one;
   logic [SumWidth-1:0] sum;
 
-  assign sum = SumWidth'({s2_product, ProductLsb'(0)}) + s2_addend + SumWidth'(s2_subtract);
+  assign product_term = SumWidth'({s2_product, ProductLsb'(0)});
 
+  mel_fp_compound_add #(
+      .WIDTH(SumWidth)
+  ) u_sum (
+      .a(product_term),
+      .b(s2_addend),
+      .sum(partial_sum),
+      .sum_plus_one(partial_sum_plus_one)
+  );
+
+  // the plus-one sum completes the two's complement of an inverted addend
+  for (genvar copy = 0; copy < SumCopies; copy++) begin : g_carry_in
+    localparam int unsigned Low = copy * SelectLoads;
+    localparam int unsigned High =
+        ((copy + 1) * SelectLoads > SumWidth) ? SumWidth - 1 : (copy + 1) * SelectLoads - 1;
+
+    assign sum[High:Low] =
+        s2_subtract[copy] ? partial_sum_plus_one[High:Low] : partial_sum[High:Low];
+  end
+
+  // a negative sum is minus the plus-one sum, which is the complement of the other
   logic [WindowWidth-1:0] s3_sum;
+  logic [WindowWidth-1:0] s3_complement;
   logic s3_negative[WindowCopies];
   exp_t s3_exponent;
   logic s3_product_sign;
@@ -211,6 +251,7 @@ module mel_fp_fma (
 
   always_ff @(posedge clk) begin
     s3_sum <= sum[WindowWidth-1:0];
+    s3_complement <= ~partial_sum[WindowWidth-1:0];
     for (int copy = 0; copy < WindowCopies; copy++) begin
       s3_negative[copy] <= sum[SumWidth-1];
     end
@@ -222,32 +263,30 @@ module mel_fp_fma (
     s3_nan <= s2_nan;
   end
 
-  // stage 4: magnitude, with the leading zeros counted beside its increment
-  logic [WindowWidth-1:0] flipped;
+  // stage 4: magnitude and leading zeros
   logic [WindowWidth-1:0] magnitude;
   count_t leading_zeros;
   logic sum_zero;
 
-  for (genvar copy = 0; copy < WindowCopies; copy++) begin : g_negate
+  for (genvar copy = 0; copy < WindowCopies; copy++) begin : g_magnitude
     localparam int unsigned Low = copy * SelectLoads;
     localparam int unsigned High =
         ((copy + 1) * SelectLoads > WindowWidth) ? WindowWidth - 1 : (copy + 1) * SelectLoads - 1;
 
-    assign flipped[High:Low] = s3_sum[High:Low] ^ {(High - Low + 1) {s3_negative[copy]}};
+    assign magnitude[High:Low] = s3_negative[copy] ? s3_complement[High:Low] : s3_sum[High:Low];
   end
 
-  assign magnitude = flipped + WindowWidth'(s3_negative[0]);
-  assign sum_zero  = (s3_sum == '0) && !s3_negative[0];
+  assign sum_zero = (s3_sum == '0) && !s3_negative[0];
 
   mel_fp_lzc #(
       .WIDTH(WindowWidth)
   ) u_lzc (
-      .value(flipped),
+      .value(magnitude),
       .count(leading_zeros)
   );
 
   logic [WindowWidth-1:0] s4_magnitude;
-  count_t s4_count[NormalCopies];
+  count_t s4_count[WindowCopies];
   exp_t s4_exponent;
   logic s4_sign;
   logic s4_zero;
@@ -256,7 +295,7 @@ module mel_fp_fma (
 
   always_ff @(posedge clk) begin
     s4_magnitude <= magnitude;
-    for (int copy = 0; copy < NormalCopies; copy++) begin
+    for (int copy = 0; copy < WindowCopies; copy++) begin
       s4_count[copy] <= leading_zeros;
     end
     s4_exponent <= s3_exponent - exp_t'(leading_zeros);
@@ -273,49 +312,38 @@ module mel_fp_fma (
   end
 
   // stage 5: normalize, round and pack
-  logic [NormalWidth-1:0] normal_level[CountWidth+1];
+  logic [WindowWidth-1:0] normal_level[CountWidth+1];
 
-  assign normal_level[0] = {1'b0, s4_magnitude};
+  assign normal_level[0] = s4_magnitude;
 
   for (genvar level = 0; level < CountWidth; level++) begin : g_normal_level
-    logic [NormalWidth-1:0] moved;
+    logic [WindowWidth-1:0] moved;
 
     assign moved = normal_level[level] << (2 ** level);
 
-    for (genvar copy = 0; copy < NormalCopies; copy++) begin : g_group
+    for (genvar copy = 0; copy < WindowCopies; copy++) begin : g_group
       localparam int unsigned Low = copy * SelectLoads;
       localparam int unsigned High =
-          ((copy + 1) * SelectLoads > NormalWidth) ? NormalWidth - 1 : (copy + 1) * SelectLoads - 1;
+          ((copy + 1) * SelectLoads > WindowWidth) ? WindowWidth - 1 : (copy + 1) * SelectLoads - 1;
 
       assign normal_level[level+1][High:Low] =
           s4_count[copy][level] ? moved[High:Low] : normal_level[level][High:Low];
     end
   end
 
-  // The count was taken before the increment of a negated sum, so a magnitude that is a power
-  // of two lands one bit high. It is passed on as all ones with guard and sticky set, which
-  // rounds up to that power of two at the counted exponent plus one.
-  logic [NormalWidth-1:0] normalized;
-  logic overshoot;
-  logic [22:0] fraction;
-  logic guard;
-  logic sticky;
+  logic [WindowWidth-1:0] normalized;
   logic [31:0] packed_result;
 
   assign normalized = normal_level[CountWidth];
-  assign overshoot = normalized[NormalWidth-1];
-  assign fraction = normalized[NormalWidth-3-:23] | {23{overshoot}};
-  assign guard = normalized[NormalWidth-26] | overshoot;
-  assign sticky = (|normalized[NormalWidth-27:0]) | overshoot;
 
   mel_fp_pack #(
       .EXP_WIDTH(ExpWidth)
   ) u_pack (
       .sign(s4_sign),
       .exponent(s4_exponent),
-      .fraction(fraction),
-      .guard(guard),
-      .sticky(sticky),
+      .fraction(normalized[WindowWidth-2-:23]),
+      .guard(normalized[WindowWidth-25]),
+      .sticky(|normalized[WindowWidth-26:0]),
       .zero(s4_zero),
       .infinity(s4_inf),
       .nan(s4_nan),
