@@ -199,6 +199,59 @@ The readout of a column tile is a 16-input balanced tree of FP32 adds per
 column. The row-tile partials of a column tile arrive every d/16 cycles, so
 one accumulator per column lane suffices with a three-stage adder.
 
+Fused multiply-add
+------------------
+
+``mel_fp_fma`` computes ``a * b + c`` with one rounding, to nearest even, in
+five stages (``MEL_FP_FMA_LAT``). The array cells, the mel_fmap lanes and the
+mel_norm lanes all use it. The product is kept exact and is never normalized
+before the add, and the addend is aligned from the three exponents alone, so
+no mantissa compare or operand swap stands in front of the adder.
+
+The add works in a window of 75 bits. The 48-bit product sits at bits 48 to
+1 and bit 0 holds a sticky bit. The addend starts at bits 74 to 51, two bits
+above the product's top bit, and is shifted right by ``ea + eb - ec - 100``
+(biased exponent fields), clamped to the range 0 to 75. An addend whose
+shift would be negative stays at the top, because the product is then too
+small to do more than round it or break a tie. Bits shifted out below bit 0
+are ORed into the sticky bit. The exponent of the window's top bit is the
+addend's exponent when the addend stays at the top and ``ea + eb - 100``
+otherwise. A zero product is cleared after its sum and takes a shift of 0,
+and a zero addend is cleared before the shift.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Stage
+     - Work
+   * - 1
+     - six 24 by 4 partial products, the shift count, the exponent of the
+       window's top bit, and the zero, infinity and NaN flags
+   * - 2
+     - the product sum, beside the alignment shift of the addend with its
+       sticky bit and its inversion for an effective subtraction
+   * - 3
+     - a 76-bit Brent-Kung carry tree (``mel_fp_compound_add``) that gives
+       the sum and the sum plus one
+   * - 4
+     - the magnitude of the sum, its leading-zero count and the result
+       exponent
+   * - 5
+     - the normalizing shift, rounding and packing (``mel_fp_pack``)
+
+An effective subtraction adds the inverted addend. The two's complement
+result is the sum plus one, and when that is negative its magnitude is the
+complement of the plain sum, so no increment follows the add. The result
+sign is the product's sign, inverted when the sum is negative. An exact zero
+sum is +0 unless both terms are -0.
+
+Every select that fans out over a word (the shift count, the subtract flag,
+the sign of the sum and the leading-zero count) is driven by register copies
+of at most 25 loads each. The copies carry the ``keep`` attribute, because
+synthesis would otherwise join equal registers and leave a large unit with
+one unbuffered net per select.
+
 Context cache
 -------------
 

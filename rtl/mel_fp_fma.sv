@@ -97,10 +97,12 @@ module mel_fp_fma (
 
   // stage 1: partial products and the alignment shift count
   logic [PartialWidth-1:0] s1_partial[SliceCount];
-  logic s1_product_zero[ProductCopies];
+  // Synthesis joins equal registers unless they are kept, and a joined select would drive every
+  // group of bits from one net again.
+  (* keep *) logic s1_product_zero[ProductCopies];
   logic [AddendWidth-1:0] s1_addend;
-  shift_t s1_shift[AlignCopies];
-  logic s1_subtract[WindowCopies];
+  (* keep *) shift_t s1_shift[AlignCopies];
+  (* keep *) logic s1_subtract[WindowCopies];
   exp_t s1_exponent;
   logic s1_product_sign;
   logic s1_zero_sign;
@@ -189,7 +191,7 @@ module mel_fp_fma (
 
   logic [ProductWidth-1:0] s2_product;
   logic [SumWidth-1:0] s2_addend;
-  logic s2_subtract[SumCopies];
+  (* keep *) logic s2_subtract[SumCopies];
   exp_t s2_exponent;
   logic s2_product_sign;
   logic s2_zero_sign;
@@ -241,7 +243,7 @@ module mel_fp_fma (
   // a negative sum is minus the plus-one sum, which is the complement of the other
   logic [WindowWidth-1:0] s3_sum;
   logic [WindowWidth-1:0] s3_complement;
-  logic s3_negative[WindowCopies];
+  (* keep *) logic s3_negative[WindowCopies];
   exp_t s3_exponent;
   logic s3_product_sign;
   logic s3_zero_sign;
@@ -286,7 +288,7 @@ module mel_fp_fma (
   );
 
   logic [WindowWidth-1:0] s4_magnitude;
-  count_t s4_count[WindowCopies];
+  (* keep *) count_t s4_count[WindowCopies];
   exp_t s4_exponent;
   logic s4_sign;
   logic s4_zero;
