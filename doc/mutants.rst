@@ -43,7 +43,10 @@ the test that must catch the row.
      - commit 662a8c3
    * - M32
      - ``draw.py --seed melonite-3 --count 1 --kind data``
-     - the commit that adds the row
+     - commit 16ed955
+   * - M33, M34
+     - ``draw.py --seed melonite-4 --count 2 --kind data rtl/mel_fp_fma.sv``
+     - the commit that adds the rows
 
 A row leaves the table only when it does not build or its line is gone.
 M05 left because its line (``copy_valid`` in ``mel_sched_copy.sv``) went
@@ -52,6 +55,10 @@ drawn in its place from the control class, so the table again holds 15
 control and 15 data rows. M24 left when the token fetch of mel_fmap was
 registered for timing, which removed its line (``want_g`` in
 ``mel_fmap_fetch.sv``), and M32 was drawn in its place from the data class.
+M18 and M26 left when the FMA was rebuilt around an exponent-only
+alignment, which removed their lines (the stage-2 addend and normalized
+product registers of ``mel_fp_fma.sv``). M33 and M34 were drawn in their
+place from the data class of that file alone.
 Rows M04, M11, M14 and M16 follow lines that kept
 their logic and their fault when their units were split, but whose signal
 names changed (M14 now sits in the burst split shared by mel_rd and
@@ -64,7 +71,8 @@ Results
 The last full run used ``make mutants JOBS=2`` and took 420 s of wall time,
 of which the M11 proof takes about five minutes. It passed with every row
 accounted for. M32 was run alone after it was drawn and was killed by
-array_d128.
+array_d128. After M33 and M34 were drawn, the rows of mel_fp (M20, M33 and
+M34) were run alone and each was killed by fp_random_1.
 
 .. list-table::
    :header-rows: 1
@@ -73,7 +81,8 @@ array_d128.
      - Rows
      - Count
    * - Killed by the named test
-     - M01, M03, M04, M06, M08, M09, M12 to M21, M23, M25 to M32
+     - M01, M03, M04, M06, M08, M09, M12 to M17, M19 to M21, M23, M25, M27
+       to M34
      - 25
    * - Proved equivalent by eqy
      - M02, M10, M11
@@ -131,7 +140,7 @@ named test fails when that line is wrong. None of them is a change to the design
      - ctx_random_1
    * - M03
      - mel_csr
-     - rtl/mel_csr_fetch.sv:219
+     - rtl/mel_csr_fetch.sv:241
      - control
      - ``&& job_ring[done_job] == 2'(n);``
      - ``|| job_ring[done_job] == 2'(n);``
@@ -227,13 +236,6 @@ named test fails when that line is wrong. None of them is a change to the design
      - ``assign at_add_elu_positive = early_elu_positive[MEL_FP_ADD_LAT-1];``
      - ``assign at_add_elu_positive = early_elu_positive[MEL_FP_ADD_LAT-2];``
      - fmap_maps_1
-   * - M18
-     - mel_fp
-     - rtl/mel_fp_fma.sv:123
-     - data
-     - ``s2_addend_mantissa <= {1'b1, s1_addend_fraction, 24'd0};``
-     - ``s2_addend_mantissa <= {1'b0, s1_addend_fraction, 24'd0};``
-     - fp_random_1
    * - M19
      - mel_err
      - rtl/mel_err.sv:184
@@ -271,18 +273,11 @@ named test fails when that line is wrong. None of them is a change to the design
      - array_d128
    * - M25
      - mel_csr
-     - rtl/mel_csr_fetch.sv:181
+     - rtl/mel_csr_fetch.sv:203
      - data
      - ``search_start = new_round ? last_pick + 2'd1 : last_pick;``
      - ``search_start = new_round ? last_pick - 2'd1 : last_pick;``
      - csr_wrr_order
-   * - M26
-     - mel_fp
-     - rtl/mel_fp_fma.sv:119
-     - data
-     - ``s2_product_mantissa <= product[47] ? product : {product[46:0], 1'b0};``
-     - ``s2_product_mantissa <= product[47] ? product : {product[46:0], 1'b1};``
-     - fp_random_1
    * - M27
      - mel_fmap
      - rtl/mel_fmap_lane.sv:365
@@ -325,3 +320,17 @@ named test fails when that line is wrong. None of them is a change to the design
      - ``.b  (level2[2*m+1]),``
      - ``.b  (level2[3*m+1]),``
      - array_d128
+   * - M33
+     - mel_fp
+     - rtl/mel_fp_fma.sv:67
+     - data
+     - ``assign b_nan = (b[30:23] == 8'hFF) && (b[22:0] != 23'd0);``
+     - ``assign b_nan = (b[30:23] == 8'hFF) && (b[22:0] == 23'd0);``
+     - fp_random_1
+   * - M34
+     - mel_fp
+     - rtl/mel_fp_fma.sv:114
+     - data
+     - ``for (int i = 0; i < SliceCount; i++) begin``
+     - ``for (int i = 1; i < SliceCount; i++) begin``
+     - fp_random_1
