@@ -36,7 +36,25 @@ not yet a release. No test is listed as a known failure.
        by 27 ps in this run (met by 35 ps in the run before). Two attempts
        were made on the FMA paths (the mel_fmap and mel_norm stages, then
        the token fetch of mel_fmap and an FMA select moved into stage 2,
-       which moved the miss one stage later and was reverted).
+       which moved the miss one stage later and was reverted). The FMA has
+       since been rebuilt (design notes, section Fused multiply-add). No
+       mantissa compare or swap stands before its adder, and in its own
+       synthesis no net inside it drives more than 29 cells, where 18 nets
+       drove more than 32 (up to 58) before.
+       ``make synth-unit`` now gives mel_fp_fma +240.5 ps (+105.6 ps before)
+       and mel_array_cell +218.0 ps (+206.0 ps before), and the worst path
+       of both is still the partial products of stage 1 from the input
+       ports. mel_top has not been synthesized again and the FMA units have
+       not been laid out again, so the mel_top and layout figures are those
+       of the earlier FMA.
+   * - Larger FMA
+     - The rebuilt mel_fp_fma takes 570.6 um2 (4,012 cells) in
+       ``make synth-unit`` against 466.1 um2 (3,324 cells) before, and
+       mel_array_cell 1,091.8 um2 against 989.9 um2. Registers take 48 um2
+       of the growth (693 against 528), chiefly the complement of the sum
+       (75 bits) beside the sum and the kept select copies, and the prefix
+       tree and the wide shifters most of the rest. Over the 256 array
+       cells it adds about 26,000 um2.
    * - Macros timed at one corner
      - The ASAP7 memory macros have typical libraries only (0.7 V, 25 C),
        so paths into and out of them mix slow cells with typical macros.

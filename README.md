@@ -140,10 +140,15 @@ step of `make gates`, which runs the recipe of `make synth`:
 | mel_top (default build, macro mapping) | 0 ps or more | -503.3 ps | -1,403,815 ps | 2,991,038 | `make gates` |
 | mel_array / mel_fmap / mel_ctx / mel_norm / mel_sched / mel_csr within mel_top | 0 ps or more | -503.3 / -218.8 / -184.1 / -180.7 / -157.6 / -50.4 ps | -1,186,455 / -132,128 / -741 / -83,014 / -1,375 / -101 ps | 2,079,419 / 222,085 / 73,566 / 304,845 / 104,926 / 13,312 | `make gates` |
 | mel_sbuf, mel_rd, mel_wr, mel_err, mel_prof within mel_top | 0 ps or more | +130.4, +90.9, +371.2, +54.1, +1,321.6 ps | 0 | | `make gates` |
-| mel_fp_mul, mel_fp_add, mel_fp_fma alone | 0 ps or more | +243.6, +279.4, +105.6 ps | 0 | | `make synth-unit TOP=...` |
+| mel_fp_mul, mel_fp_add, mel_fp_fma alone | 0 ps or more | +243.6, +279.4, +240.5 ps | 0 | 4,012 (mel_fp_fma) | `make synth-unit TOP=...` |
+| mel_array_cell alone | 0 ps or more | +218.0 ps | 0 | 7,528 | `make synth-unit TOP=mel_array_cell` |
 
 Synthesis's own layout estimate, which buffers those nets, reports the
-clock of mel_top missed by 27 ps in the same run.
+clock of mel_top missed by 27 ps in the same run. The mel_top rows predate
+the present FMA, which aligns the addend from the exponents alone and drives
+every wide select from register copies, and mel_top has not been
+synthesized again since. The same estimate gives mel_fp_fma 367 ps and
+mel_array_cell 321 ps to spare in their `make synth-unit` runs.
 
 The synthesized mel_top passes the reset check from unknown state (17 s)
 and decode_d128_h1 (256 s) in `make gates`.
@@ -152,7 +157,9 @@ Layout of single units at 333 MHz, slack after extraction at the slow (WC)
 and fast (BC) corners. Every unit below has all nets routed, no router DRC
 violation, and its routed netlist proved equal to its RTL. Cells are counted
 after timing repair, and most of the growth over synthesis is hold buffers on
-port paths (see the known issues):
+port paths (see the known issues). The rows of mel_fp_fma, mel_array_cell,
+mel_array_slice, mel_norm_recip, mel_norm_slice and mel_fmap_lane were laid
+out with the earlier FMA and have not been laid out again:
 
 | Unit | Cells | Setup WC / BC | Hold WC / BC | Make target |
 |---|---|---|---|---|
