@@ -97,8 +97,8 @@ module mel_fp_fma (
 
   // stage 1: partial products and the alignment shift count
   logic [PartialWidth-1:0] s1_partial[SliceCount];
-  // Synthesis joins equal registers unless they are kept, and a joined select would drive every
-  // group of bits from one net again.
+  // The copies of a select are kept, because synthesis would join equal registers and drive
+  // every group of bits from one net again.
   (* keep *) logic s1_product_zero[ProductCopies];
   logic [AddendWidth-1:0] s1_addend;
   (* keep *) shift_t s1_shift[AlignCopies];
@@ -240,7 +240,7 @@ module mel_fp_fma (
         s2_subtract[copy] ? partial_sum_plus_one[High:Low] : partial_sum[High:Low];
   end
 
-  // a negative sum is minus the plus-one sum, which is the complement of the other
+  // a negative sum has the complement of the sum without carry in as its magnitude
   logic [WindowWidth-1:0] s3_sum;
   logic [WindowWidth-1:0] s3_complement;
   (* keep *) logic s3_negative[WindowCopies];
