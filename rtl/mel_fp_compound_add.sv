@@ -21,20 +21,31 @@ module mel_fp_compound_add #(
   assign up_generate[0] = a & b;
   assign up_propagate[0] = half_sum;
 
+  // joins of one level as a constant mask, so that each level is one word-wide step
+  function automatic logic [WIDTH-1:0] up_joins(int unsigned span);
+    logic [WIDTH-1:0] joins = '0;
+    for (int unsigned i = span; i < WIDTH; i++) begin
+      joins[i] = ((i + 1) % (2 * span) == 0);
+    end
+    return joins;
+  endfunction
+
+  function automatic logic [WIDTH-1:0] down_joins(int unsigned span);
+    logic [WIDTH-1:0] joins = '0;
+    for (int unsigned i = 2 * span; i < WIDTH; i++) begin
+      joins[i] = ((i + 1) % (2 * span) == span);
+    end
+    return joins;
+  endfunction
+
   // up-sweep: node i takes a span of 2^(level+1) bits where i + 1 is a multiple of it
   for (genvar level = 0; level < Levels; level++) begin : g_up
     localparam int unsigned Span = 2 ** level;
+    localparam logic [WIDTH-1:0] Joins = up_joins(Span);
 
-    for (genvar i = 0; i < WIDTH; i++) begin : g_node
-      if (((i + 1) % (2 * Span) == 0) && (i >= Span)) begin : g_join
-        assign up_generate[level+1][i] =
-            up_generate[level][i] | (up_propagate[level][i] & up_generate[level][i-Span]);
-        assign up_propagate[level+1][i] = up_propagate[level][i] & up_propagate[level][i-Span];
-      end else begin : g_pass
-        assign up_generate[level+1][i]  = up_generate[level][i];
-        assign up_propagate[level+1][i] = up_propagate[level][i];
-      end
-    end
+    assign up_generate[level+1] = up_generate[level] |
+        (Joins & up_propagate[level] & (up_generate[level] << Span));
+    assign up_propagate[level+1] = up_propagate[level] & (~Joins | (up_propagate[level] << Span));
   end
 
   // down-sweep: node i completes its prefix from the full prefix just below its span
@@ -43,17 +54,12 @@ module mel_fp_compound_add #(
 
   for (genvar step = 0; step + 1 < Levels; step++) begin : g_down
     localparam int unsigned Span = 2 ** (Levels - 2 - step);
+    localparam logic [WIDTH-1:0] Joins = down_joins(Span);
 
-    for (genvar i = 0; i < WIDTH; i++) begin : g_node
-      if (((i + 1) % (2 * Span) == Span) && (i + 1 > 2 * Span)) begin : g_join
-        assign down_generate[step+1][i] =
-            down_generate[step][i] | (down_propagate[step][i] & down_generate[step][i-Span]);
-        assign down_propagate[step+1][i] = down_propagate[step][i] & down_propagate[step][i-Span];
-      end else begin : g_pass
-        assign down_generate[step+1][i]  = down_generate[step][i];
-        assign down_propagate[step+1][i] = down_propagate[step][i];
-      end
-    end
+    assign down_generate[step+1] = down_generate[step] |
+        (Joins & down_propagate[step] & (down_generate[step] << Span));
+    assign down_propagate[step+1] =
+        down_propagate[step] & (~Joins | (down_propagate[step] << Span));
   end
 
   // carries without and with a carry in
