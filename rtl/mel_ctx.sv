@@ -152,6 +152,7 @@ module mel_ctx
   job_vec_t write_clears;
   cslot_t write_line[Jobs];
   ctx_t write_ctx[Jobs];
+  logic [MEL_ADDR_W-1:0] write_addr[Jobs];
 
   // New entries stay in flops, not a RAM, because the table write data, the store copy and the
   // read port each take one in the same cycle.
@@ -274,6 +275,7 @@ module mel_ctx
   job_index_t update_job;
   cslot_t update_line;
   ctxu_t update_request;
+  ctx_t update_ctx;
   mel_ctx_fields_t update_old_fields;
   mel_ctx_fields_t update_new_fields;
 
@@ -288,6 +290,7 @@ module mel_ctx
   always_ff @(posedge clk) begin
     if (write_push) begin
       update_request <= ctxu;
+      update_ctx     <= ctxu_tag;
     end
   end
 
@@ -318,9 +321,12 @@ module mel_ctx
     endcase
   end
 
+  // The entry address is summed here from registers, a cycle before the issue queue can
+  // deliver the job, so that the queue output only selects it.
   always_ff @(posedge clk) begin
     if (update_valid) begin
       write_fields[update_job] <= update_new_fields;
+      write_addr[update_job]   <= ctrl.ctx_table_base + MEL_ADDR_W'({update_ctx, 6'b0});
     end
   end
 
@@ -366,7 +372,7 @@ module mel_ctx
       if (issue_take) begin
         wr_req_valid <= 1'b1;
         wr_req       <= '0;
-        wr_req.addr  <= ctrl.ctx_table_base + MEL_ADDR_W'({write_ctx[issue_job], 6'b0});
+        wr_req.addr  <= write_addr[issue_job];
         wr_req.beats <= MEL_BEATS_W'(1);
         wr_req.job   <= job_t'(issue_job);
       end else if (wr_req_ready) begin
