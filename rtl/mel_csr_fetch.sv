@@ -84,6 +84,8 @@ module mel_csr_fetch
   logic         [Rings-1:0] restart_pending;
   entry_count_t             entries         [Rings];
   logic         [      1:0] last_pick;
+  logic         [     63:6] next_desc       [Rings];
+  logic         [Rings-1:0] addr_written;
 
   // register decode
   logic                     in_region;
@@ -109,7 +111,7 @@ module mel_csr_fetch
   // offer register, held until the job table takes it
   logic          offer_valid;
   alloc_t        offer;
-  logic   [63:6] offer_base;
+  logic   [63:6] offer_addr;
   logic          offer_fire;
 
   assign alloc_valid = offer_valid;
@@ -123,7 +125,7 @@ module mel_csr_fetch
 
   always_comb begin
     desc_push         = '0;
-    desc_push.addr    = {offer_base + 58'(offer.sq_index), 6'b0};
+    desc_push.addr    = {offer_addr, 6'b0};
     desc_push.beats   = MEL_BEATS_W'(1);
     desc_push.dst     = MEL_RD_DESC;
     desc_push.dst_idx = MEL_DSTIDX_W'(alloc_idx);
@@ -175,6 +177,8 @@ module mel_csr_fetch
       if (write_ring[n] && reg_offset == OffHead && (!ring_enable[n] || halted[n])) begin
         head_next[n] = reg_wr_data[IndexW-1:0] & mask[n];
       end
+      addr_written[n] = write_ring[n] &&
+          (reg_offset == OffBaseLo || reg_offset == OffBaseHi || reg_offset == OffHead);
       has_work[n] = (tail[n] & mask[n]) != head[n];
       eligible[n] = run && desc_push_ready && ring_enable[n] && !halted[n] && has_work_q[n]
           && credit_ready[n] && !cq_faulted[n];
@@ -248,6 +252,7 @@ module mel_csr_fetch
     if (!rst_n) begin
       for (int n = 0; n < Rings; n++) begin
         base[n]      <= '0;
+        next_desc[n] <= '0;
         size_log2[n] <= '0;
         tail[n]      <= '0;
         head[n]      <= '0;
@@ -263,8 +268,11 @@ module mel_csr_fetch
     end else begin
       for (int n = 0; n < Rings; n++) begin
         // Work is registered ahead of arbitration from the next ring registers. A fetch clears
-        // it for one cycle, in which the offer holds the fetch path anyway.
-        has_work_q[n] <= ((tail_next[n] & mask_next[n]) != head_next[n]) && !sq_fetch[n];
+        // it for one cycle, in which the offer holds the fetch path anyway. A write of the base
+        // or head clears it too, because the descriptor address follows a cycle behind them.
+        has_work_q[n] <= ((tail_next[n] & mask_next[n]) != head_next[n]) && !sq_fetch[n] &&
+            !addr_written[n];
+        next_desc[n] <= base[n] + 58'(head[n]);
 
         // host writes
         if (write_ring[n]) begin
@@ -315,7 +323,7 @@ module mel_csr_fetch
     if (!rst_n) begin
       offer_valid <= 1'b0;
       offer       <= '0;
-      offer_base  <= '0;
+      offer_addr  <= '0;
     end else if (offer_fire) begin
       offer_valid <= 1'b0;
     end else if (cmd_go) begin
@@ -324,14 +332,14 @@ module mel_csr_fetch
       offer.is_cmd <= 1'b1;
       offer.cq     <= cmd.cq;
       offer.cmd    <= cmd;
-      offer_base   <= '0;
+      offer_addr   <= '0;
     end else if (sq_go) begin
       offer_valid    <= 1'b1;
       offer          <= '0;
       offer.sq       <= pick;
       offer.sq_index <= head[pick];
       offer.cq       <= pick;
-      offer_base     <= base[pick];
+      offer_addr     <= next_desc[pick];
     end
   end
 
@@ -413,6 +421,11 @@ module mel_csr_fetch
     assert property (@(posedge clk) disable iff (!rst_n)
         sq_fetch[n] |-> (tail[n] & mask[n]) != head[n] && !halted[n] && ring_enable[n])
     else $error("mel_csr_fetch: ring %0d fetched with no work", n);
+
+    a_desc_current :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sq_fetch[n] |-> next_desc[n] == base[n] + 58'(head[n]))
+    else $error("mel_csr_fetch: ring %0d fetched before its descriptor address settled", n);
 
     a_work_current :
     assert property (@(posedge clk) disable iff (!rst_n) has_work_q[n] |-> has_work[n])
