@@ -11,11 +11,11 @@ module mel_sched_disp
     input  logic            [CFG.num_jobs-1:0] run_begin,
     input  logic            [CFG.num_jobs-1:0] job_stop,
     input  logic            [CFG.num_jobs-1:0] prof_dim128,
-    input  mel_gate_e                          gating         [CFG.num_jobs],
-    input  logic            [   MEL_BUF_W-1:0] buf_idx        [CFG.num_jobs],
+    input  mel_gate_e                          gating               [CFG.num_jobs],
+    input  logic            [   MEL_BUF_W-1:0] buf_idx              [CFG.num_jobs],
     /* verilator lint_off UNUSEDSIGNAL */  // descriptor and fields are read in parts
-    input  mel_desc_t                          desc_q         [CFG.num_jobs],
-    input  mel_ctx_fields_t                    fields_q       [CFG.num_jobs],
+    input  mel_desc_t                          desc_q               [CFG.num_jobs],
+    input  mel_ctx_fields_t                    fields_q             [CFG.num_jobs],
     /* verilator lint_on UNUSEDSIGNAL */
     output logic            [CFG.num_jobs-1:0] heads_done,
     output logic            [CFG.num_jobs-1:0] pending,
@@ -25,8 +25,10 @@ module mel_sched_disp
     output task_t                              disp_task,
     output logic                               disp_dim128,
     output logic                               disp_clear,
-    output logic            [  MEL_ADDR_W-1:0] disp_fill_area,
-    output logic            [  MEL_ADDR_W-1:0] disp_spill_area,
+    output logic            [  MEL_ADDR_W-1:0] disp_fill_state_addr,
+    output logic            [  MEL_ADDR_W-1:0] disp_fill_z_addr,
+    output logic            [  MEL_ADDR_W-1:0] disp_spill_state_addr,
+    output logic            [  MEL_ADDR_W-1:0] disp_spill_z_addr,
     output logic            [  MEL_ADDR_W-1:0] disp_out_addr
 );
 
@@ -212,8 +214,10 @@ module mel_sched_disp
       disp_task.token_stride <= op_desc_q.token_stride;
       disp_dim128 <= op_dim128_q;
       disp_clear <= op_clear_q;
-      disp_fill_area <= op_fill_area_q;
-      disp_spill_area <= op_spill_area_q;
+      disp_fill_state_addr <= op_fill_area_q + MEL_ADDR_W'({op_head_q, 16'd0});
+      disp_fill_z_addr <= op_fill_area_q + MEL_NORM_OFFSET + MEL_ADDR_W'({op_head_q, 9'd0});
+      disp_spill_state_addr <= op_spill_area_q + MEL_ADDR_W'({op_head_q, 16'd0});
+      disp_spill_z_addr <= op_spill_area_q + MEL_NORM_OFFSET + MEL_ADDR_W'({op_head_q, 9'd0});
       disp_out_addr[LowW-1:0] <= out_low[LowW-1:0];
       q_carry_q <= q_low[LowW];
       k_carry_q <= k_low[LowW];

@@ -20,8 +20,10 @@ module mel_sched_pages
     input  task_t                          disp_task,
     input  logic                           disp_dim128,
     input  logic                           disp_clear,
-    input  logic        [  MEL_ADDR_W-1:0] disp_fill_area,
-    input  logic        [  MEL_ADDR_W-1:0] disp_spill_area,
+    input  logic        [  MEL_ADDR_W-1:0] disp_fill_state_addr,
+    input  logic        [  MEL_ADDR_W-1:0] disp_fill_z_addr,
+    input  logic        [  MEL_ADDR_W-1:0] disp_spill_state_addr,
+    input  logic        [  MEL_ADDR_W-1:0] disp_spill_z_addr,
     input  logic        [  MEL_ADDR_W-1:0] disp_out_addr,
     input  logic        [CFG.num_jobs-1:0] job_stop,
     output logic        [CFG.num_jobs-1:0] job_holds,
@@ -90,29 +92,30 @@ module mel_sched_pages
     page_idx_t             page;
     logic                  dim128;
     logic [MEL_JOB_W-1:0]  job;
-    logic [MEL_HEAD_W-1:0] head;
-    logic [MEL_ADDR_W-1:0] area;
+    logic [MEL_ADDR_W-1:0] state_addr;
+    logic [MEL_ADDR_W-1:0] z_addr;
   } fill_entry_t;
 
-  page_state_e                  state_q     [NumPages];
-  logic        [ MEL_JOB_W-1:0] job_q       [NumPages];
-  logic        [MEL_HEAD_W-1:0] head_q      [NumPages];
-  logic                         dim128_q    [NumPages];
-  logic        [ MEL_TOK_W-1:0] tokens_q    [NumPages];
-  logic        [ MEL_TOK_W-1:0] issued_q    [NumPages];
-  logic        [ MEL_BUF_W-1:0] buf_q       [NumPages];
-  logic        [MEL_ADDR_W-1:0] out_addr_q  [NumPages];
-  logic        [          31:0] stride_q    [NumPages];
-  logic        [MEL_ADDR_W-1:0] spill_area_q[NumPages];
-  count_t                       arr_out_q   [NumPages];
-  count_t                       norm_out_q  [NumPages];
-  logic        [           1:0] fills_q     [NumPages];
-  logic                         need_fill_q [NumPages];
-  logic                         task_sent_q [NumPages];
-  logic                         sdone_q     [NumPages];
-  logic                         ndone_q     [NumPages];
-  logic                         abort_sent_q[NumPages];
-  logic        [           1:0] settle_q    [NumPages];
+  page_state_e                  state_q      [NumPages];
+  logic        [ MEL_JOB_W-1:0] job_q        [NumPages];
+  logic                         dim128_q     [NumPages];
+  logic        [ MEL_TOK_W-1:0] tokens_q     [NumPages];
+  logic        [ MEL_TOK_W-1:0] issued_q     [NumPages];
+  logic        [ MEL_BUF_W-1:0] buf_q        [NumPages];
+  logic        [MEL_ADDR_W-1:0] out_addr_q   [NumPages];
+  logic                         out_carry_q  [NumPages];
+  logic        [          31:0] stride_q     [NumPages];
+  logic        [MEL_ADDR_W-1:0] spill_state_q[NumPages];
+  logic        [MEL_ADDR_W-1:0] spill_z_q    [NumPages];
+  count_t                       arr_out_q    [NumPages];
+  count_t                       norm_out_q   [NumPages];
+  logic        [           1:0] fills_q      [NumPages];
+  logic                         need_fill_q  [NumPages];
+  logic                         task_sent_q  [NumPages];
+  logic                         sdone_q      [NumPages];
+  logic                         ndone_q      [NumPages];
+  logic                         abort_sent_q [NumPages];
+  logic        [           1:0] settle_q     [NumPages];
 
   page_vec_t                    stop_vec;
   page_vec_t                    free_vec;
@@ -163,11 +166,11 @@ module mel_sched_pages
   logic        fill_z_q;
   logic        fill_fire;
 
-  assign fill_push.page   = free_page;
+  assign fill_push.page = free_page;
   assign fill_push.dim128 = disp_dim128;
-  assign fill_push.job    = disp_task.job;
-  assign fill_push.head   = disp_task.head;
-  assign fill_push.area   = disp_fill_area;
+  assign fill_push.job = disp_task.job;
+  assign fill_push.state_addr = disp_fill_state_addr;
+  assign fill_push.z_addr = disp_fill_z_addr;
 
   mel_fifo #(
       .T    (fill_entry_t),
@@ -194,11 +197,11 @@ module mel_sched_pages
     fill_req.dst_off = '0;
     fill_req.job     = fill_head.job;
     if (fill_z_q) begin
-      fill_req.addr  = fill_head.area + MEL_NORM_OFFSET + MEL_ADDR_W'({fill_head.head, 9'd0});
+      fill_req.addr  = fill_head.z_addr;
       fill_req.beats = fill_head.dim128 ? MEL_BEATS_W'(8) : MEL_BEATS_W'(4);
       fill_req.dst   = MEL_RD_ZNORM;
     end else begin
-      fill_req.addr  = fill_head.area + MEL_ADDR_W'({fill_head.head, 16'd0});
+      fill_req.addr  = fill_head.state_addr;
       fill_req.beats = fill_head.dim128 ? MEL_BEATS_W'(1024) : MEL_BEATS_W'(256);
       fill_req.dst   = MEL_RD_STATE;
     end
@@ -243,11 +246,13 @@ module mel_sched_pages
   page_idx_t pass_page;
   page_idx_t pass_ptr_q;
 
+  // A page waits a cycle after its output address carries out of the low half, while the
+  // high half takes the carry, so that the 64-bit step is never one add.
   always_comb begin
     pass_cand = '0;
     for (int p = 0; p < NumPages; p++) begin
       pass_cand[p] = state_q[p] == P_RUN && !stop_vec[p] && opnd_ready[p] && !page_hold[p] &&
-          issued_q[p] != tokens_q[p];
+          issued_q[p] != tokens_q[p] && !out_carry_q[p];
     end
   end
 
@@ -297,8 +302,8 @@ module mel_sched_pages
   assign spill.page = MEL_PAGE_W'(spill_page);
   assign spill.dim128 = dim128_q[spill_page];
   assign spill.job = job_q[spill_page];
-  assign spill.state_addr = spill_area_q[spill_page] + MEL_ADDR_W'({head_q[spill_page], 16'd0});
-  assign spill.z_addr = spill_area_q[spill_page] + MEL_NORM_OFFSET + MEL_ADDR_W'({head_q[spill_page], 9'd0});
+  assign spill.state_addr = spill_state_q[spill_page];
+  assign spill.z_addr = spill_z_q[spill_page];
 
   // an abort waits for the passes in flight, because the feature map drops its operand
   // slot counts on abort and a stream still running would take one back from zero
@@ -328,6 +333,7 @@ module mel_sched_pages
         abort_sent_q[p] <= 1'b0;
         settle_q[p]     <= '0;
         out_addr_q[p]   <= '0;
+        out_carry_q[p]  <= 1'b0;
       end
     end else begin
       for (int p = 0; p < NumPages; p++) begin
@@ -352,8 +358,13 @@ module mel_sched_pages
           norm_out_q[p] <= norm_out_q[p] - 1'b1;
         end
         if (started) begin
-          issued_q[p]   <= issued_q[p] + 1'b1;
-          out_addr_q[p] <= out_addr_q[p] + MEL_ADDR_W'(stride_q[p]);
+          issued_q[p] <= issued_q[p] + 1'b1;
+        end
+        if (started) begin
+          {out_carry_q[p], out_addr_q[p][31:0]} <= 33'(out_addr_q[p][31:0]) + 33'(stride_q[p]);
+        end else if (out_carry_q[p]) begin
+          out_carry_q[p] <= 1'b0;
+          out_addr_q[p][MEL_ADDR_W-1:32] <= out_addr_q[p][MEL_ADDR_W-1:32] + 1'b1;
         end
         if (fill_done) begin
           fills_q[p] <= fills_q[p] + 1'b1;
@@ -376,6 +387,7 @@ module mel_sched_pages
               tokens_q[p]     <= disp_task.tokens;
               issued_q[p]     <= '0;
               out_addr_q[p]   <= disp_out_addr;
+              out_carry_q[p]  <= 1'b0;
               fills_q[p]      <= '0;
               need_fill_q[p]  <= !disp_clear;
               task_sent_q[p]  <= 1'b0;
@@ -455,11 +467,11 @@ module mel_sched_pages
   always_ff @(posedge clk) begin
     for (int p = 0; p < NumPages; p++) begin
       if (page_setup_valid && free_page == page_idx_t'(p)) begin
-        head_q[p]       <= disp_task.head;
-        dim128_q[p]     <= disp_dim128;
-        buf_q[p]        <= disp_task.buf_idx;
-        stride_q[p]     <= disp_task.token_stride;
-        spill_area_q[p] <= disp_spill_area;
+        dim128_q[p]      <= disp_dim128;
+        buf_q[p]         <= disp_task.buf_idx;
+        stride_q[p]      <= disp_task.token_stride;
+        spill_state_q[p] <= disp_spill_state_addr;
+        spill_z_q[p]     <= disp_spill_z_addr;
       end
     end
   end
@@ -491,6 +503,11 @@ module mel_sched_pages
     assert property (@(posedge clk) disable iff (!rst_n) norm_done_valid &&
                      norm_done_page == MEL_PAGE_W'(p) |-> norm_out_q[p] != '0)
     else $error("mel_sched: norm done on page %0d with no pass in flight", p);
+
+    a_out_addr_settled :
+    assert property (@(posedge clk) disable iff (!rst_n) pass_start &&
+                     pass_page == page_idx_t'(p) |-> !out_carry_q[p])
+    else $error("mel_sched: pass on page %0d before its output address took the carry", p);
 
     a_free_quiet :
     assert property (@(posedge clk) disable iff (!rst_n) state_q[p] != P_FREE ##1
