@@ -67,19 +67,14 @@ report_checks -path_count 20 -path_delay max > $outdir/timing_max.rpt
 report_checks -path_count 10 -format end > $outdir/worst_paths.rpt
 report_estimate -path_count 4 > $outdir/estimate.rpt
 
-# the estimate's paths by module: {module slack from to}, and each module's worst
+# the estimate's paths as {slack from to kind}, where a pin with a "/" is a register pin
 proc estimate_paths {path} {
   set paths {}
-  set module ""
   set fh [open $path]
   foreach line [split [read $fh] "\n"] {
-    if {[regexp {^Module (\S+):} $line -> name]} {
-      set module $name
-    } elseif {[regexp {^Path from (\S+) to (\S+): .* slack (-?[0-9.]+)} $line -> from to slack]} {
-      if {$module eq ""} {
-        error "estimate path outside a module: $line"
-      }
-      lappend paths [list $module $slack $from $to]
+    if {[regexp {^Path from (\S+) to (\S+): .* slack (-?[0-9.]+)$} $line -> from to slack]} {
+      set kind [expr {[string match */* $from] ? "reg" : "port"}]-[expr {[string match */* $to] ? "reg" : "port"}]
+      lappend paths [list $slack $from $to $kind]
     } elseif {[string match "Path from*" $line]} {
       error "unparsed estimate line: $line"
     }
@@ -88,50 +83,67 @@ proc estimate_paths {path} {
   if {[llength $paths] == 0} {
     error "no paths in $path"
   }
-  return $paths
+  return [lsort -real -index 0 $paths]
 }
 
-proc unit_of {module units} {
+# the unit of mel_top that holds a pin, by the instance name u_<unit without mel_>
+proc pin_unit {pin units top} {
+  set instance [lindex [split $pin /] 0]
   foreach unit $units {
-    if {$module eq $unit || [string match ${unit}__* $module] || [string match ${unit}\$* $module]} {
+    if {$instance eq "u_[string range $unit 4 end]"} {
       return $unit
     }
   }
-  return $module
+  return $top
 }
 
-set est_paths [lsort -real -index 1 [estimate_paths $outdir/estimate.rpt]]
-set est_worst {}
-foreach entry $est_paths {
-  set unit [unit_of [lindex $entry 0] $units]
-  if {![dict exists $est_worst $unit]} {
-    dict set est_worst $unit [lindex $entry 1]
+# a path counts to the unit of its end, or of its start where it ends in the top
+proc path_unit {from to units top} {
+  if {$top ne "mel_top"} {
+    return $top
   }
+  set unit [pin_unit $to $units $top]
+  return [expr {$unit eq $top ? [pin_unit $from $units $top] : $unit}]
 }
-set fh [open $outdir/estimate_worst.rpt w]
-puts $fh "the 20 latest paths of report_estimate, by unit (ps)"
-set worst20 [lrange $est_paths 0 19]
-set groups $units
-if {[lsearch -exact $units $top] < 0} {
-  lappend groups $top
+
+# The estimate lists the latest paths of each kind for the whole design, so a unit with none of
+# them listed is bounded by the latest slack listed for each kind that was listed in full.
+set est_paths [estimate_paths $outdir/estimate.rpt]
+set est_worst {}
+set kind_bound {}
+foreach entry $est_paths {
+  lassign $entry slack from to kind
+  set unit [path_unit $from $to $units $top]
+  if {![dict exists $est_worst $unit]} {
+    dict set est_worst $unit $slack
+  }
+  dict lappend kind_bound $kind $slack
 }
-foreach unit $groups {
-  set rows {}
-  foreach entry $worst20 {
-    if {[unit_of [lindex $entry 0] $units] eq $unit} {
-      lappend rows $entry
+set est_floor ""
+dict for {kind slacks} $kind_bound {
+  if {[llength $slacks] >= 4} {
+    set latest [lindex $slacks end]
+    if {$est_floor eq "" || $latest < $est_floor} {
+      set est_floor $latest
     }
   }
-  if {[llength $rows] == 0} {
-    continue
-  }
-  puts $fh "\n$unit"
-  foreach entry $rows {
-    lassign $entry module slack from to
-    puts $fh [format "  %10.1f  %s -> %s  (%s)" $slack $from $to $module]
-  }
 }
-close $fh
+proc unit_estimate {unit} {
+  global est_worst est_floor
+  if {[dict exists $est_worst $unit]} {
+    return [format %.1f [dict get $est_worst $unit]]
+  }
+  return [expr {$est_floor eq "" ? "none" : [format ">=%.1f" $est_floor]}]
+}
+
+set by_unit [open $outdir/paths_by_unit.rpt w]
+puts $by_unit "layout estimate, the latest paths of each kind (ps)"
+foreach entry $est_paths {
+  lassign $entry slack from to kind
+  set unit [path_unit $from $to $units $top]
+  puts $by_unit [format "  %-10s %10.1f  %-9s %s -> %s" $unit $slack $kind $from $to]
+}
+close $by_unit
 
 # slack, cells and area by unit
 proc read_usage {path} {
@@ -173,6 +185,12 @@ if {$top eq "mel_top"} {
     }
     report_checks -path_count 1 -format end -to $ends > $outdir/unit_worst.tmp
     report_checks -path_count 1 -to $ends > $outdir/worst_path_$unit.rpt
+    report_checks -path_count 20 -format end -to $ends > $outdir/unit_paths.tmp
+    set by_unit [open $outdir/paths_by_unit.rpt a]
+    set fh [open $outdir/unit_paths.tmp]
+    puts $by_unit "\n$unit, the 20 latest endpoints of the netlist\n[string trimright [read $fh]]"
+    close $fh
+    close $by_unit
     report_checks -path_count 1000000 -slack_max 0 -format end -to $ends > $outdir/unit_failing.tmp
     set wns [lindex [endpoint_slacks $outdir/unit_worst.tmp] 0]
     set tns 0.0
@@ -185,14 +203,13 @@ if {$top eq "mel_top"} {
         set figures $counts
       }
     }
-    set est [expr {[dict exists $est_worst $unit] ? [format %.1f [dict get $est_worst $unit]] : "none"}]
-    puts $summary [format "%-12s %10s %12.1f %12s %8s %12s" $unit $wns $tns $est {*}$figures]
+    puts $summary [format "%-12s %10.1f %12.1f %12s %8s %12s" $unit $wns $tns [unit_estimate $unit] {*}$figures]
   }
-  file delete $outdir/unit_worst.tmp $outdir/unit_failing.tmp
+  file delete $outdir/unit_worst.tmp $outdir/unit_failing.tmp $outdir/unit_paths.tmp
 }
 report_cell_usage -flat > $outdir/cells_flat.rpt
 puts $summary [format "%-12s %10.1f %12.1f %12.1f %8s %12s" $top [worst_slack -max] [total_negative_slack -max] \
-  [lindex $est_paths 0 1] {*}[lindex [read_usage $outdir/cells_flat.rpt] 1]]
+  [lindex $est_paths 0 0] {*}[lindex [read_usage $outdir/cells_flat.rpt] 1]]
 close $summary
 report_wns -max
 report_tns -max
