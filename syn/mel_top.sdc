@@ -7,6 +7,10 @@ set output_min 50
 create_clock -name clk -period $clk_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]
 
+# the slew limit of the ASAP7 cell libraries, which repair after placement keeps, so that
+# synthesis builds the buffer trees of wide nets into the netlist it times
+set_max_transition 320 [current_design]
+
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
 set_input_delay -clock clk -max $input_max $data_inputs
 set_input_delay -clock clk -min $input_min $data_inputs
