@@ -161,51 +161,59 @@ proc read_usage {path} {
   return $usage
 }
 
-proc endpoint_slacks {path} {
-  set slacks {}
-  set fh [open $path]
-  foreach line [split [read $fh] "\n"] {
-    if {[regexp {slack (-?[0-9.]+)} $line -> slack]} {
-      lappend slacks $slack
-    }
-  }
-  close $fh
-  return $slacks
-}
-
 set usage [read_usage $outdir/cells.rpt]
 set summary [open $outdir/units.rpt w]
 puts $summary [format "%-12s %10s %12s %12s %8s %12s" unit wns_ps tns_ps est_wns_ps cells area_um2]
+# Every endpoint is reported once, worst first, and sorted into units by its instance, because
+# a report for each unit of three million cells takes minutes.
 if {$top eq "mel_top"} {
-  foreach unit $units {
-    set instance u_[string range $unit 4 end]
-    set ends [get_cells -quiet $instance/*]
-    if {[llength $ends] == 0} {
+  report_checks -path_count 100000000 -format end > $outdir/endpoints.tmp
+  set unit_wns {}
+  set unit_tns {}
+  set unit_lines {}
+  set fh [open $outdir/endpoints.tmp]
+  while {[gets $fh line] >= 0} {
+    if {![regexp {^Endpoint (\S+), slack (-?[0-9.]+)} $line -> pin slack]} {
+      if {[string match Endpoint* $line]} {
+        error "unparsed endpoint line: $line"
+      }
       continue
     }
-    report_checks -path_count 1 -format end -to $ends > $outdir/unit_worst.tmp
-    report_checks -path_count 1 -to $ends > $outdir/worst_path_$unit.rpt
-    report_checks -path_count 20 -format end -to $ends > $outdir/unit_paths.tmp
-    set by_unit [open $outdir/paths_by_unit.rpt a]
-    set fh [open $outdir/unit_paths.tmp]
-    puts $by_unit "\n$unit, the 20 latest endpoints of the netlist\n[string trimright [read $fh]]"
-    close $fh
-    close $by_unit
-    report_checks -path_count 1000000 -slack_max 0 -format end -to $ends > $outdir/unit_failing.tmp
-    set wns [lindex [endpoint_slacks $outdir/unit_worst.tmp] 0]
-    set tns 0.0
-    foreach slack [endpoint_slacks $outdir/unit_failing.tmp] {
-      set tns [expr {$tns + $slack}]
+    set unit [pin_unit $pin $units $top]
+    if {![dict exists $unit_wns $unit]} {
+      dict set unit_wns $unit $slack
+      dict set unit_tns $unit 0.0
     }
+    if {$slack < 0} {
+      dict set unit_tns $unit [expr {[dict get $unit_tns $unit] + $slack}]
+    }
+    if {![dict exists $unit_lines $unit] || [llength [dict get $unit_lines $unit]] < 20} {
+      dict lappend unit_lines $unit $line
+    }
+  }
+  close $fh
+  file delete $outdir/endpoints.tmp
+  if {[dict size $unit_wns] == 0} {
+    error "no endpoints reported"
+  }
+
+  set by_unit [open $outdir/paths_by_unit.rpt a]
+  foreach unit $units {
+    if {![dict exists $unit_wns $unit]} {
+      continue
+    }
+    puts $by_unit "\n$unit, the 20 latest endpoints of the netlist"
+    puts $by_unit [join [dict get $unit_lines $unit] "\n"]
     set figures {"" ""}
     dict for {module counts} $usage {
       if {$module eq $unit || [string match ${unit}__* $module] || [string match ${unit}\$* $module]} {
         set figures $counts
       }
     }
-    puts $summary [format "%-12s %10.1f %12.1f %12s %8s %12s" $unit $wns $tns [unit_estimate $unit] {*}$figures]
+    puts $summary [format "%-12s %10.1f %12.1f %12s %8s %12s" $unit [dict get $unit_wns $unit] \
+      [dict get $unit_tns $unit] [unit_estimate $unit] {*}$figures]
   }
-  file delete $outdir/unit_worst.tmp $outdir/unit_failing.tmp $outdir/unit_paths.tmp
+  close $by_unit
 }
 report_cell_usage -flat > $outdir/cells_flat.rpt
 puts $summary [format "%-12s %10.1f %12.1f %12.1f %8s %12s" $top [worst_slack -max] [total_negative_slack -max] \
