@@ -70,7 +70,10 @@ Job flow
 mel_csr fetches a descriptor when the scheduler has a free job-table entry
 and the paired completion ring has an unclaimed slot. The ring's work and
 the completion credit reach the arbiter from registers, so a slot freed by a
-finished record is seen a cycle later. The descriptor read
+finished record is seen a cycle later. Each ring keeps the address of its
+next descriptor in a register, summed from the ring base and head a cycle
+behind them, and a write of either register holds the ring out of
+arbitration for that cycle. The descriptor read
 names the entry as its destination, so the descriptor lands directly in the
 job table. Entries are admitted in allocation order. Admission checks the
 fields, takes a profile reference in the same cycle as the current-buffer
@@ -124,10 +127,15 @@ into an adder or a table write.
        The four tensor addresses and the output address are added into the
        task register over the next two cycles, the lower 32 bits first with
        their carries registered, so a task is offered three cycles after
-       its pick. A task of a job that has stopped is dropped from the
+       its pick. The state and z addresses of the fill and spill records
+       are added from the two areas and the head in the first of those
+       cycles. A task of a job that has stopped is dropped from the
        register
    * - mel_sched_pages
-     - page states, fills, the pass arbiter and spills
+     - page states, fills, the pass arbiter and spills. A page's output
+       address steps by the token stride at each pass start in its lower
+       32 bits, and a carry out of them is added to the upper half in the
+       next cycle, in which the page starts no pass
    * - mel_sched_copy
      - the migration copy engine
    * - mel_sched_retire
@@ -234,7 +242,10 @@ the end of that cycle, a write in cycle t included. mel_sched holds the line
 number through both cycles.
 
 An update reads the old fields in the cycle it is accepted and builds the
-new entry in the next cycle, in a register of its job. The table write
+new entry in the next cycle, in a register of its job, together with the
+entry's table address, so the issue queue output only selects the
+address. CTX_BASE is sampled there, which is safe because it may change
+only while the engine is idle. The table write
 request and the fill request leave mel_ctx from registers. On an OKAY write
 response the entry is copied into the RAM in the first cycle that lands no
 fill beat, and the update is answered then. Until the copy, the read port
