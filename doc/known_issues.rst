@@ -12,31 +12,30 @@ not yet a release. No test is listed as a known failure.
    * - Item
      - Reason
    * - 333 MHz missed in the whole design
-     - The synthesis step of ``make gates`` times mel_top (2,991,038 cells,
-       739,052 um2) at -503.3 ps of worst setup slack and -1,403,815 ps of
-       total negative slack. The worst paths lie in the shared FP32 FMA:
-       between its second and third stages in the 256 array cells
-       (mel_array, -503.3 ps), and between its first stages in the lane
-       FMAs of mel_fmap (-218.8 ps) and the z-update FMAs of mel_norm
-       (-180.7 ps). One select of the FMA (the product's top bit and the
-       exponent compare) drives about 56 loads and gets no buffer tree in a
-       large unit, so the path that meets with 105.6 ps to spare in the FMA
-       alone misses inside the units. In layout, where nets are buffered,
-       mel_fp_fma, mel_array_cell, mel_array_slice, mel_fmap_lane and
-       mel_norm_slice meet at both corners. The other misses are adders
-       that synthesis built as ripple chains to save area: the table-write
-       address of mel_ctx from its issue queue (-184.1 ps), the output
-       address accumulate of mel_sched_pages (-157.6 ps) and the descriptor
-       address add of mel_csr (-50.4 ps). The long paths of mel_csr and
-       mel_sched found in the run before (the completion credit through the
-       fetch arbiter into the descriptor address, and a 64-bit head task
-       address add) were cut by registers. Runs on nearly the same RTL
-       differ by 50 to 270 ps per unit, because synthesis trades slack for
-       area against its own layout estimate, which reports mel_top missed
-       by 27 ps in this run (met by 35 ps in the run before). Two attempts
-       were made on the FMA paths (the mel_fmap and mel_norm stages, then
-       the token fetch of mel_fmap and an FMA select moved into stage 2,
-       which moved the miss one stage later and was reverted).
+     - ``make gates`` times the synthesized mel_top (3,023,691 cells) with
+       its buffer trees in place at -439.2 ps of worst setup slack and
+       -1,884,406 ps of total negative slack, and synthesis's own layout
+       estimate misses by 19.6 ps. This is the second of two runs on this
+       RTL. The first run built trees only for nets into register and macro
+       data pins and timed mel_top at -506.8 ps, with the estimate at
+       -7.6 ps. The worst paths of the netlist lie in the FP32 FMA of the
+       array cells, from the second stage (the product exponent compare)
+       into the third. In the first run the select at its start drove 84
+       loads unbuffered, and in the second it is buffered, so the miss is
+       logic depth. Outside the FMA
+       the netlist misses in the alignment shift of the offset adder
+       (mel_fp_add) of the mel_fmap lanes (-276.4 ps), in the product sum
+       of the scale multiplier (mel_fp_mul) of mel_norm (-242.4 ps), and in
+       mel_err (-36.1 ps), where the completion slot address, added from
+       the ring base and write pointer in mel_csr, enters the record queue
+       through the ring select. Every path of the estimate's figure is the
+       product sum of mel_fp_mul in the array cells, from the partial
+       products into the 48-bit sum (-19.6 to -17.8 ps). A product sum of
+       four wider partials, tried in mel_fp_mul alone, moved the miss into
+       the first stage from the unit's inputs (-28.1 ps) and was not kept. The table
+       write address of mel_ctx, the output address step of
+       mel_sched_pages and the descriptor address of mel_csr, which missed
+       before, now meet (+22.6, +63.3 and +100.9 ps for their units).
    * - Macros timed at one corner
      - The ASAP7 memory macros have typical libraries only (0.7 V, 25 C),
        so paths into and out of them mix slow cells with typical macros.

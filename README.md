@@ -131,19 +131,32 @@ Performance and accuracy:
 | Outputs within 1 BF16 ulp of a float64 recurrence over 2,048 tokens, decays in [0.9, 1) | at least 99.9% | 99.995% to 100% | `make test` (model_numpy) |
 
 Synthesis at 333 MHz, ASAP7 slow corner (memory macros at their only,
-typical, corner), worst setup slack of the synthesized netlist before any
-buffering of high-fanout nets. The mel_top figures come from the synthesis
+typical, corner). The netlist keeps the buffer trees that synthesis builds
+for wide nets and is timed with them in place. Beside that figure stands
+synthesis's own layout estimate, which lists the four latest paths of each
+kind for the whole of mel_top, so a unit with no listed path shows the
+bound that the listed ones give. How both are formed is described in
+[tools/README.rst](tools/README.rst). The figures come from the synthesis
 step of `make gates`, which runs the recipe of `make synth`:
 
-| Design | Target | Worst slack | Total negative slack | Cells | Make target |
-|---|---|---|---|---|---|
-| mel_top (default build, macro mapping) | 0 ps or more | -503.3 ps | -1,403,815 ps | 2,991,038 | `make gates` |
-| mel_array / mel_fmap / mel_ctx / mel_norm / mel_sched / mel_csr within mel_top | 0 ps or more | -503.3 / -218.8 / -184.1 / -180.7 / -157.6 / -50.4 ps | -1,186,455 / -132,128 / -741 / -83,014 / -1,375 / -101 ps | 2,079,419 / 222,085 / 73,566 / 304,845 / 104,926 / 13,312 | `make gates` |
-| mel_sbuf, mel_rd, mel_wr, mel_err, mel_prof within mel_top | 0 ps or more | +130.4, +90.9, +371.2, +54.1, +1,321.6 ps | 0 | | `make gates` |
-| mel_fp_mul, mel_fp_add, mel_fp_fma alone | 0 ps or more | +243.6, +279.4, +105.6 ps | 0 | | `make synth-unit TOP=...` |
+| Design | Target | Worst slack | Total negative slack | Estimate | Cells | Make target |
+|---|---|---|---|---|---|---|
+| mel_top (default build, macro mapping) | 0 ps or more | -439.2 ps | -1,884,406 ps | -19.6 ps | 3,023,691 | `make gates` |
+| mel_array within mel_top | 0 ps or more | -439.2 ps | -1,674,882 ps | -19.6 ps | 2,102,416 | `make gates` |
+| mel_fmap within mel_top | 0 ps or more | -276.4 ps | -128,623 ps | -17.8 ps or more | 223,324 | `make gates` |
+| mel_norm within mel_top | 0 ps or more | -242.4 ps | -80,801 ps | -17.8 ps or more | 305,658 | `make gates` |
+| mel_err within mel_top | 0 ps or more | -36.1 ps | -101 ps | +1,514.9 ps | 3,757 | `make gates` |
+| mel_ctx within mel_top | 0 ps or more | +22.6 ps | 0 | -17.8 ps or more | 76,447 | `make gates` |
+| mel_sched within mel_top | 0 ps or more | +63.3 ps | 0 | -17.8 ps or more | 107,426 | `make gates` |
+| mel_csr within mel_top | 0 ps or more | +100.9 ps | 0 | -17.8 ps or more | 13,945 | `make gates` |
+| mel_rd within mel_top | 0 ps or more | +345.6 ps | 0 | -17.8 ps or more | 18,046 | `make gates` |
+| mel_wr within mel_top | 0 ps or more | +355.5 ps | 0 | +670.7 ps | 13,749 | `make gates` |
+| mel_prof within mel_top | 0 ps or more | +1,136.8 ps | 0 | -17.8 ps or more | 7,647 | `make gates` |
+| mel_sbuf within mel_top | 0 ps or more | +1,155.8 ps | 0 | -17.8 ps or more | 149,805 | `make gates` |
+| mel_fp_mul, mel_fp_add, mel_fp_fma alone | 0 ps or more | +243.6, +279.4, +105.6 ps | 0 | | | `make synth-unit TOP=...` |
 
-Synthesis's own layout estimate, which buffers those nets, reports the
-clock of mel_top missed by 27 ps in the same run.
+The misses and the paths behind them are listed in
+[doc/known_issues.rst](doc/known_issues.rst).
 
 The synthesized mel_top passes the reset check from unknown state (17 s)
 and decode_d128_h1 (256 s) in `make gates`.
