@@ -158,8 +158,8 @@ step of `make gates`, which runs the recipe of `make synth`:
 The misses and the paths behind them are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
 
-The synthesized mel_top passes the reset check from unknown state (17 s)
-and decode_d128_h1 (256 s) in `make gates`.
+The synthesized mel_top passes the reset check from unknown state (115 s)
+and decode_d128_h1 (494 s) in `make gates`.
 
 Layout of single units at 333 MHz, slack after extraction at the slow (WC)
 and fast (BC) corners. Every unit below has all nets routed, no router DRC
