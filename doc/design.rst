@@ -262,9 +262,12 @@ The default builds hold a plain array in each wrapper. The macro build
 from the macros of the ASAP7 platform, in width and in depth:
 ``mel_ram_1r1w`` from the register files (``fakeregfile_*``), and
 ``mel_ram_1p`` from the single-port RAMs (``fakeram7_*``). The wrapper takes
-the macro and tiling of least total macro area. The register files have a bit
-mask, so words narrower than half a macro word are folded, two or more to a
-macro word, and written under the mask. The single-port RAMs have no mask and
+the macro and tiling of least total macro area. Of the register files only
+fakeregfile_32x46 and fakeregfile_64x64 are used, because the pins of
+fakeregfile_128x64 cannot be reached by the router without M4 spacing
+faults. The register files have a bit mask, so words narrower than half a
+macro word are folded, two or more to a macro word, and written under the
+mask. The single-port RAMs have no mask and
 are never folded. A registered row select picks the read data of a
 depth-tiled array. Simulation uses the models in ``rtl/asap7/``, which carry
 the names and pins of the platform macros (``rtl/mel_asap7_sim.f``).
@@ -291,30 +294,30 @@ the names and pins of the platform macros (``rtl/mel_asap7_sim.f``).
      - mel_fmap
      - 256 x 512
      - 4
-     - fakeregfile_128x64
-     - 16
-     - 64
+     - fakeregfile_64x64
+     - 32
+     - 128
    * - Operand slots
      - mel_fmap_stream
      - 128 x 512
      - 4
-     - fakeregfile_128x64
-     - 8
-     - 32
+     - fakeregfile_64x64
+     - 16
+     - 64
    * - Quadratic table copies
      - mel_fmap_map
      - 512 x 96
      - 16
-     - fakeregfile_128x64
-     - 8
-     - 128
+     - fakeregfile_64x64
+     - 16
+     - 256
    * - Quadratic tables
      - mel_prof
      - 2,048 x 32, folded to 1,024 x 64
      - 3
-     - fakeregfile_128x64
-     - 8
-     - 24
+     - fakeregfile_64x64
+     - 16
+     - 48
    * - Readout queue
      - mel_norm
      - 32 x 520
@@ -323,7 +326,7 @@ the names and pins of the platform macros (``rtl/mel_asap7_sim.f``).
      - 12
      - 12
 
-The counts are those of the default configuration (eight pages), 1,284
+The counts are those of the default configuration (eight pages), 1,532
 macros in all. Each feature-map lane keeps its own copy of the page tables
 because all sixteen lanes look up a segment in the same cycle. A lane reads
 its copy one stage before the quadratic step, with the page of the step.

@@ -20,14 +20,14 @@ module mel_ram_1r1w #(
   localparam bit UseMacro = 1'b0;
 `endif
 
-  // register file macros: 0 is 32x46, 1 is 64x64, 2 is 128x64
-  localparam int unsigned MacroKinds = 3;
+  // register file macros: 0 is 32x46, 1 is 64x64
+  // fakeregfile_128x64 is never used, because its pins cannot be reached without M4 spacing faults.
+  localparam int unsigned MacroKinds = 2;
 
   function automatic int unsigned macro_depth(int unsigned kind);
     case (kind)
       0: return 32;
-      1: return 64;
-      default: return 128;
+      default: return 64;
     endcase
   endfunction
 
@@ -42,8 +42,7 @@ module mel_ram_1r1w #(
   function automatic longint unsigned macro_area(int unsigned kind);
     case (kind)
       0: return 82413;
-      1: return 229324;
-      default: return 275188;
+      default: return 229324;
     endcase
   endfunction
 
@@ -176,20 +175,8 @@ module mel_ram_1r1w #(
               .wdata_in(wr_slice[col*MacroWidth+:MacroWidth]),
               .wmask_in(wr_mask[col*MacroWidth+:MacroWidth])
           );
-        end else if (Kind == 1) begin : g_64x64
+        end else begin : g_64x64
           fakeregfile_64x64 u_macro (
-              .rclk(clk),
-              .ren_in(row_rd_en),
-              .raddr_in(rd_word),
-              .rdata_out(rd_slice[row][col*MacroWidth+:MacroWidth]),
-              .wclk(clk),
-              .wen_in(row_wr_en),
-              .waddr_in(wr_word),
-              .wdata_in(wr_slice[col*MacroWidth+:MacroWidth]),
-              .wmask_in(wr_mask[col*MacroWidth+:MacroWidth])
-          );
-        end else begin : g_128x64
-          fakeregfile_128x64 u_macro (
               .rclk(clk),
               .ren_in(row_rd_en),
               .raddr_in(rd_word),

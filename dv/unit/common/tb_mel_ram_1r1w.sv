@@ -36,11 +36,11 @@ module tb_mel_ram_1r1w;
   function automatic int unsigned shape(int unsigned lane, int unsigned field);
 `ifdef MEL_ASAP7_MACROS
     int unsigned shapes[NumShapes][6] = '{
-        '{2048, 32, 2, 2, 8, 1},
-        '{200, 40, 2, 1, 2, 1},
+        '{2048, 32, 1, 2, 16, 1},
+        '{200, 40, 0, 1, 7, 1},
         '{64, 130, 0, 1, 2, 3},
         '{64, 512, 1, 1, 1, 8},
-        '{256, 512, 2, 1, 2, 8}
+        '{256, 512, 1, 1, 4, 8}
     };
 `else
     // a power-of-two depth and an odd one, kept in flops
