@@ -37,14 +37,10 @@ export TNS_END_PERCENT = 100
 # a unit that will not route within half an hour.
 export DETAILED_ROUTE_END_ITERATION = 20
 
-# Hold is repaired to 20 ps rather than 0, because the slack after extraction at BC came out
+# Hold is repaired to 5 ps rather than 0, because the slack after extraction at BC can come out
 # up to 2 ps below the estimate that repair works from.
-export HOLD_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN = 5
 
 # per-corner figures and the routing check for the report check
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)/corner_report.tcl
 
-# Units whose first hold pass spends its buffer budget get a second pass after the clock tree.
-ifneq ($(filter $(UNIT),mel_wr mel_rd mel_ctx mel_sched mel_sched_jobs mel_sched_pages mel_fmap_fetch mel_sbuf),)
-export POST_CTS_TCL = $(PNR_DIR)/hold_repair.tcl
-endif

@@ -1,21 +1,38 @@
 set clk_period 3000
 set input_max 600
-set input_min 50
 set output_max 600
-set output_min 50
+
+# The ports of a unit laid out alone are timed from a virtual clock whose source latency is the
+# insertion delay of the mel_top clock tree, so that a port path is timed as one between two
+# registers on the same tree. The figure is the longest tree that a unit laid out alone has needed
+# (500 ps at WC), which the tree of mel_top, spanning those units, cannot undercut. The tree of
+# every unit is built to the same latency. The latency must carry -source, because a virtual
+# clock's network latency is dropped once the tree is built.
+set tree_latency 500
+
+# The logic on the other side of a port is taken to give at least 50 ps, about a register's
+# clock-to-output and wire at BC. At BC the tree reaches the registers at about half its WC
+# latency (246 ps in mel_fp_add), while the virtual clock keeps one latency for both corners.
+# The output min delay therefore also carries that gap of 0.52 of the latency, or outputs would be
+# padded for a skew that mel_top does not have. At WC an output driven by a register meets hold
+# by its clock-to-output alone.
+set input_min 50
+set output_min [expr {50 + 0.52 * $tree_latency}]
 
 create_clock -name clk -period $clk_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+create_clock -name port_clk -period $clk_period
+set_clock_latency -source $tree_latency [get_clocks port_clk]
+set_clock_uncertainty 50 [all_clocks]
 
 # data ports
 set data_inputs [all_inputs]
 foreach port [get_ports -quiet {clk rst_n}] {
   set data_inputs [lsearch -inline -all -not -exact $data_inputs $port]
 }
-set_input_delay -clock clk -max $input_max $data_inputs
-set_input_delay -clock clk -min $input_min $data_inputs
-set_output_delay -clock clk -max $output_max [all_outputs]
-set_output_delay -clock clk -min $output_min [all_outputs]
+set_input_delay -clock port_clk -max $input_max $data_inputs
+set_input_delay -clock port_clk -min $input_min $data_inputs
+set_output_delay -clock port_clk -max $output_max [all_outputs]
+set_output_delay -clock port_clk -min $output_min [all_outputs]
 
 # The reset input gets no delay and is not timed, because it is unbuffered before placement.
 # Its release is synchronized inside mel_top.
