@@ -14,13 +14,15 @@ JOBS ?= $(shell nproc)
 TESTS ?=
 UNIT ?=
 PYTHON ?= python3
-PNR_UNITS ?= mel_fp_fma mel_fp_mul mel_fp_add mel_array_cell mel_array_tree mel_array_slice mel_norm_recip mel_norm_slice mel_csr mel_err mel_wr mel_rd mel_ctx mel_sched_jobs mel_sched_pages mel_fmap_lane mel_fmap_fetch mel_sbuf mel_sched mel_prof
+PNR_UNITS ?= mel_rst_sync mel_fp_fma mel_fp_mul mel_fp_add mel_array_cell mel_array_tree mel_array_slice mel_array mel_norm_recip mel_norm_slice mel_norm mel_csr mel_err mel_wr mel_rd mel_ctx mel_sched_jobs mel_sched_pages mel_sched_copy mel_sched mel_prof mel_fmap_lane mel_fmap_fetch mel_fmap mel_sbuf
 PNR_FILELIST ?= $(firstword $(wildcard rtl/mel_asap7.f) rtl/mel.f)
 # a unit laid out at a reduced size names its own file list as PNR_FILELIST_<unit>
 PNR_FILELIST_mel_ctx := syn/pnr/mel_c256_j4.f
 PNR_FILELIST_mel_sched := syn/pnr/mel_c256_j4.f
 PNR_FILELIST_mel_sched_jobs := syn/pnr/mel_c256_j4.f
 PNR_FILELIST_mel_sbuf := syn/pnr/mel_p2.f
+# mel_array is laid out with stand-ins for its cells and readout trees
+PNR_FILELIST_mel_array := syn/pnr/mel_array_shell.f
 PNR_SOURCES := $(wildcard syn/pnr/*.sv)
 PNR_TARGETS := $(addprefix pnr-,$(or $(UNIT),$(PNR_UNITS)))
 COVERAGE_CI_TOP := ^(decode_d128_h4|decode_d64_h32|prefill_d128_t64|multi_ring|cmd_sequence|gating_modes|record_write_error|out_of_order|mig_read_error|top_commit_held_queued)$$

@@ -26,7 +26,7 @@ set_clock_uncertainty 50 [all_clocks]
 
 # data ports
 set data_inputs [all_inputs]
-foreach port [get_ports -quiet {clk rst_n}] {
+foreach port [get_ports -quiet {clk rst_n rst_n_in}] {
   set data_inputs [lsearch -inline -all -not -exact $data_inputs $port]
 }
 set_input_delay -clock port_clk -max $input_max $data_inputs
@@ -35,8 +35,8 @@ set_output_delay -clock port_clk -max $output_max [all_outputs]
 set_output_delay -clock port_clk -min $output_min [all_outputs]
 
 # The reset input gets no delay and is not timed, because it is unbuffered before placement.
-# Its release is synchronized inside mel_top.
-set reset_port [get_ports -quiet rst_n]
+# Its release is synchronized inside mel_top (rst_n_in of mel_rst_sync).
+set reset_port [get_ports -quiet {rst_n rst_n_in}]
 if {[llength $reset_port] > 0} {
   set_false_path -from $reset_port
 }
