@@ -156,11 +156,21 @@ module mel_ram_1r1w #(
 
     // macro tiles
     for (genvar row = 0; row < Rows; row++) begin : g_row
-      logic row_wr_en;
-      logic row_rd_en;
+      logic   row_wr_en;
+      logic   row_rd_en;
+      slice_t row_wr_mask;
 
       assign row_wr_en = wr_en && wr_row == RowW'(row);
       assign row_rd_en = rd_en && rd_row == RowW'(row);
+
+      // A folded lane mask is gated with the row's write enable, which the macro takes it with in
+      // any case, so that every row drives a mask net of its own. One lane net shared by all rows
+      // reached over 1,500 mask pins in mel_prof, and layout did not buffer it.
+      if (Fold > 1) begin : g_row_mask
+        assign row_wr_mask = wr_mask & {SliceW{row_wr_en}};
+      end else begin : g_shared_mask
+        assign row_wr_mask = wr_mask;
+      end
 
       for (genvar col = 0; col < Cols; col++) begin : g_col
         if (Kind == 0) begin : g_32x46
@@ -173,7 +183,7 @@ module mel_ram_1r1w #(
               .wen_in(row_wr_en),
               .waddr_in(wr_word),
               .wdata_in(wr_slice[col*MacroWidth+:MacroWidth]),
-              .wmask_in(wr_mask[col*MacroWidth+:MacroWidth])
+              .wmask_in(row_wr_mask[col*MacroWidth+:MacroWidth])
           );
         end else begin : g_64x64
           fakeregfile_64x64 u_macro (
@@ -185,7 +195,7 @@ module mel_ram_1r1w #(
               .wen_in(row_wr_en),
               .waddr_in(wr_word),
               .wdata_in(wr_slice[col*MacroWidth+:MacroWidth]),
-              .wmask_in(wr_mask[col*MacroWidth+:MacroWidth])
+              .wmask_in(row_wr_mask[col*MacroWidth+:MacroWidth])
           );
         end
       end
