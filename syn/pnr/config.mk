@@ -22,7 +22,19 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # floorplan and placement
+# The reset synchronizer holds two registers, so it gets a fixed die, because one sized by
+# utilization is too narrow for the power straps.
+ifeq ($(UNIT),mel_rst_sync)
+export DIE_AREA = 0 0 16 16
+export CORE_AREA = 2 2 14 14
+else ifeq ($(UNIT),mel_array)
+# The array stand-in has 19,094 port bits, which need 917 um of die edge, so its die is set by
+# its pins rather than by utilization.
+export DIE_AREA = 0 0 250 250
+export CORE_AREA = 2 2 248 248
+else
 export CORE_UTILIZATION ?= 40
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
