@@ -22,7 +22,19 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # floorplan and placement
+# The reset synchronizer holds two registers, so it gets a fixed die, because one sized by
+# utilization is too narrow for the power straps.
+ifeq ($(UNIT),mel_rst_sync)
+export DIE_AREA = 0 0 16 16
+export CORE_AREA = 2 2 14 14
+else ifeq ($(UNIT),mel_array)
+# The array stand-in has 19,094 port bits, which need 917 um of die edge, so its die is set by
+# its pins rather than by utilization.
+export DIE_AREA = 0 0 250 250
+export CORE_AREA = 2 2 248 248
+else
 export CORE_UTILIZATION ?= 40
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
@@ -37,14 +49,10 @@ export TNS_END_PERCENT = 100
 # a unit that will not route within half an hour.
 export DETAILED_ROUTE_END_ITERATION = 20
 
-# Hold is repaired to 20 ps rather than 0, because the slack after extraction at BC came out
+# Hold is repaired to 5 ps rather than 0, because the slack after extraction at BC can come out
 # up to 2 ps below the estimate that repair works from.
-export HOLD_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN = 5
 
 # per-corner figures and the routing check for the report check
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)/corner_report.tcl
 
-# Units whose first hold pass spends its buffer budget get a second pass after the clock tree.
-ifneq ($(filter $(UNIT),mel_wr mel_rd mel_ctx mel_sched mel_sched_jobs mel_sched_pages mel_fmap_fetch mel_sbuf),)
-export POST_CTS_TCL = $(PNR_DIR)/hold_repair.tcl
-endif
