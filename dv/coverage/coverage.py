@@ -33,6 +33,11 @@ RANDOM_INIT = "+verilator+rand+reset+0"
 MERGE = "verilator_coverage --write {merged} {inputs}"
 ANNOTATE = "verilator_coverage --annotate {folder} {merged}"
 
+# Plusargs that replace a test's own of the same name in this build only. top_migrate_starve
+# runs its prefill load at 128 tokens a job instead of 512, because at full length it ran past
+# an hour here. make test still runs it whole.
+SHORTER = {"top_migrate_starve": ["+tokens=128"]}
+
 # cover points, each bound into every build that holds its unit
 COVER_FILES = {"dv/coverage/mel_cover_cq.sv": "rtl/mel_csr_cq.sv",
                "dv/coverage/mel_cover_prof.sv": "rtl/mel_prof.sv"}
@@ -198,6 +203,12 @@ def sources_read(binary):
     return files
 
 
+def plusargs_of(test):
+    replaced = SHORTER.get(test.name, [])
+    names = {word.partition("=")[0] for word in replaced}
+    return [word for word in test.plusargs if word.partition("=")[0] not in names] + replaced
+
+
 def run_one(test, binary, scale):
     workdir = OUT / "run" / test.name
     run_tests.prepare_workdir(workdir, ROOT)
@@ -207,7 +218,7 @@ def run_one(test, binary, scale):
     # every run starts from zero, see RANDOM_INIT
     command = shlex.split(RUN.format(binary=binary, seed=test.seed, data=data,
                                      random_init=RANDOM_INIT if test.random_init else "",
-                                     plusargs=" ".join(test.plusargs)))
+                                     plusargs=" ".join(plusargs_of(test))))
     log_path = workdir / "sim.log"
     code, seconds = run(command, workdir, log_path, test.timeout_s * scale)
     text = log_path.read_text(errors="replace")
@@ -406,6 +417,8 @@ def main():
                 if test.name in known:
                     note = (f"  (known: {known[test.name]})" if status != "pass"
                             else "  (listed as a known failure, can be removed)")
+                if test.name in SHORTER:
+                    note += "  (shortened: " + " ".join(SHORTER[test.name]) + ")"
                 print(f"{status.upper():7} {test.name}  {seconds:.1f} s{note}", flush=True)
                 # only passing tests count, so a test that fails half way adds nothing
                 if status == "pass" and data:
@@ -478,6 +491,9 @@ def main():
             unhit.append(name)
     lines.append(f"tests merged: {len(data_files)}, exclusions: {len(rules) + len(cover_waived)}, "
                  f"wall time {time.monotonic() - wall_start:.0f} s")
+    for test in tests:
+        if test.name in SHORTER:
+            lines.append(f"run shorter than in make test: {test.name} " + " ".join(SHORTER[test.name]))
     report = "\n".join(lines)
     (OUT / "summary.txt").write_text(report + "\n")
     (OUT / "missed.txt").write_text("\n".join(missed) + "\n")
