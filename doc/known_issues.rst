@@ -136,9 +136,6 @@ not yet a release. No test is listed as a known failure.
      - The least-area rule of mel_ram_1p never picks fakeram7_64x256 or
        fakeram7_256x256 for any shape, so their two instance branches are
        never elaborated.
-   * - Unit testbench of the context cache with one context
-     - tb_ctx run with a single context issues lookups of context 1 and
-       fails. No registered test uses one context.
    * - Assertions before the first clock edge in Verilator
      - Verilator has no unknown state, so with a random start an internal
        reset that starts low sees no falling edge, and the flops keep their

@@ -447,6 +447,11 @@ refused commands, the response watchdog and the macro RAMs.
        read while the context's new line has a write in flight.
      - Cache contents and responses match the testbench's reference of
        the table.
+   * - ctx_single
+     - One context under random lookups, updates, refills and failed
+       transfers, so that every lookup hits or waits on the same line.
+     - Cache contents and responses match the testbench's reference of
+       the table, and every table access falls inside the one entry.
    * - err_watchdog_top
      - A stall with the watchdog limit at 2^32 - 1, its count forced to
        2^32 - 16 and left to run on for 64 cycles.

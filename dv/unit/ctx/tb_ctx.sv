@@ -1666,6 +1666,9 @@ module tb_ctx;
     if (num_ctx > MaxCtx) begin
       num_ctx = MaxCtx;
     end
+    if (num_ctx < 1) begin
+      num_ctx = 1;
+    end
 
     rst_n = 1'b0;
     ctrl = '0;
@@ -1681,7 +1684,7 @@ module tb_ctx;
     repeat (3) @(negedge clk);
     #2;
     rst_n = 1'b1;
-    first_access(1);
+    first_access((num_ctx > 1) ? 1 : 0);
     while (job_state[0] == JOB_LOOKUP) begin
       step();
     end
