@@ -5,10 +5,13 @@ SHELL := /bin/bash
 include tools/tools.mk
 include tools/pnr.mk
 
-BUILDS := rtl/mel.f rtl/mel_p4.f rtl/mel_p16.f rtl/mel_c256.f rtl/mel_j4.f rtl/mel_j32.f rtl/mel_asap7_sim.f
+# the macro build is checked with the macro models, which live with the testbench
+BUILDS := rtl/mel.f rtl/mel_p4.f rtl/mel_p16.f rtl/mel_c256.f rtl/mel_j4.f rtl/mel_j32.f dv/models/asap7/mel_asap7_sim.f
 TOP := mel_top
-LINT_BUILDS := $(BUILDS:rtl/%.f=lint-%)
-ELAB_BUILDS := $(BUILDS:rtl/%.f=elab-%)
+BUILD_NAMES := $(basename $(notdir $(BUILDS)))
+LINT_BUILDS := $(addprefix lint-,$(BUILD_NAMES))
+ELAB_BUILDS := $(addprefix elab-,$(BUILD_NAMES))
+build_list = $(filter %/$(1).f,$(BUILDS))
 FILELIST ?= rtl/mel_asap7.f
 JOBS ?= $(shell nproc)
 TESTS ?=
@@ -27,7 +30,8 @@ COVERAGE_CI_TOP := ^(decode_d128_h4|decode_d64_h32|prefill_d128_t64|multi_ring|c
 GATE_TOP ?= mel_top
 GATE_TESTS ?= decode_d128_h1
 GATE_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-GATE_MODELS := $(sort $(wildcard $(GATE_CELLS)/*RVT*.v)) $(GATE_CELLS)/empty.v $(sort $(wildcard rtl/asap7/*.sv))
+MACRO_MODELS := $(sort $(wildcard dv/models/asap7/*.sv))
+GATE_MODELS := $(sort $(wildcard $(GATE_CELLS)/*RVT*.v)) $(GATE_CELLS)/empty.v $(MACRO_MODELS)
 
 RUNNER := $(PYTHON) dv/run_tests.py --sim '$(SIM_RUN)' --random-init '$(SIM_RANDOM_INIT)' --jobs $(JOBS)
 
@@ -36,10 +40,10 @@ RUNNER := $(PYTHON) dv/run_tests.py --sim '$(SIM_RUN)' --random-init '$(SIM_RAND
 lint: $(LINT_BUILDS)
 
 $(LINT_BUILDS): lint-%:
-	@echo "lint rtl/$*.f"
+	@echo "lint $(call build_list,$*)"
 	@mkdir -p build/lint
-	@verilator --lint-only -Wall --top-module $(TOP) -Mdir build/lint/$* -f rtl/$*.f
-	@slang -q -Werror --top $(TOP) -f rtl/$*.f
+	@verilator --lint-only -Wall --top-module $(TOP) -Mdir build/lint/$* -f $(call build_list,$*)
+	@slang -q -Werror --top $(TOP) -f $(call build_list,$*)
 
 test:
 	$(RUNNER) --tests '$(TESTS)'
@@ -54,8 +58,8 @@ test-unit:
 elab: $(ELAB_BUILDS)
 
 $(ELAB_BUILDS): elab-%:
-	@echo "elab rtl/$*.f"
-	@$(call ELAB_CHECK,$(TOP),rtl/$*.f)
+	@echo "elab $(call build_list,$*)"
+	@$(call ELAB_CHECK,$(TOP),$(call build_list,$*))
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --sim '$(SIM_RUN)' --build '$(SIM_BUILD)' --random-init '$(SIM_RANDOM_INIT)' --jobs $(JOBS)

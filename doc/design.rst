@@ -266,8 +266,12 @@ the macro and tiling of least total macro area. The register files have a bit
 mask, so words narrower than half a macro word are folded, two or more to a
 macro word, and written under the mask. The single-port RAMs have no mask and
 are never folded. A registered row select picks the read data of a
-depth-tiled array. Simulation uses the models in ``rtl/asap7/``, which carry
-the names and pins of the platform macros (``rtl/mel_asap7_sim.f``).
+depth-tiled array. Simulation uses the models in ``dv/models/asap7/``, which
+carry the names and pins of the platform macros. They are kept with the
+testbench because nothing synthesizes them, so ``rtl/mel_asap7.f`` names product
+RTL only, and the simulation lists name the models' own list
+(``dv/models/asap7/asap7.f``). Lint and the elaboration check read the macro
+build with the models through ``dv/models/asap7/mel_asap7_sim.f``.
 
 .. list-table::
    :header-rows: 1

@@ -1,3 +1,4 @@
+// product RTL on the platform macros, read by synthesis and layout
 +define+MEL_NUM_CTX=4096
 +define+MEL_NUM_PAGES=8
 +define+MEL_NUM_JOBS=16

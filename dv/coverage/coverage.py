@@ -111,7 +111,7 @@ def abort(number, _frame):
 
 def listed_files(filelist):
     files = set()
-    words = (ROOT / filelist).read_text().split()
+    words = re.sub(r"//[^\n]*", "", (ROOT / filelist).read_text()).split()
     for index, word in enumerate(words):
         if word == "-f" and index + 1 < len(words):
             files |= listed_files(words[index + 1])

@@ -2,6 +2,7 @@
 """Write the file lists and the test list that run registered tests on a synthesized netlist."""
 
 import argparse
+import re
 import shlex
 import sys
 from pathlib import Path
@@ -15,7 +16,8 @@ TIMEOUT_SCALE = 40
 
 
 def expand(path, words):
-    for word in shlex.split(Path(path).read_text(), comments=True):
+    text = re.sub(r"//[^\n]*", "", Path(path).read_text())
+    for word in shlex.split(text, comments=True):
         if word == "-f":
             words.append(word)
         elif words and words[-1] == "-f":
@@ -28,9 +30,13 @@ def expand(path, words):
 
 def gate_sources(filelist, netlist, models, monitors=()):
     kept = []
+    given = {Path(model).resolve() for model in models}
     for word in expand(ROOT / filelist, []):
         # the netlist stands in for the RTL, but the packages are still read by the testbench
         if word.startswith("rtl/") and word.endswith(".sv") and not word.endswith("_pkg.sv"):
+            continue
+        # a macro model named by the test's own list is already among the models
+        if not word.startswith("+") and (ROOT / word).resolve() in given:
             continue
         kept.append(word if word.startswith("+") else str((ROOT / word).resolve()))
     defines = [word for word in kept if word.startswith("+define+")]

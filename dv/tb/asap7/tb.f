@@ -1,2 +1,3 @@
--f rtl/mel_asap7_sim.f
+-f rtl/mel_asap7.f
+-f dv/models/asap7/asap7.f
 -f dv/tb/tb_sources.f

@@ -1,5 +1,5 @@
 +define+MEL_ASAP7_MACROS
--f rtl/asap7/asap7.f
+-f dv/models/asap7/asap7.f
 rtl/mel_fifo.sv
 rtl/mel_ram_1r1w.sv
 rtl/mel_ram_1p.sv

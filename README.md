@@ -114,7 +114,7 @@ A block past 40,000 cells is laid out at a reduced size or by its parts:
 The stand-ins instance the product modules and bring the rest of their block
 to ports. `make gates` synthesizes mel_top and runs decode_d128_h1 and a
 reset check on the netlist from unknown state, with the cell models of the
-platform and the macro models in `rtl/asap7/`.
+platform and the macro models in `dv/models/asap7/`.
 
 ## Measured results
 
