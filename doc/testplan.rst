@@ -513,6 +513,13 @@ top-level compiles are not starved by unit work. The tests of each build run
 longest first. Each model runs on one thread, and test time limits are three
 times those of ``make test``.
 
+top_migrate_starve is the one test that runs shorter here than in ``make
+test``. Its prefill load takes 128 tokens a job instead of 512 (``SHORTER``
+in ``dv/coverage/coverage.py``), because at full length it ran past an hour
+in Verilator. The migration is still posted 20,000 cycles into the load and
+must complete before the load's last record. The runner names the shortened
+test in its output and in the summary.
+
 The top-level builds differ from the unit builds in three settings, all in
 ``dv/coverage/coverage.py``:
 
