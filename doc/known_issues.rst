@@ -92,11 +92,12 @@ not yet a release. No test is listed as a known failure.
        branches). The full ``make coverage`` builds all seven top-level
        configurations and runs every top-level test, which in Verilator
        take four to twelve times as long as in ``make test``, so it is left
-       out of CI. top_migrate_starve (290 s in ``make test``) had run for 57
-       minutes in Verilator without finishing when the last full run was
-       stopped, so no full figure exists. Every other top-level test of the
-       default build and all 35 top-level tests of the six other
-       configurations passed in that run.
+       out of CI. top_migrate_starve runs there at 128 tokens a job
+       instead of 512, because at full length it ran past an hour. No full
+       run has finished, so no full figure exists. The last one had not
+       finished after two hours with ``JOBS`` = 3, of which about 100
+       minutes went to compiling the seven top-level configurations, and
+       the shortened top_migrate_starve had then run for 30 minutes.
    * - Formal proofs bounded and shallow
      - The context cache is proved to 12 cycles, the write engine to 11 and
        its copy client to 10, mel_rd to 9 with every client and to 11 with

@@ -631,6 +631,14 @@ configurations (35 tests). Every test passed except top_migrate_starve, which ha
 57 minutes without finishing when the run was stopped (290 s in ``make
 test``).
 
+A later full run, with ``JOBS`` = 3 and top_migrate_starve shortened, had not
+finished after two hours, so it gives no figure either. Verilating and
+compiling the seven top-level configurations took about 100 minutes on a
+shared machine (about 2 minutes of verilation and 8 to 16 minutes of compile
+each). In the 30 minutes after that, the eight stress tests and
+top_slverr_last_state_write_32 passed, and top_migrate_starve at 128 tokens
+was still running after 30 minutes. No unit test had run yet.
+
 Formal proofs
 -------------
 
