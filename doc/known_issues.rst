@@ -46,46 +46,41 @@ not yet a release. No test is listed as a known failure.
        can each take one in the same cycle. The z store of mel_norm (eight
        pages of 8 x 512 bits) is flops, because a page is cleared whole in
        one cycle.
-   * - fakeregfile_128x64 does not route
-     - Detailed routing leaves M4 spacing faults at the pins of the
-       fakeregfile_128x64 macro. Each pin is 24 by 24 nm, below the M4
-       minimum area, and lies 76 nm from a wide M4 obstruction that needs
-       72 nm of spacing, so the router has no room to extend it. mel_prof
-       (24 macros) stopped at 995 violations after eight iterations and, with
-       every macro on the M5 tracks, at 3,307 after five. mel_sched at 256
-       contexts and 4 jobs, whose copy buffer holds 8 of them, stopped at
-       6,437 after four iterations, about 1,300 of them M4 spacing at the
-       macros and 2,000 M6 shorts beside them. mel_fmap_stream (32 macros)
-       failed global routing twice, with 323 tracks of overflow at best, and
-       is not in ``PNR_UNITS``. The 32x46 and 64x64 register files route
-       clean in mel_ctx, mel_sbuf and mel_norm. Mapping the 256 such macros
-       of mel_top onto fakeregfile_64x64 would take about 47,000 um2 more.
-   * - mel_sbuf misses hold at BC
-     - mel_sbuf at two pages (295,958 cells after repair, 256
-       fakeregfile_64x64 macros) routes with no DRC violation and is proved
-       equal to its RTL, but ends at -14.2 ps of hold slack at BC (+80.2 ps
-       at WC), on paths from its input ports. Two earlier attempts, with the
-       second hold pass capped at half the cells, ended at -192 ps in the
-       clock tree step and at -151.7 / -147.1 ps.
-   * - Hold buffers on the port paths of single units
-     - The constraints time every port with a 50 ps minimum delay from an
-       ideal clock edge, while the clock tree of a unit laid out alone
-       reaches its registers 75 to 500 ps later. Every port path into a
-       register then needs hold buffers for the whole insertion delay, which
-       are about half the cells of mel_ctx and the scheduler units and most
-       of mel_sbuf. In mel_top these ports are driven by registers on the
-       same tree. mel_norm laid out whole (502,215 cells, every net routed,
-       no DRC, setup met) misses hold by -466.5 / -274.8 ps for that
-       reason. Port delays taken from a virtual clock with the tree's source
-       latency have not been tried, because they would change the figures of
-       every unit.
+   * - mel_fmap does not lay out whole
+     - mel_fmap at full size (230,734 cells in synthesis, 448
+       fakeregfile_64x64 macros) has had one attempt, which was stopped
+       in global routing to free the machine for the other units, with
+       hold and routing already missed. Built without a skew limit, its
+       clock tree reached the registers at 617 to 956 ps at WC (339 ps
+       of skew), so 34,760 endpoints missed hold by up to 398.8 ps. Hold
+       repair stopped at its cap of 69,449 buffers with -106.9 ps left,
+       and the first global routes at 40% core utilization overflowed by
+       334,002 tracks. A second attempt, with the skew limit of mel_sbuf
+       and a lower utilization, has not been run. mel_fmap_stream and
+       mel_fmap_map are laid out only within it.
+   * - Ports timed with one tree latency for both corners
+     - The constraints give the virtual clock of the ports one source
+       latency, the 500 ps taken for the mel_top tree at WC, and the
+       router builds the tree of each unit to it. At BC the tree reaches
+       the registers at about half that latency, so input paths are
+       timed at BC as if launched 260 ps late, and the output min delay
+       carries the same gap. Hold at the ports is therefore checked in
+       full only at WC, and a unit whose own tree is longer than 500 ps
+       still pads its input paths for the difference at WC.
+   * - Units not laid out again with the tree latency
+     - The units of the second README layout table were laid out with the
+       earlier constraints, which timed every port from an ideal clock edge,
+       and with a second hold pass after the clock tree. Most of their cells
+       over synthesis are hold buffers on port paths, and their figures will
+       change when they are laid out again. mel_ctx keeps the skew limit of
+       its clock tree, and whether it meets hold without the second pass
+       has not been checked.
    * - Parts not laid out
-     - mel_fmap_map (the 16 map lanes with 128 fakeregfile_128x64 table
-       macros), the logic of mel_fmap outside its lanes and fetch, the z
-       store, output scaling and queues of mel_norm (laid out only in the
-       whole run above, which misses hold), mel_sched_copy and the page and
-       entry tables of mel_sched (laid out only in mel_sched, which does not
-       route), mel_sbuf at eight pages, the array whole and mel_top whole.
+     - mel_top whole (2,991,038 cells in the last whole-design synthesis),
+       which leaves its own logic between the units unplaced, mel_sbuf at
+       eight pages, the array whole (its cells and trees are laid out alone
+       and in the slice, its own logic with stand-ins for them), and
+       mel_fmap whole, above.
    * - Full coverage run outside CI
      - CI runs ``make coverage-ci``, every unit test and ten short
        top-level tests of the default build (98.0% of lines, 97.9% of

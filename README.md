@@ -100,19 +100,45 @@ unrouted net, a router DRC violation or negative setup or hold slack at either
 corner ([syn/pnr/check_reports.py](syn/pnr/check_reports.py)), and when its
 routed netlist is not proved equal to its RTL.
 
+Ports are timed from a virtual clock whose latency stands for the insertion
+delay of the mel_top clock tree, as the constraint file states, so that a port
+path is timed as one between registers on the same tree.
+
 A block past 40,000 cells is laid out at a reduced size or by its parts:
 
 | Block | Laid out as |
 |---|---|
-| mel_array | [mel_array_slice](syn/pnr/mel_array_slice.sv): two cells of one column and that column's readout tree, with the other rows' products at ports; mel_array_cell and mel_array_tree alone |
-| mel_norm | [mel_norm_slice](syn/pnr/mel_norm_slice.sv): two z-update lanes and the whole denominator path; mel_norm_recip alone |
-| mel_fmap | mel_fmap_lane (one of 16 lanes) and mel_fmap_fetch, at full size |
-| mel_sched | mel_sched_jobs at 256 contexts and 4 jobs, mel_sched_pages at full size, and mel_sched at 256 contexts and 4 jobs ([mel_c256_j4.f](syn/pnr/mel_c256_j4.f)) |
+| mel_array | [mel_array_slice](syn/pnr/mel_array_slice.sv): two cells of one column and that column's readout tree, with the other rows' products at ports; mel_array_cell and mel_array_tree alone; mel_array with stand-ins for its cells and readout trees ([syn/pnr/array_shell](syn/pnr/array_shell), [mel_array_shell.f](syn/pnr/mel_array_shell.f)), which keeps its sequencer, operand delays, state registers and row-tile sums |
+| mel_norm | whole; [mel_norm_slice](syn/pnr/mel_norm_slice.sv) (two z-update lanes and the whole denominator path) and mel_norm_recip alone |
+| mel_fmap | whole; mel_fmap_lane (one of 16 lanes) and mel_fmap_fetch alone |
+| mel_sched | mel_sched and mel_sched_jobs at 256 contexts and 4 jobs ([mel_c256_j4.f](syn/pnr/mel_c256_j4.f)), mel_sched_pages and mel_sched_copy at full size |
 | mel_ctx | 256 contexts and 4 jobs ([mel_c256_j4.f](syn/pnr/mel_c256_j4.f)) |
 | mel_sbuf | 2 pages ([mel_p2.f](syn/pnr/mel_p2.f)) |
 
 The stand-ins instance the product modules and bring the rest of their block
-to ports. `make gates` synthesizes mel_top and runs decode_d128_h1 and a
+to ports. Every module under mel_top is laid out in at least one unit of
+`PNR_UNITS`:
+
+| Unit | Modules laid out |
+|---|---|
+| mel_fp_fma, mel_fp_mul, mel_fp_add | mel_fp_fma, mel_fp_mul, mel_fp_add, mel_fp_lzc, mel_fp_pack |
+| mel_array_cell, mel_array_tree, mel_array_slice | mel_array_cell, mel_array_tree |
+| mel_array | mel_array |
+| mel_norm, mel_norm_slice, mel_norm_recip | mel_norm, mel_norm_den, mel_norm_recip |
+| mel_fmap, mel_fmap_lane, mel_fmap_fetch | mel_fmap, mel_fmap_stream, mel_fmap_map, mel_fmap_lane, mel_fmap_fetch |
+| mel_sched, mel_sched_jobs, mel_sched_pages, mel_sched_copy | mel_sched, mel_sched_jobs, mel_sched_admit, mel_sched_start, mel_sched_disp, mel_sched_retire, mel_sched_rr, mel_sched_pages, mel_sched_copy |
+| mel_ctx | mel_ctx, mel_ctx_lines, mel_ctx_store, mel_ctx_fault |
+| mel_csr | mel_csr, mel_csr_fetch, mel_csr_cq |
+| mel_rd, mel_wr | mel_rd, mel_wr, mel_burst_split |
+| mel_err, mel_prof, mel_sbuf, mel_rst_sync | the module of the same name |
+| most of the above | mel_fifo, mel_ram_1r1w |
+
+mel_ram_1p has no instance under mel_top.
+
+mel_top whole is not laid out on this machine. Its last whole-design
+synthesis gave 2,991,038 cells, so its own logic between the units is
+synthesized and timed (`make synth`) but not placed. `make gates`
+synthesizes mel_top and runs decode_d128_h1 and a
 reset check on the netlist from unknown state, with the cell models of the
 platform and the macro models in `rtl/asap7/`.
 
@@ -149,16 +175,29 @@ The synthesized mel_top passes the reset check from unknown state (17 s)
 and decode_d128_h1 (256 s) in `make gates`.
 
 Layout of single units at 333 MHz, slack after extraction at the slow (WC)
-and fast (BC) corners. Every unit below has all nets routed, no router DRC
-violation, and its routed netlist proved equal to its RTL. Cells are counted
-after timing repair, and most of the growth over synthesis is hold buffers on
-port paths (see the known issues):
+and fast (BC) corners. Every unit in the two tables below has all nets
+routed, no router DRC violation, and its routed netlist proved equal to its
+RTL. Cells are counted after timing repair. The units below were laid out
+with the port timing of the virtual clock:
+
+| Unit | Cells | Setup WC / BC | Hold WC / BC | Make target |
+|---|---|---|---|---|
+| mel_fp_add | 1,152 | +731.8 / +1,392.3 ps | +44.3 / +7.7 ps | `make pnr UNIT=mel_fp_add` |
+| mel_norm | 404,405 | +401.4 / +1,214.4 ps | +54.8 / +3.7 ps | `make pnr UNIT=mel_norm` |
+| mel_sched_copy | 11,700 | +537.4 / +1,462.0 ps | +69.8 / +6.6 ps | `make pnr UNIT=mel_sched_copy` |
+| mel_sbuf (2 pages) | 102,078 | +1,116.5 / +1,484.6 ps | +66.5 / +4.4 ps | `make pnr UNIT=mel_sbuf` |
+| mel_rst_sync | 28 | +2,295.2 / +2,579.3 ps | +83.7 / +11.1 ps | `make pnr UNIT=mel_rst_sync` |
+| mel_prof | 14,086 | +854.4 / +1,317.2 ps | +73.9 / +8.7 ps | `make pnr UNIT=mel_prof` |
+| mel_sched (256 contexts, 4 jobs) | 71,469 | +250.8 / +1,046.5 ps | +68.0 / +6.1 ps | `make pnr UNIT=mel_sched` |
+
+The units below were laid out with the earlier constraints, which timed every
+port from an ideal clock edge, and have not been laid out again. Most of their
+growth over synthesis is hold buffers on port paths:
 
 | Unit | Cells | Setup WC / BC | Hold WC / BC | Make target |
 |---|---|---|---|---|
 | mel_fp_fma | 4,449 | +386.5 / +1,458.1 ps | +66.8 / +19.1 ps | `make pnr UNIT=mel_fp_fma` |
 | mel_fp_mul | 2,214 | +536.6 / +1,496.5 ps | +55.2 / +19.1 ps | `make pnr UNIT=mel_fp_mul` |
-| mel_fp_add | 1,359 | +721.8 / +1,620.3 ps | +55.7 / +21.6 ps | `make pnr UNIT=mel_fp_add` |
 | mel_array_cell | 9,228 | +395.8 / +1,435.3 ps | +77.5 / +18.1 ps | `make pnr UNIT=mel_array_cell` |
 | mel_array_tree | 20,874 | +690.7 / +1,571.1 ps | +84.5 / +15.9 ps | `make pnr UNIT=mel_array_tree` |
 | mel_array_slice | 42,546 | +70.3 / +1,281.9 ps | +91.3 / +17.3 ps | `make pnr UNIT=mel_array_slice` |
@@ -174,12 +213,19 @@ port paths (see the known issues):
 | mel_sched_jobs (256 contexts, 4 jobs) | 49,892 | +840.7 / +1,445.5 ps | +90.5 / +17.3 ps | `make pnr UNIT=mel_sched_jobs` |
 | mel_sched_pages | 36,803 | +345.4 / +1,068.4 ps | +95.8 / +19.2 ps | `make pnr UNIT=mel_sched_pages` |
 
-Three units of `PNR_UNITS` fail, so `make pnr` fails. mel_sbuf at two pages
-(295,958 cells) routes with no DRC violation and is proved equal, but misses
-hold at BC by 14.2 ps on port paths. mel_sched (with its copy buffer) and
-mel_prof do not finish detailed routing, because of spacing faults at the pins
-of the fakeregfile_128x64 macro. The parts not laid out, and the figures of
-each miss, are in [doc/known_issues.rst](doc/known_issues.rst).
+`make pnr` fails, because mel_fmap does not lay out whole, and it stops at
+the first unit that fails. The figures of each miss, and the parts not laid
+out, are in [doc/known_issues.rst](doc/known_issues.rst).
+
+Register file arrays are built from fakeregfile_64x64 and fakeregfile_32x46,
+because the pins of fakeregfile_128x64 cannot be routed without M4 spacing
+faults. Against the earlier tiling with fakeregfile_128x64 this raises the
+synthesis area of the macro build of mel_fmap from 93,943 to 136,071 um2 (224
+to 448 macros), of mel_prof from 7,877 to 12,387 um2 (24 to 48) and of
+mel_sched_copy from 3,101 to 4,631 um2 (8 to 16), about 48,200 um2 over
+mel_top. The figures come from the synthesis step of `make pnr UNIT=<unit>`
+(`build/pnr/<unit>/synth/cells.rpt`), run on the RTL before and after the
+change.
 
 The performance figures come from the testbench's
 own AXI memory model.
@@ -188,7 +234,7 @@ own AXI memory model.
 
 This is not release 1.0. Every feature is in and tested at the top level,
 and lint, the elaboration check, the mutants, the proofs, coverage and the
-tests run in CI, but `make pnr` fails (mel_sbuf on hold at BC, mel_sched and
-mel_prof on routing), several parts are not laid out, and mel_top misses
+tests run in CI, but `make pnr` fails (mel_fmap does not lay out whole),
+mel_top is not laid out whole, and mel_top misses
 333 MHz in synthesis. The open points are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
