@@ -178,7 +178,9 @@ Layout of single units at 333 MHz, slack after extraction at the slow (WC)
 and fast (BC) corners. Every unit in the two tables below has all nets
 routed, no router DRC violation, and its routed netlist proved equal to its
 RTL. Cells are counted after timing repair. The units below were laid out
-with the port timing of the virtual clock:
+with the port timing of the virtual clock. Most of the growth of mel_norm
+(305,324 cells in synthesis) and mel_array (52,409) is hold buffers on the
+register-to-register delay lines, which the 50 ps hold uncertainty asks for:
 
 | Unit | Cells | Setup WC / BC | Hold WC / BC | Make target |
 |---|---|---|---|---|
@@ -189,6 +191,7 @@ with the port timing of the virtual clock:
 | mel_rst_sync | 28 | +2,295.2 / +2,579.3 ps | +83.7 / +11.1 ps | `make pnr UNIT=mel_rst_sync` |
 | mel_prof | 14,086 | +854.4 / +1,317.2 ps | +73.9 / +8.7 ps | `make pnr UNIT=mel_prof` |
 | mel_sched (256 contexts, 4 jobs) | 71,469 | +250.8 / +1,046.5 ps | +68.0 / +6.1 ps | `make pnr UNIT=mel_sched` |
+| mel_array (cells and trees as stand-ins) | 101,448 | +722.9 / +1,865.9 ps | +60.5 / +4.2 ps | `make pnr UNIT=mel_array` |
 
 The units below were laid out with the earlier constraints, which timed every
 port from an ideal clock edge, and have not been laid out again. Most of their
