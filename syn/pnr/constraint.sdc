@@ -5,9 +5,8 @@ set output_max 600
 # The ports of a unit laid out alone are timed from a virtual clock whose source latency is the
 # insertion delay of the mel_top clock tree, so that a port path is timed as one between two
 # registers on the same tree. The figure is the longest tree that a unit laid out alone has needed
-# (500 ps at WC), which the tree of mel_top, spanning those units, cannot undercut. The tree of
-# every unit is built to the same latency. The latency must carry -source, because a virtual
-# clock's network latency is dropped once the tree is built.
+# (500 ps at WC), which the tree of mel_top, spanning those units, cannot undercut. The latency
+# must carry -source, because a virtual clock's network latency is dropped once the tree is built.
 set tree_latency 500
 
 # The logic on the other side of a port is taken to give at least 50 ps, about a register's
