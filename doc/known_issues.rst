@@ -72,9 +72,7 @@ not yet a release. No test is listed as a known failure.
        earlier constraints, which timed every port from an ideal clock edge,
        and with a second hold pass after the clock tree. Most of their cells
        over synthesis are hold buffers on port paths, and their figures will
-       change when they are laid out again. mel_ctx keeps the skew limit of
-       its clock tree, and whether it meets hold without the second pass
-       has not been checked.
+       change when they are laid out again.
    * - Parts not laid out
      - mel_top whole (2,991,038 cells in the last whole-design synthesis),
        which leaves its own logic between the units unplaced, mel_sbuf at

@@ -191,6 +191,7 @@ register-to-register delay lines, which the 50 ps hold uncertainty asks for:
 | mel_rst_sync | 28 | +2,295.2 / +2,579.3 ps | +83.7 / +11.1 ps | `make pnr UNIT=mel_rst_sync` |
 | mel_prof | 14,086 | +854.4 / +1,317.2 ps | +73.9 / +8.7 ps | `make pnr UNIT=mel_prof` |
 | mel_sched (256 contexts, 4 jobs) | 71,469 | +250.8 / +1,046.5 ps | +68.0 / +6.1 ps | `make pnr UNIT=mel_sched` |
+| mel_ctx (256 contexts, 4 jobs) | 41,094 | +495.0 / +1,230.8 ps | +72.0 / +8.2 ps | `make pnr UNIT=mel_ctx` |
 | mel_array (cells and trees as stand-ins) | 101,448 | +722.9 / +1,865.9 ps | +60.5 / +4.2 ps | `make pnr UNIT=mel_array` |
 
 The units below were laid out with the earlier constraints, which timed every
@@ -212,7 +213,6 @@ growth over synthesis is hold buffers on port paths:
 | mel_err | 6,681 | +1,153.8 / +1,545.9 ps | +60.7 / +20.2 ps | `make pnr UNIT=mel_err` |
 | mel_rd | 37,221 | +563.1 / +1,235.4 ps | +96.2 / +18.9 ps | `make pnr UNIT=mel_rd` |
 | mel_wr | 31,785 | +612.4 / +1,461.6 ps | +70.2 / +19.4 ps | `make pnr UNIT=mel_wr` |
-| mel_ctx (256 contexts, 4 jobs) | 53,550 | +128.5 / +1,196.7 ps | +92.6 / +18.1 ps | `make pnr UNIT=mel_ctx` |
 | mel_sched_jobs (256 contexts, 4 jobs) | 49,892 | +840.7 / +1,445.5 ps | +90.5 / +17.3 ps | `make pnr UNIT=mel_sched_jobs` |
 | mel_sched_pages | 36,803 | +345.4 / +1,068.4 ps | +95.8 / +19.2 ps | `make pnr UNIT=mel_sched_pages` |
 
