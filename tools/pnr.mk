@@ -21,6 +21,7 @@ PNR_SYNTH = mkdir -p $(3)/synth $(3)/eq && \
 # option of clock_tree_synthesis, so it is set here by unit and not in the layout config.
 PNR_CTS_ARGS_mel_ctx := -sink_clustering_enable -repair_clock_nets -max_skew 30
 PNR_CTS_ARGS_mel_sbuf := $(PNR_CTS_ARGS_mel_ctx)
+PNR_CTS_ARGS_mel_fmap := $(PNR_CTS_ARGS_mel_ctx)
 
 # the stock flow from the netlist; -o keeps the flow from synthesizing again
 # (1 unit, 2 folder, 3 config, 4 constraints)
