@@ -32,6 +32,10 @@ else ifeq ($(UNIT),mel_array)
 # its pins rather than by utilization.
 export DIE_AREA = 0 0 250 250
 export CORE_AREA = 2 2 248 248
+else ifeq ($(UNIT),mel_fmap)
+# The 448 register file macros of mel_fmap overflowed global routing by far at 40%, so the unit
+# gets a larger die for the same logic.
+export CORE_UTILIZATION ?= 25
 else
 export CORE_UTILIZATION ?= 40
 endif
