@@ -12,35 +12,26 @@ not yet a release. No test is listed as a known failure.
    * - Item
      - Reason
    * - 333 MHz missed in the whole design
-     - ``make gates`` times the synthesized mel_top (3,023,691 cells) with
-       its buffer trees in place at -439.2 ps of worst setup slack and
-       -1,884,406 ps of total negative slack, and synthesis's own layout
-       estimate misses by 19.6 ps. This is the second of two runs on this
-       RTL. The first run built trees only for nets into register and macro
-       data pins and timed mel_top at -506.8 ps, with the estimate at
-       -7.6 ps. The worst paths of the netlist lie in the FP32 FMA of the
-       array cells, from the second stage (the product exponent compare)
-       into the third. In the first run the select at its start drove 84
-       loads unbuffered, and in the second it is buffered, so the miss is
-       logic depth. Outside the FMA
-       the netlist misses in the alignment shift of the offset adder
-       (mel_fp_add) of the mel_fmap lanes (-276.4 ps), in the product sum
-       of the scale multiplier (mel_fp_mul) of mel_norm (-242.4 ps), and in
-       mel_err (-36.1 ps), where the completion slot address, added from
-       the ring base and write pointer in mel_csr, enters the record queue
-       through the ring select. Every path of the estimate's figure is the
-       product sum of mel_fp_mul in the array cells, from the partial
-       products into the 48-bit sum (-19.6 to -17.8 ps). A product sum of
-       four wider partials, tried in mel_fp_mul alone, moved the miss into
-       the first stage from the unit's inputs (-28.1 ps) and was not kept. The table
-       write address of mel_ctx, the output address step of
-       mel_sched_pages and the descriptor address of mel_csr, which missed
-       before, now meet (+22.6, +63.3 and +100.9 ps for their units). Both
-       runs predate the rebuilt FMA (design notes, section Fused
-       multiply-add), which has no mantissa compare or swap before its
-       adder and no net inside it driving more than 29 cells. In
-       ``make synth-unit`` it gives mel_fp_fma +240.5 ps (+105.6 ps
-       before) and mel_array_cell +218.0 ps (+206.0 ps before).
+     - ``make gates`` on the final RTL times the synthesized mel_top
+       (3,186,750 cells) with its buffer trees in place at -225.3 ps of
+       worst setup slack and -7,744 ps of total negative slack, and
+       synthesis's own layout estimate misses by 3.9 ps. Four paths miss.
+       The token group address of the mel_fmap fetch adds a 64-bit offset
+       to its registered base in one cycle (-225.3 ps, and the whole
+       estimate miss). In mel_array the row-tile compare of the sum stage
+       selects the carried sum of all 16 columns (512 loads) ahead of the
+       alignment of the row-tile adders (-182.7 ps); the select could come
+       from per-column register copies formed a stage earlier. The next
+       descriptor address of mel_csr adds the ring head to the 58-bit base
+       in one cycle (-62.1 ps), and the leading-zero count of an adder of
+       the mel_norm denominator tree misses by 12.6 ps. The run before, on
+       the earlier FMA, gave -439.2 ps and -1,884,406 ps, with the FMA of
+       the array cells worst. Since then the FMA was rebuilt (design
+       notes, section Fused multiply-add) and the table-write address of
+       mel_ctx, the output address step of mel_sched_pages, the fill and
+       spill addresses and the descriptor address of mel_csr were moved
+       into registers ahead of their queues. Three whole-design runs were
+       made, and the four paths above were not mended after the last.
    * - Larger FMA
      - The rebuilt mel_fp_fma takes 570.6 um2 (4,012 cells) in
        ``make synth-unit`` against 466.1 um2 (3,324 cells) before, and
@@ -86,7 +77,7 @@ not yet a release. No test is listed as a known failure.
        over synthesis are hold buffers on port paths, and their figures will
        change when they are laid out again.
    * - Parts not laid out
-     - mel_top whole (2,991,038 cells in the last whole-design synthesis),
+     - mel_top whole (3,186,750 cells in the last whole-design synthesis),
        which leaves its own logic between the units unplaced, mel_sbuf at
        eight pages, the array whole (its cells and trees are laid out alone
        and in the slice, its own logic with stand-ins for them), and

@@ -138,7 +138,7 @@ to ports. Every module under mel_top is laid out in at least one unit of
 mel_ram_1p has no instance under mel_top.
 
 mel_top whole is not laid out on this machine. Its last whole-design
-synthesis gave 2,991,038 cells, so its own logic between the units is
+synthesis gave 3,186,750 cells, so its own logic between the units is
 synthesized and timed (`make synth`) but not placed. `make gates`
 synthesizes mel_top and runs decode_d128_h1 and a
 reset check on the netlist from unknown state, with the cell models of the
@@ -169,25 +169,23 @@ step of `make gates`, which runs the recipe of `make synth`:
 
 | Design | Target | Worst slack | Total negative slack | Estimate | Cells | Make target |
 |---|---|---|---|---|---|---|
-| mel_top (default build, macro mapping) | 0 ps or more | -439.2 ps | -1,884,406 ps | -19.6 ps | 3,023,691 | `make gates` |
-| mel_array within mel_top | 0 ps or more | -439.2 ps | -1,674,882 ps | -19.6 ps | 2,102,416 | `make gates` |
-| mel_fmap within mel_top | 0 ps or more | -276.4 ps | -128,623 ps | -17.8 ps or more | 223,324 | `make gates` |
-| mel_norm within mel_top | 0 ps or more | -242.4 ps | -80,801 ps | -17.8 ps or more | 305,658 | `make gates` |
-| mel_err within mel_top | 0 ps or more | -36.1 ps | -101 ps | +1,514.9 ps | 3,757 | `make gates` |
-| mel_ctx within mel_top | 0 ps or more | +22.6 ps | 0 | -17.8 ps or more | 76,447 | `make gates` |
-| mel_sched within mel_top | 0 ps or more | +63.3 ps | 0 | -17.8 ps or more | 107,426 | `make gates` |
-| mel_csr within mel_top | 0 ps or more | +100.9 ps | 0 | -17.8 ps or more | 13,945 | `make gates` |
-| mel_rd within mel_top | 0 ps or more | +345.6 ps | 0 | -17.8 ps or more | 18,046 | `make gates` |
-| mel_wr within mel_top | 0 ps or more | +355.5 ps | 0 | +670.7 ps | 13,749 | `make gates` |
-| mel_prof within mel_top | 0 ps or more | +1,136.8 ps | 0 | -17.8 ps or more | 7,647 | `make gates` |
-| mel_sbuf within mel_top | 0 ps or more | +1,155.8 ps | 0 | -17.8 ps or more | 149,805 | `make gates` |
+| mel_top (default build, macro mapping) | 0 ps or more | -225.3 ps | -7,744 ps | -3.9 ps | 3,186,750 | `make gates` |
+| mel_fmap within mel_top | 0 ps or more | -225.3 ps | -2,516 ps | -3.9 ps | 252,240 | `make gates` |
+| mel_array within mel_top | 0 ps or more | -182.7 ps | -5,078 ps | +12.4 ps or more | 2,223,092 | `make gates` |
+| mel_csr within mel_top | 0 ps or more | -62.1 ps | -126 ps | +12.4 ps or more | 13,928 | `make gates` |
+| mel_norm within mel_top | 0 ps or more | -12.6 ps | -25 ps | +12.4 ps or more | 318,472 | `make gates` |
+| mel_sched within mel_top | 0 ps or more | +1.0 ps | 0 | +12.4 ps or more | 107,822 | `make gates` |
+| mel_err within mel_top | 0 ps or more | +57.6 ps | 0 | +12.4 ps or more | 3,820 | `make gates` |
+| mel_ctx within mel_top | 0 ps or more | +98.8 ps | 0 | +12.4 ps or more | 75,962 | `make gates` |
+| mel_wr within mel_top | 0 ps or more | +326.7 ps | 0 | +838.2 ps | 13,927 | `make gates` |
+| mel_rd within mel_top | 0 ps or more | +392.4 ps | 0 | +12.4 ps or more | 18,301 | `make gates` |
+| mel_prof within mel_top | 0 ps or more | +1,182.7 ps | 0 | +12.4 ps or more | 8,896 | `make gates` |
+| mel_sbuf within mel_top | 0 ps or more | +1,413.5 ps | 0 | +12.4 ps or more | 148,896 | `make gates` |
 | mel_fp_mul, mel_fp_add, mel_fp_fma alone | 0 ps or more | +243.6, +279.4, +240.5 ps | 0 | +367 ps (mel_fp_fma) | 4,012 (mel_fp_fma) | `make synth-unit TOP=...` |
 | mel_array_cell alone | 0 ps or more | +218.0 ps | 0 | +321 ps | 7,528 | `make synth-unit TOP=mel_array_cell` |
 
-The mel_top rows predate the present FMA, which aligns the addend from the
-exponents alone and drives every wide select from register copies. The
-misses and the paths behind them are listed in
-[doc/known_issues.rst](doc/known_issues.rst).
+The mel_top rows come from the final RTL. The misses and the paths behind
+them are listed in [doc/known_issues.rst](doc/known_issues.rst).
 
 The synthesized mel_top passes the reset check from unknown state (115 s)
 and decode_d128_h1 (494 s) in `make gates`.
