@@ -12,41 +12,35 @@ not yet a release. No test is listed as a known failure.
    * - Item
      - Reason
    * - 333 MHz missed in the whole design
-     - The synthesis step of ``make gates`` times mel_top (2,991,038 cells,
-       739,052 um2) at -503.3 ps of worst setup slack and -1,403,815 ps of
-       total negative slack. The worst paths lie in the shared FP32 FMA:
-       between its second and third stages in the 256 array cells
-       (mel_array, -503.3 ps), and between its first stages in the lane
-       FMAs of mel_fmap (-218.8 ps) and the z-update FMAs of mel_norm
-       (-180.7 ps). One select of the FMA (the product's top bit and the
-       exponent compare) drives about 56 loads and gets no buffer tree in a
-       large unit, so the path that meets with 105.6 ps to spare in the FMA
-       alone misses inside the units. In layout, where nets are buffered,
-       mel_fp_fma, mel_array_cell, mel_array_slice, mel_fmap_lane and
-       mel_norm_slice meet at both corners. The other misses are adders
-       that synthesis built as ripple chains to save area: the table-write
-       address of mel_ctx from its issue queue (-184.1 ps), the output
-       address accumulate of mel_sched_pages (-157.6 ps) and the descriptor
-       address add of mel_csr (-50.4 ps). The long paths of mel_csr and
-       mel_sched found in the run before (the completion credit through the
-       fetch arbiter into the descriptor address, and a 64-bit head task
-       address add) were cut by registers. Runs on nearly the same RTL
-       differ by 50 to 270 ps per unit, because synthesis trades slack for
-       area against its own layout estimate, which reports mel_top missed
-       by 27 ps in this run (met by 35 ps in the run before). Two attempts
-       were made on the FMA paths (the mel_fmap and mel_norm stages, then
-       the token fetch of mel_fmap and an FMA select moved into stage 2,
-       which moved the miss one stage later and was reverted). The FMA has
-       since been rebuilt (design notes, section Fused multiply-add). No
-       mantissa compare or swap stands before its adder, and in its own
-       synthesis no net inside it drives more than 29 cells, where 18 nets
-       drove more than 32 (up to 58) before.
-       ``make synth-unit`` now gives mel_fp_fma +240.5 ps (+105.6 ps before)
-       and mel_array_cell +218.0 ps (+206.0 ps before), and the worst path
-       of both is still the partial products of stage 1 from the input
-       ports. mel_top has not been synthesized again and the FMA units have
-       not been laid out again, so the mel_top and layout figures are those
-       of the earlier FMA.
+     - ``make gates`` times the synthesized mel_top (3,023,691 cells) with
+       its buffer trees in place at -439.2 ps of worst setup slack and
+       -1,884,406 ps of total negative slack, and synthesis's own layout
+       estimate misses by 19.6 ps. This is the second of two runs on this
+       RTL. The first run built trees only for nets into register and macro
+       data pins and timed mel_top at -506.8 ps, with the estimate at
+       -7.6 ps. The worst paths of the netlist lie in the FP32 FMA of the
+       array cells, from the second stage (the product exponent compare)
+       into the third. In the first run the select at its start drove 84
+       loads unbuffered, and in the second it is buffered, so the miss is
+       logic depth. Outside the FMA
+       the netlist misses in the alignment shift of the offset adder
+       (mel_fp_add) of the mel_fmap lanes (-276.4 ps), in the product sum
+       of the scale multiplier (mel_fp_mul) of mel_norm (-242.4 ps), and in
+       mel_err (-36.1 ps), where the completion slot address, added from
+       the ring base and write pointer in mel_csr, enters the record queue
+       through the ring select. Every path of the estimate's figure is the
+       product sum of mel_fp_mul in the array cells, from the partial
+       products into the 48-bit sum (-19.6 to -17.8 ps). A product sum of
+       four wider partials, tried in mel_fp_mul alone, moved the miss into
+       the first stage from the unit's inputs (-28.1 ps) and was not kept. The table
+       write address of mel_ctx, the output address step of
+       mel_sched_pages and the descriptor address of mel_csr, which missed
+       before, now meet (+22.6, +63.3 and +100.9 ps for their units). Both
+       runs predate the rebuilt FMA (design notes, section Fused
+       multiply-add), which has no mantissa compare or swap before its
+       adder and no net inside it driving more than 29 cells. In
+       ``make synth-unit`` it gives mel_fp_fma +240.5 ps (+105.6 ps
+       before) and mel_array_cell +218.0 ps (+206.0 ps before).
    * - Larger FMA
      - The rebuilt mel_fp_fma takes 570.6 um2 (4,012 cells) in
        ``make synth-unit`` against 466.1 um2 (3,324 cells) before, and
@@ -64,57 +58,53 @@ not yet a release. No test is listed as a known failure.
        can each take one in the same cycle. The z store of mel_norm (eight
        pages of 8 x 512 bits) is flops, because a page is cleared whole in
        one cycle.
-   * - fakeregfile_128x64 does not route
-     - Detailed routing leaves M4 spacing faults at the pins of the
-       fakeregfile_128x64 macro. Each pin is 24 by 24 nm, below the M4
-       minimum area, and lies 76 nm from a wide M4 obstruction that needs
-       72 nm of spacing, so the router has no room to extend it. mel_prof
-       (24 macros) stopped at 995 violations after eight iterations and, with
-       every macro on the M5 tracks, at 3,307 after five. mel_sched at 256
-       contexts and 4 jobs, whose copy buffer holds 8 of them, stopped at
-       6,437 after four iterations, about 1,300 of them M4 spacing at the
-       macros and 2,000 M6 shorts beside them. mel_fmap_stream (32 macros)
-       failed global routing twice, with 323 tracks of overflow at best, and
-       is not in ``PNR_UNITS``. The 32x46 and 64x64 register files route
-       clean in mel_ctx, mel_sbuf and mel_norm. Mapping the 256 such macros
-       of mel_top onto fakeregfile_64x64 would take about 47,000 um2 more.
-   * - mel_sbuf misses hold at BC
-     - mel_sbuf at two pages (295,958 cells after repair, 256
-       fakeregfile_64x64 macros) routes with no DRC violation and is proved
-       equal to its RTL, but ends at -14.2 ps of hold slack at BC (+80.2 ps
-       at WC), on paths from its input ports. Two earlier attempts, with the
-       second hold pass capped at half the cells, ended at -192 ps in the
-       clock tree step and at -151.7 / -147.1 ps.
-   * - Hold buffers on the port paths of single units
-     - The constraints time every port with a 50 ps minimum delay from an
-       ideal clock edge, while the clock tree of a unit laid out alone
-       reaches its registers 75 to 500 ps later. Every port path into a
-       register then needs hold buffers for the whole insertion delay, which
-       are about half the cells of mel_ctx and the scheduler units and most
-       of mel_sbuf. In mel_top these ports are driven by registers on the
-       same tree. mel_norm laid out whole (502,215 cells, every net routed,
-       no DRC, setup met) misses hold by -466.5 / -274.8 ps for that
-       reason. Port delays taken from a virtual clock with the tree's source
-       latency have not been tried, because they would change the figures of
-       every unit.
+   * - mel_fmap does not lay out whole
+     - mel_fmap at full size (230,734 cells in synthesis, 448
+       fakeregfile_64x64 macros) has had one attempt, which was stopped
+       in global routing to free the machine for the other units, with
+       hold and routing already missed. Built without a skew limit, its
+       clock tree reached the registers at 617 to 956 ps at WC (339 ps
+       of skew), so 34,760 endpoints missed hold by up to 398.8 ps. Hold
+       repair stopped at its cap of 69,449 buffers with -106.9 ps left,
+       and the first global routes at 40% core utilization overflowed by
+       334,002 tracks. A second attempt, with the skew limit of mel_sbuf
+       and a lower utilization, has not been run. mel_fmap_stream and
+       mel_fmap_map are laid out only within it.
+   * - Ports timed with one tree latency for both corners
+     - The constraints give the virtual clock of the ports one source
+       latency, the 500 ps taken for the mel_top tree at WC, and the
+       router builds the tree of each unit to it. At BC the tree reaches
+       the registers at about half that latency, so input paths are
+       timed at BC as if launched 260 ps late, and the output min delay
+       carries the same gap. Hold at the ports is therefore checked in
+       full only at WC, and a unit whose own tree is longer than 500 ps
+       still pads its input paths for the difference at WC.
+   * - Units not laid out again with the tree latency
+     - The units of the second README layout table were laid out with the
+       earlier constraints, which timed every port from an ideal clock edge,
+       and with a second hold pass after the clock tree. Most of their cells
+       over synthesis are hold buffers on port paths, and their figures will
+       change when they are laid out again.
    * - Parts not laid out
-     - mel_fmap_map (the 16 map lanes with 128 fakeregfile_128x64 table
-       macros), the logic of mel_fmap outside its lanes and fetch, the z
-       store, output scaling and queues of mel_norm (laid out only in the
-       whole run above, which misses hold), mel_sched_copy and the page and
-       entry tables of mel_sched (laid out only in mel_sched, which does not
-       route), mel_sbuf at eight pages, the array whole and mel_top whole.
+     - mel_top whole (2,991,038 cells in the last whole-design synthesis),
+       which leaves its own logic between the units unplaced, mel_sbuf at
+       eight pages, the array whole (its cells and trees are laid out alone
+       and in the slice, its own logic with stand-ins for them), and
+       mel_fmap whole, above.
    * - Full coverage run outside CI
      - CI runs ``make coverage-ci``, every unit test and ten short
        top-level tests of the default build (98.0% of lines, 97.9% of
        branches). The full ``make coverage`` builds all seven top-level
        configurations and runs every top-level test, which in Verilator
        take four to twelve times as long as in ``make test``, so it is left
-       out of CI. top_migrate_starve (290 s in ``make test``) had run for 57
-       minutes in Verilator without finishing when the last full run was
-       stopped, so no full figure exists. Every other top-level test of the
-       default build and all 35 top-level tests of the six other
-       configurations passed in that run.
+       out of CI. top_migrate_starve runs there at 128 tokens a job
+       instead of 512, because at full length it ran past an hour. No full
+       run has finished, so no full figure exists. The last one had not
+       finished after two hours with ``JOBS`` = 3, of which about 100
+       minutes went to compiling the seven top-level configurations, and
+       the shortened top_migrate_starve had then run for 30 minutes. Nine
+       of 98 top-level tests had passed and none had failed when it was
+       stopped to free the machine for layout.
    * - Formal proofs bounded
      - The context cache is proved to 12 cycles, the write engine to 11 and
        its copy client to 10, mel_rd to 9 with every client and to 11 with
@@ -142,9 +132,6 @@ not yet a release. No test is listed as a known failure.
      - The least-area rule of mel_ram_1p never picks fakeram7_64x256 or
        fakeram7_256x256 for any shape, so their two instance branches are
        never elaborated.
-   * - Unit testbench of the context cache with one context
-     - tb_ctx run with a single context issues lookups of context 1 and
-       fails. No registered test uses one context.
    * - Assertions before the first clock edge in Verilator
      - Verilator has no unknown state, so with a random start an internal
        reset that starts low sees no falling edge, and the flops keep their

@@ -473,6 +473,11 @@ refused commands, the response watchdog and the macro RAMs.
        read while the context's new line has a write in flight.
      - Cache contents and responses match the testbench's reference of
        the table.
+   * - ctx_single
+     - One context under random lookups, updates, refills and failed
+       transfers, so that every lookup hits or waits on the same line.
+     - Cache contents and responses match the testbench's reference of
+       the table, and every table access falls inside the one entry.
    * - err_watchdog_top
      - A stall with the watchdog limit at 2^32 - 1, its count forced to
        2^32 - 16 and left to run on for 64 cycles.
@@ -549,6 +554,13 @@ step that does not fit waits, and no step of lower rank overtakes it, so the
 top-level compiles are not starved by unit work. The tests of each build run
 longest first. Each model runs on one thread, and test time limits are three
 times those of ``make test``.
+
+top_migrate_starve is the one test that runs shorter here than in ``make
+test``. Its prefill load takes 128 tokens a job instead of 512 (``SHORTER``
+in ``dv/coverage/coverage.py``), because at full length it ran past an hour
+in Verilator. The migration is still posted 20,000 cycles into the load and
+must complete before the load's last record. The runner names the shortened
+test in its output and in the summary.
 
 The top-level builds differ from the unit builds in three settings, all in
 ``dv/coverage/coverage.py``:
@@ -660,6 +672,14 @@ top-level tests of the default build, and the top-level tests of the six other
 configurations (35 tests). Every test passed except top_migrate_starve, which had run for
 57 minutes without finishing when the run was stopped (290 s in ``make
 test``).
+
+A later full run, with ``JOBS`` = 3 and top_migrate_starve shortened, had not
+finished after two hours, so it gives no figure either. Verilating and
+compiling the seven top-level configurations took about 100 minutes on a
+shared machine (about 2 minutes of verilation and 8 to 16 minutes of compile
+each). In the 30 minutes after that, the eight stress tests and
+top_slverr_last_state_write_32 passed, and top_migrate_starve at 128 tokens
+was still running after 30 minutes. No unit test had run yet.
 
 Formal proofs
 -------------

@@ -54,8 +54,10 @@ link_design $top
 read_sdc $sdc
 
 # Buffer trees are built for nets that reach four or more register or macro data pins, as the
-# router's repair would, because a macro pin loads about ten times a cell input.
-set_layout_estimate -figures {pin_trees 4}
+# router's repair would, because a macro pin loads about ten times a cell input. hand_over 0 keeps
+# every tree in the netlist instead of leaving the large ones to placement, so report_checks times
+# the netlist with its buffers in place.
+set_layout_estimate -figures {pin_trees 4 hand_over 0}
 synthesize
 
 write_netlist $outdir/$top.v
@@ -63,6 +65,85 @@ report_cell_usage > $outdir/cells.rpt
 report_memories > $outdir/memories.rpt
 report_checks -path_count 20 -path_delay max > $outdir/timing_max.rpt
 report_checks -path_count 10 -format end > $outdir/worst_paths.rpt
+report_estimate -path_count 4 > $outdir/estimate.rpt
+
+# the estimate's paths as {slack from to kind}, where a pin with a "/" is a register pin
+proc estimate_paths {path} {
+  set paths {}
+  set fh [open $path]
+  foreach line [split [read $fh] "\n"] {
+    if {[regexp {^Path from (\S+) to (\S+): .* slack (-?[0-9.]+)$} $line -> from to slack]} {
+      set kind [expr {[string match */* $from] ? "reg" : "port"}]-[expr {[string match */* $to] ? "reg" : "port"}]
+      lappend paths [list $slack $from $to $kind]
+    } elseif {[string match "Path from*" $line]} {
+      error "unparsed estimate line: $line"
+    }
+  }
+  close $fh
+  if {[llength $paths] == 0} {
+    error "no paths in $path"
+  }
+  return [lsort -real -index 0 $paths]
+}
+
+# the unit of mel_top that holds a pin, by the instance name u_<unit without mel_>
+proc pin_unit {pin units top} {
+  set instance [lindex [split $pin /] 0]
+  foreach unit $units {
+    if {$instance eq "u_[string range $unit 4 end]"} {
+      return $unit
+    }
+  }
+  return $top
+}
+
+# a path counts to the unit of its end, or of its start where it ends in the top
+proc path_unit {from to units top} {
+  if {$top ne "mel_top"} {
+    return $top
+  }
+  set unit [pin_unit $to $units $top]
+  return [expr {$unit eq $top ? [pin_unit $from $units $top] : $unit}]
+}
+
+# The estimate lists the latest paths of each kind for the whole design, so a unit with none of
+# them listed is bounded by the latest slack listed for each kind that was listed in full.
+set est_paths [estimate_paths $outdir/estimate.rpt]
+set est_worst {}
+set kind_bound {}
+foreach entry $est_paths {
+  lassign $entry slack from to kind
+  set unit [path_unit $from $to $units $top]
+  if {![dict exists $est_worst $unit]} {
+    dict set est_worst $unit $slack
+  }
+  dict lappend kind_bound $kind $slack
+}
+set est_floor ""
+dict for {kind slacks} $kind_bound {
+  if {[llength $slacks] >= 4} {
+    set latest [lindex $slacks end]
+    if {$est_floor eq "" || $latest < $est_floor} {
+      set est_floor $latest
+    }
+  }
+}
+proc unit_estimate {unit} {
+  global est_worst est_floor
+  if {[dict exists $est_worst $unit]} {
+    return [format %.1f [dict get $est_worst $unit]]
+  }
+  return [expr {$est_floor eq "" ? "none" : [format ">=%.1f" $est_floor]}]
+}
+
+set by_unit [open $outdir/paths_by_unit.rpt w]
+puts $by_unit "layout estimate, the latest paths of each kind (ps)"
+foreach entry $est_paths {
+  lassign $entry slack from to kind
+  set unit [path_unit $from $to $units $top]
+  puts $by_unit [format "  %-10s %10.1f  %-9s %s -> %s" $unit $slack $kind $from $to]
+}
+close $by_unit
 
 # slack, cells and area by unit
 proc read_usage {path} {
@@ -80,49 +161,63 @@ proc read_usage {path} {
   return $usage
 }
 
-proc endpoint_slacks {path} {
-  set slacks {}
-  set fh [open $path]
-  foreach line [split [read $fh] "\n"] {
-    if {[regexp {slack (-?[0-9.]+)} $line -> slack]} {
-      lappend slacks $slack
+set usage [read_usage $outdir/cells.rpt]
+set summary [open $outdir/units.rpt w]
+puts $summary [format "%-12s %10s %12s %12s %8s %12s" unit wns_ps tns_ps est_wns_ps cells area_um2]
+# Every endpoint is reported once, worst first, and sorted into units by its instance, because
+# a report for each unit of three million cells takes minutes.
+if {$top eq "mel_top"} {
+  report_checks -path_count 100000000 -format end > $outdir/endpoints.tmp
+  set unit_wns {}
+  set unit_tns {}
+  set unit_lines {}
+  set fh [open $outdir/endpoints.tmp]
+  while {[gets $fh line] >= 0} {
+    if {![regexp {^Endpoint (\S+), slack (-?[0-9.]+)} $line -> pin slack]} {
+      if {[string match Endpoint* $line]} {
+        error "unparsed endpoint line: $line"
+      }
+      continue
+    }
+    set unit [pin_unit $pin $units $top]
+    if {![dict exists $unit_wns $unit]} {
+      dict set unit_wns $unit $slack
+      dict set unit_tns $unit 0.0
+    }
+    if {$slack < 0} {
+      dict set unit_tns $unit [expr {[dict get $unit_tns $unit] + $slack}]
+    }
+    if {![dict exists $unit_lines $unit] || [llength [dict get $unit_lines $unit]] < 20} {
+      dict lappend unit_lines $unit $line
     }
   }
   close $fh
-  return $slacks
-}
+  file delete $outdir/endpoints.tmp
+  if {[dict size $unit_wns] == 0} {
+    error "no endpoints reported"
+  }
 
-set usage [read_usage $outdir/cells.rpt]
-set summary [open $outdir/units.rpt w]
-puts $summary [format "%-12s %10s %12s %8s %12s" unit wns_ps tns_ps cells area_um2]
-if {$top eq "mel_top"} {
+  set by_unit [open $outdir/paths_by_unit.rpt a]
   foreach unit $units {
-    set instance u_[string range $unit 4 end]
-    set ends [get_cells -quiet $instance/*]
-    if {[llength $ends] == 0} {
+    if {![dict exists $unit_wns $unit]} {
       continue
     }
-    report_checks -path_count 1 -format end -to $ends > $outdir/unit_worst.tmp
-    report_checks -path_count 1 -to $ends > $outdir/worst_path_$unit.rpt
-    report_checks -path_count 1000000 -slack_max 0 -format end -to $ends > $outdir/unit_failing.tmp
-    set wns [lindex [endpoint_slacks $outdir/unit_worst.tmp] 0]
-    set tns 0.0
-    foreach slack [endpoint_slacks $outdir/unit_failing.tmp] {
-      set tns [expr {$tns + $slack}]
-    }
+    puts $by_unit "\n$unit, the 20 latest endpoints of the netlist"
+    puts $by_unit [join [dict get $unit_lines $unit] "\n"]
     set figures {"" ""}
     dict for {module counts} $usage {
       if {$module eq $unit || [string match ${unit}__* $module] || [string match ${unit}\$* $module]} {
         set figures $counts
       }
     }
-    puts $summary [format "%-12s %10s %12.1f %8s %12s" $unit $wns $tns {*}$figures]
+    puts $summary [format "%-12s %10.1f %12.1f %12s %8s %12s" $unit [dict get $unit_wns $unit] \
+      [dict get $unit_tns $unit] [unit_estimate $unit] {*}$figures]
   }
-  file delete $outdir/unit_worst.tmp $outdir/unit_failing.tmp
+  close $by_unit
 }
 report_cell_usage -flat > $outdir/cells_flat.rpt
-puts $summary [format "%-12s %10.1f %12.1f %8s %12s" $top [worst_slack -max] [total_negative_slack -max] \
-  {*}[lindex [read_usage $outdir/cells_flat.rpt] 1]]
+puts $summary [format "%-12s %10.1f %12.1f %12.1f %8s %12s" $top [worst_slack -max] [total_negative_slack -max] \
+  [lindex $est_paths 0 0] {*}[lindex [read_usage $outdir/cells_flat.rpt] 1]]
 close $summary
 report_wns -max
 report_tns -max

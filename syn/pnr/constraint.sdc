@@ -5,9 +5,8 @@ set output_max 600
 # The ports of a unit laid out alone are timed from a virtual clock whose source latency is the
 # insertion delay of the mel_top clock tree, so that a port path is timed as one between two
 # registers on the same tree. The figure is the longest tree that a unit laid out alone has needed
-# (500 ps at WC), which the tree of mel_top, spanning those units, cannot undercut. The tree of
-# every unit is built to the same latency. The latency must carry -source, because a virtual
-# clock's network latency is dropped once the tree is built.
+# (500 ps at WC), which the tree of mel_top, spanning those units, cannot undercut. The latency
+# must carry -source, because a virtual clock's network latency is dropped once the tree is built.
 set tree_latency 500
 
 # The logic on the other side of a port is taken to give at least 50 ps, about a register's
@@ -26,7 +25,7 @@ set_clock_uncertainty 50 [all_clocks]
 
 # data ports
 set data_inputs [all_inputs]
-foreach port [get_ports -quiet {clk rst_n}] {
+foreach port [get_ports -quiet {clk rst_n rst_n_in}] {
   set data_inputs [lsearch -inline -all -not -exact $data_inputs $port]
 }
 set_input_delay -clock port_clk -max $input_max $data_inputs
@@ -35,8 +34,8 @@ set_output_delay -clock port_clk -max $output_max [all_outputs]
 set_output_delay -clock port_clk -min $output_min [all_outputs]
 
 # The reset input gets no delay and is not timed, because it is unbuffered before placement.
-# Its release is synchronized inside mel_top.
-set reset_port [get_ports -quiet rst_n]
+# Its release is synchronized inside mel_top (rst_n_in of mel_rst_sync).
+set reset_port [get_ports -quiet {rst_n rst_n_in}]
 if {[llength $reset_port] > 0} {
   set_false_path -from $reset_port
 }
