@@ -79,12 +79,6 @@ not yet a release. No test is listed as a known failure.
        carries the same gap. Hold at the ports is therefore checked in
        full only at WC, and a unit whose own tree is longer than 500 ps
        still pads its input paths for the difference at WC.
-   * - Units not laid out again with the tree latency
-     - The units of the second README layout table were laid out with the
-       earlier constraints, which timed every port from an ideal clock edge,
-       and with a second hold pass after the clock tree. Most of their cells
-       over synthesis are hold buffers on port paths, and their figures will
-       change when they are laid out again.
    * - Parts not laid out
      - mel_top whole (2,991,038 cells in the last whole-design synthesis),
        which leaves its own logic between the units unplaced, mel_sbuf at

@@ -193,46 +193,46 @@ The synthesized mel_top passes the reset check from unknown state (115 s)
 and decode_d128_h1 (494 s) in `make gates`.
 
 Layout of single units at 333 MHz, slack after extraction at the slow (WC)
-and fast (BC) corners. Every unit in the two tables below has all nets
-routed, no router DRC violation, and its routed netlist proved equal to its
-RTL. Cells are counted after timing repair. The units below were laid out
-with the port timing of the virtual clock. Most of the growth of mel_norm
+and fast (BC) corners. Every unit in the table below has all nets routed,
+no router DRC violation, and its routed netlist proved equal to its RTL.
+Cells are counted after timing repair. The units below were laid out with
+the port timing of the virtual clock. The figures of mel_fp_fma, mel_fp_mul,
+mel_array_cell, mel_array_tree, mel_array_slice, mel_norm_recip,
+mel_norm_slice, mel_fmap_lane, mel_err, mel_rd and mel_wr come from the layout
+flow of commit 3bacc21. Those of mel_fp_add, mel_fmap_fetch, mel_csr, mel_ctx,
+mel_sched_jobs and mel_sched_pages come from the flow of commit 5d8e4a1, whose
+changes to the constraints and the configuration reach only mel_rst_sync,
+mel_array and mel_fmap, and mel_fp_add and mel_fmap_fetch gave the same
+figures with both. Most of the growth of mel_norm
 (305,324 cells in synthesis) and mel_array (52,409) is hold buffers on the
 register-to-register delay lines, which the 50 ps hold uncertainty asks for:
 
 | Unit | Cells | Setup WC / BC | Hold WC / BC | Make target |
 |---|---|---|---|---|
-| mel_fp_add | 1,152 | +731.8 / +1,392.3 ps | +44.3 / +7.7 ps | `make pnr UNIT=mel_fp_add` |
+| mel_fp_add | 1,152 | +733.9 / +1,392.7 ps | +44.5 / +7.6 ps | `make pnr UNIT=mel_fp_add` |
 | mel_norm | 404,405 | +401.4 / +1,214.4 ps | +54.8 / +3.7 ps | `make pnr UNIT=mel_norm` |
 | mel_sched_copy | 11,700 | +537.4 / +1,462.0 ps | +69.8 / +6.6 ps | `make pnr UNIT=mel_sched_copy` |
 | mel_sbuf (2 pages) | 102,078 | +1,116.5 / +1,484.6 ps | +66.5 / +4.4 ps | `make pnr UNIT=mel_sbuf` |
 | mel_rst_sync | 28 | +2,295.2 / +2,579.3 ps | +83.7 / +11.1 ps | `make pnr UNIT=mel_rst_sync` |
 | mel_prof | 14,086 | +854.4 / +1,317.2 ps | +73.9 / +8.7 ps | `make pnr UNIT=mel_prof` |
 | mel_sched (256 contexts, 4 jobs) | 71,469 | +250.8 / +1,046.5 ps | +68.0 / +6.1 ps | `make pnr UNIT=mel_sched` |
-| mel_ctx (256 contexts, 4 jobs) | 41,094 | +495.0 / +1,230.8 ps | +72.0 / +8.2 ps | `make pnr UNIT=mel_ctx` |
+| mel_ctx (256 contexts, 4 jobs) | 43,030 | +689.5 / +1,340.1 ps | +71.0 / +7.8 ps | `make pnr UNIT=mel_ctx` |
 | mel_array (cells and trees as stand-ins) | 101,448 | +722.9 / +1,865.9 ps | +60.5 / +4.2 ps | `make pnr UNIT=mel_array` |
-
-The units below were laid out with the earlier constraints, which timed every
-port from an ideal clock edge, and have not been laid out again. Most of their
-growth over synthesis is hold buffers on port paths:
-
-| Unit | Cells | Setup WC / BC | Hold WC / BC | Make target |
-|---|---|---|---|---|
-| mel_fp_fma | 4,449 | +386.5 / +1,458.1 ps | +66.8 / +19.1 ps | `make pnr UNIT=mel_fp_fma` |
-| mel_fp_mul | 2,214 | +536.6 / +1,496.5 ps | +55.2 / +19.1 ps | `make pnr UNIT=mel_fp_mul` |
-| mel_array_cell | 9,228 | +395.8 / +1,435.3 ps | +77.5 / +18.1 ps | `make pnr UNIT=mel_array_cell` |
-| mel_array_tree | 20,874 | +690.7 / +1,571.1 ps | +84.5 / +15.9 ps | `make pnr UNIT=mel_array_tree` |
-| mel_array_slice | 42,546 | +70.3 / +1,281.9 ps | +91.3 / +17.3 ps | `make pnr UNIT=mel_array_slice` |
-| mel_norm_recip | 19,018 | +391.8 / +1,496.4 ps | +88.3 / +16.3 ps | `make pnr UNIT=mel_norm_recip` |
-| mel_norm_slice | 63,149 | +281.2 / +1,371.1 ps | +84.1 / +15.5 ps | `make pnr UNIT=mel_norm_slice` |
-| mel_fmap_lane | 19,134 | +384.8 / +1,450.5 ps | +72.3 / +6.4 ps | `make pnr UNIT=mel_fmap_lane` |
-| mel_fmap_fetch | 20,032 | +121.8 / +1,254.3 ps | +83.5 / +18.3 ps | `make pnr UNIT=mel_fmap_fetch` |
-| mel_csr | 20,365 | +393.0 / +1,400.4 ps | +80.2 / +16.9 ps | `make pnr UNIT=mel_csr` |
-| mel_err | 6,681 | +1,153.8 / +1,545.9 ps | +60.7 / +20.2 ps | `make pnr UNIT=mel_err` |
-| mel_rd | 37,221 | +563.1 / +1,235.4 ps | +96.2 / +18.9 ps | `make pnr UNIT=mel_rd` |
-| mel_wr | 31,785 | +612.4 / +1,461.6 ps | +70.2 / +19.4 ps | `make pnr UNIT=mel_wr` |
-| mel_sched_jobs (256 contexts, 4 jobs) | 49,892 | +840.7 / +1,445.5 ps | +90.5 / +17.3 ps | `make pnr UNIT=mel_sched_jobs` |
-| mel_sched_pages | 36,803 | +345.4 / +1,068.4 ps | +95.8 / +19.2 ps | `make pnr UNIT=mel_sched_pages` |
+| mel_fp_fma | 4,601 | +679.2 / +1,314.2 ps | +36.2 / +6.6 ps | `make pnr UNIT=mel_fp_fma` |
+| mel_fp_mul | 2,070 | +676.8 / +1,306.9 ps | +47.4 / +6.7 ps | `make pnr UNIT=mel_fp_mul` |
+| mel_array_cell | 8,612 | +656.8 / +1,279.4 ps | +47.6 / +7.6 ps | `make pnr UNIT=mel_array_cell` |
+| mel_array_tree | 16,938 | +582.3 / +1,390.5 ps | +52.7 / +4.7 ps | `make pnr UNIT=mel_array_tree` |
+| mel_array_slice | 34,055 | +645.2 / +1,277.6 ps | +68.0 / +4.6 ps | `make pnr UNIT=mel_array_slice` |
+| mel_norm_recip | 20,489 | +815.9 / +1,505.1 ps | +70.0 / +6.3 ps | `make pnr UNIT=mel_norm_recip` |
+| mel_norm_slice | 54,395 | +612.1 / +1,281.7 ps | +60.3 / +4.0 ps | `make pnr UNIT=mel_norm_slice` |
+| mel_fmap_lane | 17,673 | +717.7 / +1,362.3 ps | +48.0 / +5.8 ps | `make pnr UNIT=mel_fmap_lane` |
+| mel_fmap_fetch | 14,324 | +593.8 / +1,243.4 ps | +42.2 / +5.5 ps | `make pnr UNIT=mel_fmap_fetch` |
+| mel_csr | 18,607 | +352.9 / +1,456.7 ps | +34.4 / +7.7 ps | `make pnr UNIT=mel_csr` |
+| mel_err | 5,248 | +919.2 / +1,433.0 ps | +58.9 / +7.7 ps | `make pnr UNIT=mel_err` |
+| mel_rd | 27,623 | +1,003.2 / +1,438.7 ps | +53.0 / +8.0 ps | `make pnr UNIT=mel_rd` |
+| mel_wr | 22,839 | +735.1 / +1,462.3 ps | +42.5 / +7.9 ps | `make pnr UNIT=mel_wr` |
+| mel_sched_jobs (256 contexts, 4 jobs) | 35,992 | +492.7 / +1,422.5 ps | +58.3 / +6.5 ps | `make pnr UNIT=mel_sched_jobs` |
+| mel_sched_pages | 31,811 | +484.5 / +1,143.9 ps | +66.1 / +5.6 ps | `make pnr UNIT=mel_sched_pages` |
 
 `make pnr` fails, because mel_fmap does not lay out whole, and it stops at
 the first unit that fails. The figures of each miss, and the parts not laid
