@@ -49,18 +49,20 @@ not yet a release. No test is listed as a known failure.
        can each take one in the same cycle. The z store of mel_norm (eight
        pages of 8 x 512 bits) is flops, because a page is cleared whole in
        one cycle.
-   * - mel_fmap does not lay out whole
-     - mel_fmap at full size (230,734 cells in synthesis, 448
-       fakeregfile_64x64 macros) has had one attempt, which was stopped
-       in global routing to free the machine for the other units, with
-       hold and routing already missed. Built without a skew limit, its
-       clock tree reached the registers at 617 to 956 ps at WC (339 ps
-       of skew), so 34,760 endpoints missed hold by up to 398.8 ps. Hold
-       repair stopped at its cap of 69,449 buffers with -106.9 ps left,
-       and the first global routes at 40% core utilization overflowed by
-       334,002 tracks. A second attempt, with the skew limit of mel_sbuf
-       and a lower utilization, has not been run. mel_fmap_stream and
-       mel_fmap_map are laid out only within it.
+   * - mel_fmap misses hold at BC
+     - mel_fmap laid out whole at full size (387,581 cells after repair,
+       448 fakeregfile_64x64 macros) routes every net with no DRC
+       violation and meets setup at both corners (+459.6 / +1,243.4 ps)
+       and hold at WC (+18.2 ps), but misses hold at BC by 6.4 ps
+       (-46.2 ps in all), because its long wires came out up to 11 ps below
+       the estimate that hold repair works from. This is its second
+       attempt, with the skew limit of mel_ctx and mel_sbuf and 25% core
+       utilization. The first, at 40% and without the limit, had a
+       339 ps tree skew and was stopped in global routing with 334,002
+       tracks of overflow and -106.9 ps of hold left. Its routed netlist
+       has not been checked for equivalence, because ``make pnr`` stops at
+       the report check. mel_fmap_stream and mel_fmap_map are laid out
+       only within it.
    * - Ports timed with one tree latency for both corners
      - The constraints give the virtual clock of the ports one source
        latency, the 500 ps taken for the mel_top tree at WC, and the

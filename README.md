@@ -213,7 +213,7 @@ register-to-register delay lines, which the 50 ps hold uncertainty asks for:
 | mel_sbuf (2 pages) | 102,078 | +1,116.5 / +1,484.6 ps | +66.5 / +4.4 ps | `make pnr UNIT=mel_sbuf` |
 | mel_rst_sync | 28 | +2,295.2 / +2,579.3 ps | +83.7 / +11.1 ps | `make pnr UNIT=mel_rst_sync` |
 | mel_prof | 14,086 | +854.4 / +1,317.2 ps | +73.9 / +8.7 ps | `make pnr UNIT=mel_prof` |
-| mel_sched (256 contexts, 4 jobs) | 71,469 | +250.8 / +1,046.5 ps | +68.0 / +6.1 ps | `make pnr UNIT=mel_sched` |
+| mel_sched (256 contexts, 4 jobs) | 75,697 | +395.2 / +1,103.0 ps | +66.5 / +6.4 ps | `make pnr UNIT=mel_sched` |
 | mel_ctx (256 contexts, 4 jobs) | 43,030 | +689.5 / +1,340.1 ps | +71.0 / +7.8 ps | `make pnr UNIT=mel_ctx` |
 | mel_array (cells and trees as stand-ins) | 101,448 | +722.9 / +1,865.9 ps | +60.5 / +4.2 ps | `make pnr UNIT=mel_array` |
 | mel_fp_fma | 4,601 | +679.2 / +1,314.2 ps | +36.2 / +6.6 ps | `make pnr UNIT=mel_fp_fma` |
@@ -232,8 +232,8 @@ register-to-register delay lines, which the 50 ps hold uncertainty asks for:
 | mel_sched_jobs (256 contexts, 4 jobs) | 35,992 | +492.7 / +1,422.5 ps | +58.3 / +6.5 ps | `make pnr UNIT=mel_sched_jobs` |
 | mel_sched_pages | 31,811 | +484.5 / +1,143.9 ps | +66.1 / +5.6 ps | `make pnr UNIT=mel_sched_pages` |
 
-`make pnr` fails, because mel_fmap does not lay out whole, and it stops at
-the first unit that fails. The figures of each miss, and the parts not laid
+`make pnr` fails, because mel_fmap laid out whole misses hold at BC by
+6.4 ps, and it stops at the first unit that fails. The figures of each miss, and the parts not laid
 out, are in [doc/known_issues.rst](doc/known_issues.rst).
 
 Register file arrays are built from fakeregfile_64x64 and fakeregfile_32x46,
@@ -253,7 +253,8 @@ own AXI memory model.
 
 This is not release 1.0. Every feature is in and tested at the top level,
 and lint, the elaboration check, the mutants, the proofs, coverage and the
-tests run in CI, but `make pnr` fails (mel_fmap does not lay out whole),
-mel_top is not laid out whole, and mel_top misses
-333 MHz in synthesis. The open points are listed in
+tests run in CI, and every performance and accuracy target is met. Two
+figures hold the release back: mel_top misses 333 MHz in synthesis
+(-225.3 ps, `make gates`), and `make pnr` fails because mel_fmap laid out
+whole misses hold at BC by 6.4 ps. The open points are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
