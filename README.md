@@ -201,14 +201,19 @@ flow of commit 3bacc21. Those of mel_fp_add, mel_fmap_fetch, mel_csr, mel_ctx,
 mel_sched_jobs and mel_sched_pages come from the flow of commit 5d8e4a1, whose
 changes to the constraints and the configuration reach only mel_rst_sync,
 mel_array and mel_fmap, and mel_fp_add and mel_fmap_fetch gave the same
-figures with both. Most of the growth of mel_norm
+figures with both. mel_norm, mel_sched, mel_sched_copy and mel_fmap were
+laid out on the final RTL with the final flow. The figures of mel_sbuf,
+mel_prof, mel_array and mel_rst_sync come from the flow of commit 3bacc21
+and its layout settings that followed, and mel_sbuf was laid out before the
+write mask of each register file row was gated with its write enable. Most of
+the growth of mel_norm
 (305,324 cells in synthesis) and mel_array (52,409) is hold buffers on the
 register-to-register delay lines, which the 50 ps hold uncertainty asks for:
 
 | Unit | Cells | Setup WC / BC | Hold WC / BC | Make target |
 |---|---|---|---|---|
 | mel_fp_add | 1,152 | +733.9 / +1,392.7 ps | +44.5 / +7.6 ps | `make pnr UNIT=mel_fp_add` |
-| mel_norm | 404,405 | +401.4 / +1,214.4 ps | +54.8 / +3.7 ps | `make pnr UNIT=mel_norm` |
+| mel_norm | 414,214 | +620.8 / +1,297.5 ps | +49.7 / +1.2 ps | `make pnr UNIT=mel_norm` |
 | mel_sched_copy | 11,700 | +537.4 / +1,462.0 ps | +69.8 / +6.6 ps | `make pnr UNIT=mel_sched_copy` |
 | mel_sbuf (2 pages) | 102,078 | +1,116.5 / +1,484.6 ps | +66.5 / +4.4 ps | `make pnr UNIT=mel_sbuf` |
 | mel_rst_sync | 28 | +2,295.2 / +2,579.3 ps | +83.7 / +11.1 ps | `make pnr UNIT=mel_rst_sync` |
