@@ -201,7 +201,7 @@ flow of commit 3bacc21. Those of mel_fp_add, mel_fmap_fetch, mel_csr, mel_ctx,
 mel_sched_jobs and mel_sched_pages come from the flow of commit 5d8e4a1, whose
 changes to the constraints and the configuration reach only mel_rst_sync,
 mel_array and mel_fmap, and mel_fp_add and mel_fmap_fetch gave the same
-figures with both. mel_norm, mel_sched, mel_sched_copy and mel_fmap were
+figures with both. mel_norm, mel_sched and mel_sched_copy were
 laid out on the final RTL with the final flow. The figures of mel_sbuf,
 mel_prof, mel_array and mel_rst_sync come from the flow of commit 3bacc21
 and its layout settings that followed, and mel_sbuf was laid out before the
