@@ -61,7 +61,8 @@ not yet a release. No test is listed as a known failure.
        339 ps tree skew and was stopped in global routing with 334,002
        tracks of overflow and -106.9 ps of hold left. Its routed netlist
        has not been checked for equivalence, because ``make pnr`` stops at
-       the report check. mel_fmap_stream and mel_fmap_map are laid out
+       the report check. A third run that repaired hold to 20 ps instead of
+       5 ps ended at -4.4 ps at BC, and its setting was not kept. mel_fmap_stream and mel_fmap_map are laid out
        only within it.
    * - Ports timed with one tree latency for both corners
      - The constraints give the virtual clock of the ports one source
@@ -80,7 +81,7 @@ not yet a release. No test is listed as a known failure.
        mel_fmap whole, above.
    * - Full coverage run outside CI
      - CI runs ``make coverage-ci``, every unit test and ten short
-       top-level tests of the default build (98.0% of lines, 97.9% of
+       top-level tests of the default build (97.5% of lines, 97.9% of
        branches). The full ``make coverage`` builds all seven top-level
        configurations and runs every top-level test, which in Verilator
        take four to twelve times as long as in ``make test``, so it is left
@@ -92,6 +93,14 @@ not yet a release. No test is listed as a known failure.
        the shortened top_migrate_starve had then run for 30 minutes. Nine
        of 98 top-level tests had passed and none had failed when it was
        stopped to free the machine for layout.
+   * - Coverage build of the array unit
+     - Since the FMA was rebuilt, the Verilator build of the array unit
+       testbench for ``make coverage-ci`` took 362 s to verilate and
+       1,434 s to compile (``JOBS`` = 8, on a machine shared with layout
+       runs), and the whole target 2,333 s against 732 s before. It is the
+       longest step of CI, and on a machine of two cores it may take most
+       of CI's time limit. mel_fp_compound_add is counted at 0 of 4 lines
+       in that run, for a reason not yet examined.
    * - Formal proofs bounded
      - The context cache is proved to 12 cycles, the write engine to 11 and
        its copy client to 10, mel_rd to 9 with every client and to 11 with

@@ -624,13 +624,17 @@ The cover points below are bound into every build that holds their unit.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-``make coverage-ci`` (run by CI, ``JOBS`` = 8) merged 137 passing tests,
-every unit test and the ten top-level tests of ``COVERAGE_CI_TOP``, in 732 s
-of wall time. It reached 98.0% of lines (729 of 744) and 97.9% of branches
-(1,177 of 1,202), and every cover point was hit. Two ranges are excluded:
-the constant functions that choose the macros of the two RAM wrappers, which
-run only while the design elaborates. The top-level build took 66 s to
-verilate and 206 s to compile.
+``make coverage-ci`` (run by CI, ``JOBS`` = 8) merged 140 passing tests,
+every unit test and the ten top-level tests of ``COVERAGE_CI_TOP``, in
+2,333 s of wall time on a machine that was laying out units at the same time.
+It reached 97.5% of lines (743 of 762) and 97.9% of branches (1,161 of
+1,186), and every cover point was hit. Two ranges are excluded: the constant
+functions that choose the macros of the two RAM wrappers, which run only
+while the design elaborates. The top-level build took 149 s to verilate and
+156 s to compile, and the array unit build 362 s and 1,434 s, the longest
+step of the run. The four lines of mel_fp_compound_add are counted as never
+hit, although the FP unit tests drive the adder on every operation. The
+cause has not been examined.
 
 .. list-table::
    :header-rows: 1
@@ -639,9 +643,6 @@ verilate and 206 s to compile.
    * - Files below 95% of lines or branches
      - Lines
      - Branches
-   * - mel_csr_cq
-     - 34 of 35
-     - 32 of 34
    * - mel_csr_fetch
      - 37 of 40
      - 41 of 42
@@ -651,6 +652,9 @@ verilate and 206 s to compile.
    * - mel_fmap_map
      - 5 of 5
      - 5 of 6
+   * - mel_fp_compound_add
+     - 0 of 4
+     - no branch points
    * - mel_fp_lzc
      - no line points
      - 3 of 4
@@ -664,8 +668,8 @@ verilate and 206 s to compile.
      - 54 of 56
      - 54 of 58
    * - mel_sched_pages
-     - 33 of 36
-     - 53 of 54
+     - 34 of 37
+     - 55 of 56
 
 The full ``make coverage`` was run in two parts, the unit tests with the
 top-level tests of the default build, and the top-level tests of the six other
