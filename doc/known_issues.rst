@@ -93,6 +93,13 @@ not yet a release. No test is listed as a known failure.
        the shortened top_migrate_starve had then run for 30 minutes. Nine
        of 98 top-level tests had passed and none had failed when it was
        stopped to free the machine for layout.
+   * - CI time on a two-core machine
+     - The last ``.ci/run`` on a clean clone passed in 77 minutes of wall
+       time on a machine of eight cores shared with layout runs, and its
+       processes took 293 minutes of CPU time. A machine of two cores would
+       need about 147 minutes, past the 120 minutes that CI allows. The
+       coverage build of the array unit (below), the mutants and the
+       top-level tests take most of it, and none has been cut down yet.
    * - Coverage build of the array unit
      - Since the FMA was rebuilt, the Verilator build of the array unit
        testbench for ``make coverage-ci`` took 362 s to verilate and
