@@ -22,10 +22,20 @@ module mel_fp_fma (
   localparam int unsigned ShiftWidth = $clog2(ShiftLimit + 1);
   localparam int unsigned CountWidth = $clog2(WindowWidth + 1);
   localparam int unsigned SelectLoads = 25;
-  localparam int unsigned AlignCopies = (AlignWidth + SelectLoads - 1) / SelectLoads;
-  localparam int unsigned WindowCopies = (WindowWidth + SelectLoads - 1) / SelectLoads;
-  localparam int unsigned SumCopies = (SumWidth + SelectLoads - 1) / SelectLoads;
-  localparam int unsigned ProductCopies = (ProductWidth + SelectLoads - 1) / SelectLoads;
+
+  // groups of at most SelectLoads bits, each driven by its own copy of a select
+  function automatic int unsigned group_count(int unsigned width);
+    return (width + SelectLoads - 1) / SelectLoads;
+  endfunction
+
+  function automatic int unsigned group_top(int unsigned group, int unsigned width);
+    return ((group + 1) * SelectLoads > width) ? width - 1 : (group + 1) * SelectLoads - 1;
+  endfunction
+
+  localparam int unsigned AlignCopies = group_count(AlignWidth);
+  localparam int unsigned WindowCopies = group_count(WindowWidth);
+  localparam int unsigned SumCopies = group_count(SumWidth);
+  localparam int unsigned ProductCopies = group_count(ProductWidth);
   localparam logic signed [ExpWidth-1:0] Bias = ExpWidth'(127);
 
   // biased exponent of the window's top bit is ea + eb - WindowBias when the product sets it
@@ -147,8 +157,7 @@ module mel_fp_fma (
 
   for (genvar copy = 0; copy < ProductCopies; copy++) begin : g_product_zero
     localparam int unsigned Low = copy * SelectLoads;
-    localparam int unsigned High =
-        ((copy + 1) * SelectLoads > ProductWidth) ? ProductWidth - 1 : (copy + 1) * SelectLoads - 1;
+    localparam int unsigned High = group_top(copy, ProductWidth);
 
     assign kept_product[High:Low] = s1_product_zero[copy] ? '0 : product[High:Low];
   end
@@ -165,8 +174,7 @@ module mel_fp_fma (
 
     for (genvar copy = 0; copy < AlignCopies; copy++) begin : g_group
       localparam int unsigned Low = copy * SelectLoads;
-      localparam int unsigned High =
-          ((copy + 1) * SelectLoads > AlignWidth) ? AlignWidth - 1 : (copy + 1) * SelectLoads - 1;
+      localparam int unsigned High = group_top(copy, AlignWidth);
 
       assign align_level[level+1][High:Low] =
           s1_shift[copy][level] ? moved[High:Low] : align_level[level][High:Low];
@@ -183,8 +191,7 @@ module mel_fp_fma (
 
   for (genvar copy = 0; copy < WindowCopies; copy++) begin : g_invert
     localparam int unsigned Low = copy * SelectLoads;
-    localparam int unsigned High =
-        ((copy + 1) * SelectLoads > WindowWidth) ? WindowWidth - 1 : (copy + 1) * SelectLoads - 1;
+    localparam int unsigned High = group_top(copy, WindowWidth);
 
     assign addend_term[High:Low] = aligned[High:Low] ^ {(High - Low + 1) {s1_subtract[copy]}};
   end
@@ -233,8 +240,7 @@ module mel_fp_fma (
   // the plus-one sum completes the two's complement of an inverted addend
   for (genvar copy = 0; copy < SumCopies; copy++) begin : g_carry_in
     localparam int unsigned Low = copy * SelectLoads;
-    localparam int unsigned High =
-        ((copy + 1) * SelectLoads > SumWidth) ? SumWidth - 1 : (copy + 1) * SelectLoads - 1;
+    localparam int unsigned High = group_top(copy, SumWidth);
 
     assign sum[High:Low] =
         s2_subtract[copy] ? partial_sum_plus_one[High:Low] : partial_sum[High:Low];
@@ -272,8 +278,7 @@ module mel_fp_fma (
 
   for (genvar copy = 0; copy < WindowCopies; copy++) begin : g_magnitude
     localparam int unsigned Low = copy * SelectLoads;
-    localparam int unsigned High =
-        ((copy + 1) * SelectLoads > WindowWidth) ? WindowWidth - 1 : (copy + 1) * SelectLoads - 1;
+    localparam int unsigned High = group_top(copy, WindowWidth);
 
     assign magnitude[High:Low] = s3_negative[copy] ? s3_complement[High:Low] : s3_sum[High:Low];
   end
@@ -325,8 +330,7 @@ module mel_fp_fma (
 
     for (genvar copy = 0; copy < WindowCopies; copy++) begin : g_group
       localparam int unsigned Low = copy * SelectLoads;
-      localparam int unsigned High =
-          ((copy + 1) * SelectLoads > WindowWidth) ? WindowWidth - 1 : (copy + 1) * SelectLoads - 1;
+      localparam int unsigned High = group_top(copy, WindowWidth);
 
       assign normal_level[level+1][High:Low] =
           s4_count[copy][level] ? moved[High:Low] : normal_level[level][High:Low];
