@@ -234,6 +234,67 @@ The readout of a column tile is a 16-input balanced tree of FP32 adds per
 column. The row-tile partials of a column tile arrive every d/16 cycles, so
 one accumulator per column lane suffices with a three-stage adder.
 
+Floating-point add
+------------------
+
+``mel_fp_add`` adds two FP32 values with one rounding, to nearest even, in
+three stages (``MEL_FP_ADD_LAT``). The readout trees and row-tile sums of
+the array, the denominator of mel_norm and the mel_fmap lanes use it.
+Subnormal inputs read as zero, and a result below 2^-126 after rounding is
+flushed to a zero with the sign of the result. Every NaN result is the
+canonical NaN. An exact zero sum is +0 unless both terms are -0.
+
+The operands are ordered by magnitude, and the sum is formed on one of two
+paths. The near path takes an effective subtraction whose exponents differ
+by 0 or 1. The smaller operand moves by at most one bit there, so the
+difference is exact, but it can cancel any number of leading bits. The far
+path takes every other sum. Its alignment shift can be long, but its sum
+leads at one of the top three bits of the field, so it needs no leading-zero
+count. Both paths give the sum in the same 28-bit field (a carry bit, 24
+mantissa bits and the guard, round and sticky bits), and they join in the
+stage-2 register ahead of one normalizing shift.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Stage
+     - Work
+   * - 1
+     - the exponent difference from a 9-bit carry tree
+       (``mel_fp_compound_add``), the magnitude compare and the operand
+       swap, the choice of path, the far shift count (clamped to 31) with
+       its sticky bit, and the zero, infinity and NaN flags
+   * - 2
+     - on the far path, the alignment shift and a 28-bit carry tree
+       (``mel_fp_compound_add``) that adds or subtracts, and on the near
+       path, the one-bit alignment and the subtraction, beside the
+       leading-zero anticipation and its count
+   * - 3
+     - the normalizing shift, the one-bit correction of a near count,
+       rounding and packing (``mel_fp_pack``)
+
+The exponent difference is ``ea - eb`` from the plus-one sum of ``ea`` and
+the complement of ``eb``, and when that is negative, ``eb - ea`` is the
+complement of the plain sum. It does not wait for the magnitude compare.
+The far alignment shifts the smaller mantissa right by the clamped count
+and keeps a guard and a round bit. Stage 1 forms the sticky bit from the
+count and the smaller mantissa, as the OR of every bit that the shift moves
+below the round bit.
+
+The near path does not wait for its difference to count the leading zeros.
+An indicator marks each bit at which the operands differ, unless the next
+lower bit holds a 0 in the larger operand and a 1 in the smaller. The
+difference leads at the indicator's leading one or one bit lower, so the
+count of the indicator is exact or one short. Stage 3
+shifts by the count and shifts once more when the top bit is still clear,
+taking one more from the exponent. A far count is read from the top three
+bits of the sum and is always exact.
+
+Every select that fans out over a word (the far shift count, the near
+alignment, the subtract flag, the path and the count) is driven by kept
+register copies, each of which selects a group of at most 14 bits.
+
 Fused multiply-add
 ------------------
 

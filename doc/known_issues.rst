@@ -40,6 +40,13 @@ not yet a release. No test is listed as a known failure.
        (75 bits) beside the sum and the kept select copies, and the prefix
        tree and the wide shifters most of the rest. Over the 256 array
        cells it adds about 26,000 um2.
+   * - Larger adder
+     - The mel_fp_add of near and far paths takes 164.2 um2 (1,329 cells)
+       in ``make synth-unit`` against 129.1 um2 (984 cells) before, and
+       mel_array_tree 2,532.7 um2 against 1,969.0 um2. Registers take
+       5.8 um2 of the growth (165 against 145), chiefly the select copies,
+       and the logic of the second path most of the rest. Over the 16 trees
+       and 16 row-tile adders of mel_array it adds about 9,600 um2.
    * - Macros timed at one corner
      - The ASAP7 memory macros have typical libraries only (0.7 V, 25 C),
        so paths into and out of them mix slow cells with typical macros.

@@ -62,8 +62,11 @@ place from the data class of that file alone.
 Rows M04, M11, M14 and M16 follow lines that kept
 their logic and their fault when their units were split, but whose signal
 names changed (M14 now sits in the burst split shared by mel_rd and
-mel_wr). ``run.py`` also accepts a line that has moved by up to 20 lines
-and reports the move.
+mel_wr). M20 follows the exponent difference of ``mel_fp_add.sv``, which
+is now taken from a carry tree instead of a subtraction, and its row turns
+that difference into a sum at the tree's operand, as it did on the old
+line. ``run.py`` also accepts a line that has moved by up to 20 lines and
+reports the move.
 
 Results
 -------
@@ -72,7 +75,9 @@ The last full run used ``make mutants JOBS=2`` and took 420 s of wall time,
 of which the M11 proof takes about five minutes. It passed with every row
 accounted for. M32 was run alone after it was drawn and was killed by
 array_d128. After M33 and M34 were drawn, the rows of mel_fp (M20, M33 and
-M34) were run alone and each was killed by fp_random_1.
+M34) were run alone and each was killed by fp_random_1. After the adder was
+rebuilt with a near and a far path, M20 was run alone on its new line and
+was killed by fp_random_1.
 
 .. list-table::
    :header-rows: 1
@@ -245,10 +250,10 @@ named test fails when that line is wrong. None of them is a change to the design
      - err_drop
    * - M20
      - mel_fp
-     - rtl/mel_fp_add.sv:52
+     - rtl/mel_fp_add.sv:72
      - data
-     - ``assign difference_ab = a_magnitude[30:23] - b_magnitude[30:23];``
-     - ``assign difference_ab = a_magnitude[30:23] + b_magnitude[30:23];``
+     - ``.b           ({1'b1, ~b[30:23]}),``
+     - ``.b           ({1'b0, b[30:23]}),``
      - fp_random_1
    * - M21
      - mel_wr
