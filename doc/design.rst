@@ -232,7 +232,14 @@ hold never binds because a pass is 16 cycles long.
 
 The readout of a column tile is a 16-input balanced tree of FP32 adds per
 column. The row-tile partials of a column tile arrive every d/16 cycles, so
-one accumulator per column lane suffices with a three-stage adder.
+one accumulator per column lane suffices with a three-stage adder. Row tile
+0 adds -0 to its partial, which returns the partial unchanged, and every
+later row tile adds the running sum of the same column tile, held for
+d/16 cycles. The choice between -0 and the sum held for d = 64 or for
+d = 128 is registered from the tile tag one stage ahead of the sum stage,
+in a pair of kept registers per column. Each copy drives only the 32 select
+bits of its own column, because one select over all 16 columns would load
+512 bits ahead of the compare in the row-tile adders.
 
 Floating-point add
 ------------------

@@ -241,14 +241,21 @@ module mel_array
   end
 
   // readout tree and row-tile sum per column
-  logic sum_first;
-  logic sum_dim128;
   mel_vec16_t partial;
   mel_vec16_t running;
   mel_vec16_t sum_hold[SumHold128];
 
-  assign sum_first  = (stage_tag[SumStage].row_tile == 3'd0);
-  assign sum_dim128 = stage_tag[SumStage].dim128;
+  // The row-tile selects are registered a stage early, one kept copy per column, so that no net
+  // drives the carried sum of all sixteen columns ahead of their adders.
+  (* keep *) logic sum_first[MEL_TILE];
+  (* keep *) logic sum_dim128[MEL_TILE];
+
+  always_ff @(posedge clk) begin
+    for (int col = 0; col < MEL_TILE; col++) begin
+      sum_first[col]  <= (stage_tag[SumStage-1].row_tile == 3'd0);
+      sum_dim128[col] <= stage_tag[SumStage-1].dim128;
+    end
+  end
 
   for (genvar col = 0; col < MEL_TILE; col++) begin : g_column
     logic [31:0] carried;
@@ -261,9 +268,9 @@ module mel_array
 
     // row tile 0 adds -0, which returns the partial unchanged
     always_comb begin
-      if (sum_first) begin
+      if (sum_first[col]) begin
         carried = NegativeZero;
-      end else if (sum_dim128) begin
+      end else if (sum_dim128[col]) begin
         carried = sum_hold[SumHold128-1][col];
       end else begin
         carried = sum_hold[SumHold64-1][col];
