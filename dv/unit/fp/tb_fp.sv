@@ -307,6 +307,17 @@ module tb_fp;
     cases.push_back('{OP_MUL, 32'h7F7F_FFFF, 32'h4000_0000, 0, 32'h7F80_0000});
     cases.push_back('{OP_MUL, 32'h7F7F_FFFF, 32'h3F80_0000, 0, 32'h7F7F_FFFF});
 
+    // near and far paths of the adder
+    cases.push_back('{OP_ADD, 32'h3F80_0000, 32'hBF7F_FFFF, 0, 32'h3380_0000});
+    cases.push_back('{OP_ADD, 32'h4000_0000, 32'hBFFF_FFFF, 0, 32'h3400_0000});
+    cases.push_back('{OP_ADD, 32'h3F80_0000, 32'hB380_0000, 0, 32'h3F7F_FFFF});
+    cases.push_back('{OP_ADD, 32'h3F80_0000, 32'hB300_0000, 0, 32'h3F80_0000});
+    cases.push_back('{OP_ADD, 32'h3F80_0000, 32'hB280_0000, 0, 32'h3F80_0000});
+    cases.push_back('{OP_ADD, 32'h3FFF_FFFF, 32'h3400_0000, 0, 32'h4000_0000});
+    cases.push_back('{OP_ADD, 32'h3FFF_FFFF, 32'h3380_0000, 0, 32'h4000_0000});
+    cases.push_back('{OP_ADD, 32'h0100_0000, 32'h8080_0001, 0, 32'h0000_0000});
+    cases.push_back('{OP_ADD, 32'h8100_0000, 32'h0080_0000, 0, 32'h8080_0000});
+
     // exact product inside fma
     cases.push_back('{OP_FMA, 32'h3F80_0001, 32'h3F80_0001, 32'hBF80_0002, 32'h2880_0000});
     cases.push_back('{OP_FMA, 32'h7F00_0000, 32'h4000_0000, 32'hFF7F_FFFF, 32'h7380_0000});
@@ -457,6 +468,112 @@ module tb_fp;
     push_fma(32'h7F80_0001, 32'h0000_0000, 32'h7F80_0000, "nan");
   endfunction
 
+  function automatic void push_add(word_t a, word_t b, string source);
+    add_directed.push_back(make_entry(OP_ADD, a, b, 0, source));
+    add_directed.push_back(make_entry(OP_ADD, b, a, 0, source));
+  endfunction
+
+  // adder cases on both sides of the split into the near path (effective subtraction at an
+  // exponent difference of 0 or 1) and the far path
+  function automatic void add_adder_cases();
+    word_t a;
+    word_t b;
+    int exponent;
+    logic [22:0] fractions[$];
+    logic [22:0] tie_fractions[$];
+    int tie_distances[$];
+
+    fractions = '{23'd0, 23'd1, 23'd2, 23'h40_0000, 23'h3F_FFFF, 23'h7F_FFFE, 23'h7F_FFFF};
+
+    // exponent differences 0 to 3 in every sign combination
+    for (int distance = 0; distance <= 3; distance++) begin
+      foreach (fractions[i]) begin
+        foreach (fractions[j]) begin
+          for (int signs = 0; signs < 4; signs++) begin
+            exponent = range(1 + distance, 254);
+            a = make_float(1'(signs >> 1), exponent, fractions[i]);
+            b = make_float(1'(signs), exponent - distance, fractions[j]);
+            push_add(a, b, "distance 0 to 3");
+          end
+        end
+      end
+      for (int i = 0; i < 500; i++) begin
+        exponent = range(1 + distance, 254);
+        a = make_float(1'($urandom), exponent, 23'($urandom));
+        b = make_float(!a[31], exponent - distance, 23'($urandom));
+        push_add(a, b, "distance 0 to 3");
+      end
+    end
+
+    // total and near-total cancellation, where a step below a power of two makes the distance 1
+    for (int i = 0; i < 200; i++) begin
+      a = make_float(1'($urandom), range(1, 254), coin(4) ? 23'd0 : 23'($urandom));
+      push_add(a, a ^ 32'h8000_0000, "cancellation");
+      for (int delta = 1; delta <= 3; delta++) begin
+        push_add(a, {!a[31], 31'(a[30:0] - 31'(delta))}, "cancellation");
+        push_add(a, {!a[31], 31'(a[30:0] + 31'(delta))}, "cancellation");
+      end
+      exponent = range(2, 254);
+      a = make_float(1'($urandom), exponent, 23'($urandom % 4));
+      b = make_float(!a[31], exponent - 1, 23'h7F_FFFF - 23'($urandom % 4));
+      push_add(a, b, "cancellation");
+    end
+
+    // sums that carry into the next binade, before or after rounding
+    foreach (fractions[j]) begin
+      for (int distance = 0; distance <= 26; distance++) begin
+        exponent = range(1 + distance, 253);
+        a = make_float(1'($urandom), exponent, 23'h7F_FFFF - 23'($urandom % 3));
+        b = make_float(a[31], exponent - distance, fractions[j]);
+        push_add(a, b, "binade carry");
+      end
+    end
+
+    // the smaller term on or near half an ulp of the larger, in sums and differences
+    tie_fractions = '{23'd0, 23'd1, 23'd2, 23'd3, 23'h7F_FFFE, 23'h7F_FFFF};
+    tie_distances = '{22, 23, 24, 25, 26, 27};
+    foreach (tie_distances[d]) begin
+      foreach (tie_fractions[i]) begin
+        foreach (fractions[j]) begin
+          for (int signs = 0; signs < 4; signs++) begin
+            exponent = range(28, 254);
+            a = make_float(1'(signs >> 1), exponent, tie_fractions[i]);
+            b = make_float(1'(signs), exponent - tie_distances[d], fractions[j]);
+            push_add(a, b, "rounding tie");
+          end
+        end
+      end
+    end
+
+    // sums at the top of the range that round to infinity or stay finite
+    for (int distance = 0; distance <= 26; distance++) begin
+      foreach (fractions[j]) begin
+        for (int sign = 0; sign < 2; sign++) begin
+          a = make_float(1'(sign), 254, 23'h7F_FFFF - 23'($urandom % 2));
+          b = make_float(1'(sign), 254 - distance, fractions[j]);
+          push_add(a, b, "overflow");
+          push_add(a, b ^ 32'h8000_0000, "overflow");
+        end
+      end
+    end
+
+    // differences that fall below 2^-126 and flush to zero, and subnormal terms that read as zero
+    foreach (fractions[i]) begin
+      foreach (fractions[j]) begin
+        for (int distance = 0; distance <= 2; distance++) begin
+          for (int sign = 0; sign < 2; sign++) begin
+            a = make_float(1'(sign), 1 + distance, fractions[i]);
+            b = make_float(!sign, 1, fractions[j]);
+            push_add(a, b, "flush");
+          end
+        end
+        a = make_float(1'($urandom), range(1, 3), fractions[i]);
+        b = make_float(1'($urandom), 0, fractions[j]);
+        push_add(a, b, "flush");
+      end
+    end
+  endfunction
+
   function automatic void build_directed();
     spec_case_t cases[$];
     word_t result;
@@ -509,6 +626,7 @@ module tb_fp;
     end
 
     add_fma_cases();
+    add_adder_cases();
 
     // every pair and triple of special values
     foreach (special[i]) begin
@@ -567,10 +685,12 @@ module tb_fp;
     int unsigned directed_length;
 
     directed_length = fma_directed.size();
+    if (add_directed.size() > directed_length) directed_length = add_directed.size();
     for (int unsigned i = 0; i < directed_length; i++) begin
       mul_next = (i < mul_directed.size()) ? mul_directed[i] : idle;
       add_next = (i < add_directed.size()) ? add_directed[i] : idle;
-      step(mul_next, add_next, fma_directed[i]);
+      fma_next = (i < fma_directed.size()) ? fma_directed[i] : idle;
+      step(mul_next, add_next, fma_next);
     end
 
     for (int unsigned i = 0; i < count; i++) begin
@@ -595,7 +715,7 @@ module tb_fp;
     count = DefaultCount;
     void'($value$plusargs("count=%d", count));
     build_directed();
-    watchdog_cycles = count + fma_directed.size() + 1000;
+    watchdog_cycles = count + fma_directed.size() + add_directed.size() + 1000;
 
     fork
       run(count);
