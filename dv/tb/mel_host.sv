@@ -89,6 +89,7 @@ module mel_host;
   int unsigned next_tag = 1;
   int unsigned completion_order[$];
   int unsigned record_version[int unsigned];
+  bit [7:0] record_code[int unsigned];
   bit compare_state = 1'b1;
 
   bit polling = 1'b0;
@@ -612,6 +613,7 @@ module mel_host;
     outstanding.delete(tag);
     completion_order.push_back(tag);
     record_version[tag] = record[3][15:0];
+    record_code[tag] = record[1][7:0];
 
     // memory may already hold the effect of a later entry of the context, so its table entry
     // and areas are compared once nothing else of the context is in flight

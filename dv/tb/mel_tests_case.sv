@@ -21,6 +21,7 @@ module mel_tests_case;
   localparam bit [3:0] CmdInvalidate = 4'd6;
   localparam bit [7:0] CodeCtxFaulted = 8'h0A;
   localparam bit [7:0] CodeStateWrite = 8'h14;
+  localparam bit [7:0] CodeTableWrite = 8'h16;
   localparam bit [7:0] CodeAborted = 8'h18;
   localparam bit [1:0] RespSlvErr = 2'b10;
   localparam longint unsigned HeadBytes = 65536;
@@ -49,7 +50,7 @@ module mel_tests_case;
                                                    "slverr_last_state_write", "decay_edges",
                                                    "small_denominator", "interleave",
                                                    "reset_recovery", "fault_write_error",
-                                                   "table_write_resume",
+                                                   "table_write_resume", "fault_engine_reset",
                                                    "prefill_d64", "long_2048"})) begin
       $display("TEST FAILED");
       $fatal(1, "unknown case '%s'", chosen);
@@ -755,6 +756,208 @@ module mel_tests_case;
     tests.close();
   endtask
 
+  // state and entry reads of two contexts after an engine reset
+  bit watch_on = 1'b0;
+  int watch_ctx[2];
+  bit [511:0] watch_entry[2];
+  int unsigned entry_reads[2];
+  int unsigned state_reads[2];
+  int unsigned early_reads[2];
+  int unsigned stray_reads[2];
+
+  // a beat counts as stray when its head is FRESH, past the head count or selects the other area
+  function automatic void watch_read(input longint unsigned addr, input int unsigned beats);
+    for (int w = 0; w < 2; w++) begin
+      longint unsigned entry = entry_addr(watch_ctx[w]);
+      bit [511:0] line = watch_entry[w];
+      if (addr <= entry && entry < addr + 64 * beats) entry_reads[w]++;
+      for (int b = 0; b < 2; b++) begin
+        longint unsigned area = b ? line[127:64] : line[63:0];
+        for (int unsigned beat = 0; beat < beats; beat++) begin
+          longint unsigned offset = addr + 64 * beat - area;
+          int head;
+          if (addr + 64 * beat < area || offset >= AreaBytes) continue;
+          head = offset < NormOffset ? int'(offset / HeadBytes) : int'((offset - NormOffset) / 512);
+          state_reads[w]++;
+          if (entry_reads[w] == 0) early_reads[w]++;
+          if (head >= line[205:200] || line[160+head] || line[128+head] != b) stray_reads[w]++;
+        end
+      end
+    end
+  endfunction
+
+  always @(posedge tb_top.clk)
+    if (watch_on && tb_top.m_axi_arvalid && tb_top.m_axi_arready)
+      watch_read(tb_top.m_axi_araddr, tb_top.m_axi_arlen + 1);
+
+  task automatic expect_code(input int unsigned tag, input bit [7:0] code);
+    if (!host.record_code.exists(tag)) host.fail($sformatf("tag %0d has no record", tag));
+    else if (host.record_code[tag] != code)
+      host.fail($sformatf("tag %0d completed with code %h, expected %h", tag, host.record_code[tag],
+                          code));
+  endtask
+
+  task automatic expect_fields(input string what, input int ctx, input bit [1:0] state,
+                               input bit [7:0] code, input bit [31:0] select,
+                               input bit [31:0] fresh);
+    bit [511:0] entry = host.entry_line(ctx);
+    $display("fault_engine_reset: %s: ctx %0d state %0d fault code %h select %h fresh %h tag %0d commits %0d",
+             what, ctx, entry[193:192], entry[223:216], entry[159:128], entry[191:160],
+             entry[255:224], entry[287:256]);
+    if (entry[193:192] != state || entry[223:216] != code || entry[159:128] != select ||
+        entry[191:160] != fresh)
+      host.fail($sformatf(
+                "%s: ctx %0d entry has state %0d code %h select %h fresh %h, expected %0d %h %h %h",
+                what,
+                ctx,
+                entry[193:192],
+                entry[223:216],
+                entry[159:128],
+                entry[191:160],
+                state,
+                code,
+                select,
+                fresh
+                ));
+  endtask
+
+  // fault bits of a table write error and a state write error, then a joint reset in mid-traffic
+  task automatic test_fault_engine_reset();
+    job_t job;
+    job_t resubmit[$];
+    bit [31:0] param = host.param0(1'b0, FmapElu1, GateVector, 1'b1);
+    bit [511:0] kept[3];
+    bit [511:0] held[3];
+    bit [511:0] entry;
+    int unsigned failed[2];
+    int unsigned refused[2];
+    int unsigned after[3];
+    longint unsigned target;
+    int unsigned seen;
+    tests.bring_up(2);
+    tb_top.mem.set_latency(40, 30);
+    host.profile_commit(0, param, Eps);
+    for (int c = 0; c < 5; c++) host.ctx_create(c, 2, 1'b0, c < 3 ? 0 : 1, '0);
+
+    // mixed selects on ctx 0, two commits on ctx 2, traffic on ctx 3 and 4
+    tests.run_job(0, 0, 0, 1, 2);
+    for (int j = 0; j < 2; j++) tests.run_job(2, 0, 0, 2, 2);
+    for (int c = 3; c < 5; c++) tests.run_job(c, 0, 0, 2, 3, 1);
+    host.wait_done();
+    for (int c = 0; c < 3; c++) kept[c] = host.entry_line(c);
+    if (kept[0][193:192] != 2'd1 || kept[0][159:128] != 32'h1)
+      host.fail($sformatf("ctx 0 starts with state %0d select %h, not ACTIVE with mixed selects",
+                          kept[0][193:192], kept[0][159:128]));
+
+    // SLVERR on the commit of ctx 0 and on one state line of ctx 1
+    target = kept[1][129] ? kept[1][63:0] : kept[1][127:64];
+    host.inject_write_error(entry_addr(0), 64, RespSlvErr);
+    host.inject_write_error(target + HeadBytes + 4096, 64, RespSlvErr);
+    for (int c = 0; c < 2; c++) begin
+      job = host.make_job(c, 0, 0, 2, 3);
+      host.submit(job, 0);
+      failed[c] = job.tag;
+    end
+    for (int c = 3; c < 5; c++) tests.run_job(c, 0, 0, 2, 2, 1);
+    host.wait_done();
+    host.clear_injected();
+    expect_code(failed[0], CodeTableWrite);
+    expect_code(failed[1], CodeStateWrite);
+    if (host.entry_line(0) != kept[0]) host.fail("the failed table write changed the entry of ctx 0");
+    expect_fields("after the failed commit", 0, 2'd1, kept[0][223:216], kept[0][159:128], '0);
+    expect_fields("after the failed state write", 1, 2'd3, CodeStateWrite, kept[1][159:128], '0);
+
+    // the fault bit refuses ctx 0 although its entry reads ACTIVE
+    for (int c = 0; c < 2; c++) begin
+      job = host.make_job(c, 0, 0, 2, 2);
+      host.submit(job, 0);
+      refused[c] = job.tag;
+    end
+    for (int c = 3; c < 5; c++) tests.run_job(c, 0, 0, 2, 2, 1);
+    host.wait_done();
+    foreach (refused[c]) expect_code(refused[c], CodeCtxFaulted);
+    for (int c = 0; c < 3; c++) held[c] = host.entry_line(c);
+
+    // joint reset once two jobs of ctx 3 and 4 have completed and the others are in flight
+    seen = host.records_seen;
+    for (int j = 0; j < 4; j++) for (int c = 3; c < 5; c++) tests.run_job(c, 0, 0, 2, 2 + 2 * j, c - 3);
+    while (host.records_seen < seen + 2) @(posedge tb_top.clk);
+    repeat (100 + $urandom_range(400)) @(posedge tb_top.clk);
+    host.stop_polling();
+    $display("fault_engine_reset: reset with %0d jobs outstanding and %0d AXI bursts open",
+             host.outstanding.size(), tb_top.mem.outstanding());
+    if (host.outstanding.size() == 0 || tb_top.mem.outstanding() == 0)
+      host.fail("the engine reset met no traffic");
+    tests.first_cycle_access();
+    host.compare_state = 1'b1;
+    host.recover(resubmit);
+    for (int s = 0; s < 8; s++) begin
+      host.prof_version[s] = 0;
+      host.prof_current[s] = 0;
+      host.prof_pending[s] = 0;
+      host.prof_superseded[s] = 0;
+    end
+    host.init();
+    for (int n = 0; n < 2; n++) host.ring_setup(n, 6, 8'(n + 1));
+    host.profile_commit(0, param, Eps);
+    for (int c = 0; c < 3; c++)
+      if (host.entry_line(c) != held[c])
+        host.fail($sformatf("the reset changed the entry of ctx %0d", c));
+
+    // nothing is cached after the reset, so the host may move head 1 of ctx 2 and clear head 0
+    entry = host.entry_line(2);
+    host.put32(entry_addr(2) + 16, entry[159:128] ^ 32'h2);
+    host.put32(entry_addr(2) + 20, entry[191:160] | 32'h1);
+    watch_ctx = '{0, 2};
+    watch_entry[0] = host.entry_line(0);
+    watch_entry[1] = host.entry_line(2);
+    for (int w = 0; w < 2; w++) begin
+      entry_reads[w] = 0;
+      state_reads[w] = 0;
+      early_reads[w] = 0;
+      stray_reads[w] = 0;
+    end
+    watch_on = 1'b1;
+
+    // the contexts run again beside the resubmitted traffic
+    host.start_polling();
+    $display("fault_engine_reset: %0d jobs resubmitted", resubmit.size());
+    foreach (resubmit[i]) host.submit(resubmit[i], resubmit[i].ring);
+    for (int c = 0; c < 3; c++) begin
+      job = host.make_job(c, 0, 0, 2, 3);
+      host.submit(job, 0);
+      after[c] = job.tag;
+    end
+    host.wait_done();
+    watch_on = 1'b0;
+    expect_code(after[0], 8'h00);
+    expect_code(after[1], CodeCtxFaulted);
+    expect_code(after[2], 8'h00);
+    expect_fields("after the reset and a job", 0, 2'd1, kept[0][223:216], kept[0][159:128] ^ 32'h3,
+                  '0);
+    entry = host.entry_line(0);
+    if (entry[255:224] != after[0] || entry[287:256] != kept[0][287:256] + 1)
+      host.fail($sformatf("ctx 0 holds tag %0d and %0d commits, expected tag %0d and %0d commits",
+                          entry[255:224], entry[287:256], after[0], kept[0][287:256] + 1));
+    expect_fields("after the reset and a job", 2, 2'd1, kept[2][223:216], kept[2][159:128] ^ 32'h1,
+                  '0);
+    for (int w = 0; w < 2; w++) begin
+      $display("fault_engine_reset: ctx %0d: %0d entry reads, %0d state beats read, %0d before the entry, %0d from unselected or FRESH heads",
+               watch_ctx[w], entry_reads[w], state_reads[w], early_reads[w], stray_reads[w]);
+      if (entry_reads[w] == 0 || state_reads[w] == 0 || early_reads[w] != 0 || stray_reads[w] != 0)
+        host.fail($sformatf("ctx %0d did not run from its entry in memory after the reset",
+                            watch_ctx[w]));
+    end
+
+    // ctx 1 keeps FAULTED from its entry until RESUME, which keeps the code
+    host.post_cmd(CmdResume, 1, 0);
+    host.wait_done();
+    expect_fields("after RESUME", 1, 2'd1, CodeStateWrite, kept[1][159:128], '0);
+    for (int c = 0; c < 3; c++) tests.run_job(c, 0, 0, 2, 2);
+    for (int c = 3; c < 5; c++) tests.run_job(c, 0, 0, 2, 2, 1);
+    tests.close();
+  endtask
+
   // d = 64 prefill load
   task automatic test_prefill_d64();
     job_t batch[$];
@@ -852,6 +1055,7 @@ module mel_tests_case;
   initial if (selected("reset_recovery")) test_reset_recovery();
   initial if (selected("fault_write_error")) test_fault_write_error();
   initial if (selected("table_write_resume")) test_table_write_resume();
+  initial if (selected("fault_engine_reset")) test_fault_engine_reset();
   initial if (selected("prefill_d64")) test_prefill_d64();
   initial if (selected("long_2048")) test_long_2048();
 
