@@ -178,6 +178,26 @@ does not fire. Errors are injected on the named transaction only.
        step the entry in memory equals the model's, so the RESUME writes
        the entry as it was before the failed write, with its old fault
        code, and the fault bit no longer blocks the jobs after it.
+   * - top_fault_engine_reset
+     - Five 2-head contexts on two rings. A commit of context 0, whose
+       selects are mixed, gets SLVERR on its table write, and a job of
+       context 1 gets SLVERR on one state line, beside traffic of two
+       other contexts. A job of each follows. A joint reset is then
+       asserted after two of eight traffic jobs have completed, with the
+       others in flight, and the host resubmits the jobs after each
+       context's committed host tag. Context 2, idle and
+       cached before the reset, has its entry rewritten in memory by the
+       host (head 0 FRESH, head 1 in its other area). A job of contexts 0,
+       1 and 2 follows, then RESUME of context 1 and a job of each.
+     - The failed jobs carry TABLE_WRITE and STATE_WRITE, and the jobs
+       after them CTX_FAULTED, while the entry of context 0 in memory still
+       reads ACTIVE. The reset changes no entry in memory. After it,
+       context 0 runs and commits with its selects inverted from the entry
+       in memory, context 1 completes with CTX_FAULTED from its entry until
+       RESUME, which keeps STATE_WRITE as the fault code, and context 2
+       runs from the rewritten entry. Contexts 0 and 2 read their entry
+       before any state, and read state only from the selected area of
+       each non-FRESH head. Records, states and outputs match the model.
    * - top_commit_held_queued
      - Two jobs of different lengths hold version 1 of slot 0. Three
        commits follow: the first becomes current at once, the second waits
