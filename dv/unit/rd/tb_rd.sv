@@ -312,65 +312,55 @@ module tb_rd;
     if (!$value$plusargs("mode=%s", mode)) mode = "random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     prng_state = 64'h1234_5678_9ABC_DEF1 ^ (64'(seed) * 64'h9E37_79B9_7F4A_7C15);
-    run_cycles = 40000;
-    inject_errors = 1'b1;
-    do_resets = 1'b1;
-    do_quiesce = 1'b1;
-    ar_stall_pct = 30;
-    r_gap_pct = 20;
-    max_latency = 120;
-    client_rate_pct = '{20, 20, 10, 30, 10};
-    if (mode == "throughput") begin
-      run_cycles = 6000;
-      inject_errors = 1'b0;
-      do_resets = 1'b0;
-      do_quiesce = 1'b0;
-      ar_stall_pct = 0;
-      r_gap_pct = 0;
-      max_latency = 8;
-      client_rate_pct = '{100, 100, 100, 100, 0};
-    end else if (mode == "priority") begin
-      run_cycles = 20000;
-      inject_errors = 1'b0;
-      do_resets = 1'b0;
-      do_quiesce = 1'b0;
-      ar_stall_pct = 0;
-      r_gap_pct = 0;
-      max_latency = 150;
-      client_rate_pct = '{0, 0, 100, 5, 0};
-    end else if (mode == "serial") begin
+    inject_errors = 1'b0;
+    do_resets = 1'b0;
+    do_quiesce = 1'b0;
+    ar_stall_pct = 0;
+    r_gap_pct = 0;
+    case (mode)
+      "throughput": begin
+        run_cycles = 6000;
+        max_latency = 8;
+        client_rate_pct = '{100, 100, 100, 100, 0};
+      end
+      "priority": begin
+        run_cycles = 20000;
+        max_latency = 150;
+        client_rate_pct = '{0, 0, 100, 5, 0};
+      end
       // each request completes before the next, so every one after the first
       // 32 reuses a freed request index
-      run_cycles = 8000;
-      inject_errors = 1'b0;
-      do_resets = 1'b0;
-      do_quiesce = 1'b0;
-      ar_stall_pct = 0;
-      r_gap_pct = 0;
-      max_latency = 8;
-      client_rate_pct = '{50, 50, 50, 50, 50};
-    end else if (mode == "copy") begin
+      "serial": begin
+        run_cycles = 8000;
+        max_latency = 8;
+        client_rate_pct = '{50, 50, 50, 50, 50};
+      end
       // token and fill requests wait on every cycle, so only the one-in-eight rule lets a
       // copy burst through
-      run_cycles = 30000;
-      inject_errors = 1'b1;
-      do_resets = 1'b0;
-      do_quiesce = 1'b0;
-      ar_stall_pct = 0;
-      r_gap_pct = 0;
-      max_latency = 60;
-      client_rate_pct = '{20, 20, 100, 100, 100};
-    end else if (mode == "copy_cap") begin
+      "copy": begin
+        run_cycles = 30000;
+        inject_errors = 1'b1;
+        max_latency = 60;
+        client_rate_pct = '{20, 20, 100, 100, 100};
+      end
       // directed requests first, then random traffic
-      run_cycles = 12000;
-      inject_errors = 1'b0;
-      do_resets = 1'b0;
-      do_quiesce = 1'b0;
-      ar_stall_pct = 0;
-      r_gap_pct = 0;
-      max_latency = 8;
-      client_rate_pct = '{0, 0, 0, 0, 0};
-    end
+      "copy_cap": begin
+        run_cycles = 12000;
+        max_latency = 8;
+        client_rate_pct = '{0, 0, 0, 0, 0};
+      end
+      // random, with errors, resets, quiesce and stalls
+      default: begin
+        run_cycles = 40000;
+        inject_errors = 1'b1;
+        do_resets = 1'b1;
+        do_quiesce = 1'b1;
+        ar_stall_pct = 30;
+        r_gap_pct = 20;
+        max_latency = 120;
+        client_rate_pct = '{20, 20, 10, 30, 10};
+      end
+    endcase
     serial = mode == "serial";
     ctrl   = '0;
     fatal  = 1'b0;
