@@ -1,5 +1,7 @@
 module tb_mel_ram_1p;
 
+  import tb_common_pkg::random_bits;
+
 `ifdef MEL_ASAP7_MACROS
   localparam int unsigned NumShapes = 8;
   localparam int unsigned NumCycles = 8000;
@@ -23,14 +25,6 @@ module tb_mel_ram_1p;
       $fatal(1, "watchdog");
     end
   end
-
-  function automatic logic [1023:0] random_bits();
-    logic [1023:0] bits;
-    for (int unsigned chunk = 0; chunk < 32; chunk++) begin
-      bits[32*chunk+:32] = $urandom;
-    end
-    return bits;
-  endfunction
 
   // depth and width, then the expected kind, rows and columns of single-port macros
   function automatic int unsigned shape(int unsigned lane, int unsigned field);
