@@ -217,6 +217,20 @@ module tb_fmap;
     heads.push_back(head);
   endfunction
 
+  // random heads, of which those with n % period == phase abort after a random pass
+  function automatic void add_abort_heads(int count, int unsigned tokens_lo,
+                                          int unsigned tokens_hi, int period, int phase);
+    for (int n = 0; n < count; n++) begin
+      add_head($urandom_range(0, NumPages - 1), $urandom_range(0, 1),
+               mel_fmap_e'($urandom_range(0, 3)), mel_gate_e'($urandom_range(0, 2)),
+               $urandom_range(tokens_lo, tokens_hi), $urandom_range(0, 1), 1'b0);
+      if (n % period == phase) begin
+        heads[n].abort_after = 1'b1;
+        heads[n].abort_pass  = $urandom_range(0, heads[n].tokens - 1);
+      end
+    end
+  endfunction
+
   // expected operands
   function automatic fp32_t expect_map(int unsigned head_index, bf16_t h);
     head_t head;
@@ -504,34 +518,14 @@ module tb_fmap;
                    1'b0);
         end
       end
-      "abort": begin
-        for (int n = 0; n < 12; n++) begin
-          add_head($urandom_range(0, NumPages - 1), $urandom_range(0, 1),
-                   mel_fmap_e'($urandom_range(0, 3)), mel_gate_e'($urandom_range(0, 2)),
-                   $urandom_range(2, 20), $urandom_range(0, 1), 1'b0);
-          if (n % 3 == 1) begin
-            heads[n].abort_after = 1'b1;
-            heads[n].abort_pass  = $urandom_range(0, heads[n].tokens - 1);
-          end
-        end
-      end
+      "abort": add_abort_heads(12, 2, 20, 3, 1);
       "long_gate": begin
         for (int n = 0; n < 4; n++) begin
           add_head(n, n % 2, mel_fmap_e'($urandom_range(0, 3)), MEL_GATE_SCALAR,
                    $urandom_range(150, 300), n < 2, 1'b0);
         end
       end
-      "long_abort": begin
-        for (int n = 0; n < 8; n++) begin
-          add_head($urandom_range(0, NumPages - 1), $urandom_range(0, 1),
-                   mel_fmap_e'($urandom_range(0, 3)), mel_gate_e'($urandom_range(0, 2)),
-                   $urandom_range(60, 200), $urandom_range(0, 1), 1'b0);
-          if (n % 2 == 0) begin
-            heads[n].abort_after = 1'b1;
-            heads[n].abort_pass  = $urandom_range(0, heads[n].tokens - 1);
-          end
-        end
-      end
+      "long_abort": add_abort_heads(8, 60, 200, 2, 0);
       // strided rows at d = 64 with vector gates keep 16 tokens of four reads each in flight
       "deep": begin
         ready_percent = 100;
