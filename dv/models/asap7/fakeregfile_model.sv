@@ -1,0 +1,30 @@
+module fakeregfile_model #(
+    parameter int unsigned Depth = 64,
+    parameter int unsigned Width = 64
+) (
+    input logic rclk,
+    input logic ren_in,
+    input logic [$clog2(Depth)-1:0] raddr_in,
+    output logic [Width-1:0] rdata_out,
+    input logic wclk,
+    input logic wen_in,
+    input logic [$clog2(Depth)-1:0] waddr_in,
+    input logic [Width-1:0] wdata_in,
+    input logic [Width-1:0] wmask_in
+);
+
+  logic [Width-1:0] mem[Depth];
+
+  always_ff @(posedge wclk) begin
+    if (wen_in) begin
+      mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    end
+  end
+
+  always_ff @(posedge rclk) begin
+    if (ren_in) begin
+      rdata_out <= mem[raddr_in];
+    end
+  end
+
+endmodule
