@@ -146,7 +146,8 @@ described in the consistency protocol page.
      - One fault bit per context on chip, set whenever the context becomes
        FAULTED and cleared only by a successful RESET, DELETE or RESUME.
        A job that starts with the bit set completes with CTX_FAULTED.
-     - ctx_fault (unit), ctx_msg run; the top-level test with a failed FAULTED write is not yet written
+     - ctx_fault (unit), ctx_msg run, top_fault_write_error and
+       top_fault_write_error_seed268 (top level)
    * - M2
      - A fill for a RESET (or a job) returns an error. The entries admitted
        then complete with CTX_READ, but a job admitted afterwards refills
