@@ -546,4 +546,17 @@ package mel_pkg;
 
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // head record offsets within an area
+  localparam int unsigned MEL_HEAD_OFFSET_W = 22;
+
+  function automatic logic [MEL_HEAD_OFFSET_W-1:0] mel_head_state_offset(
+      input logic [MEL_HEAD_W-1:0] head);
+    return MEL_HEAD_OFFSET_W'({head, 16'd0});
+  endfunction
+
+  function automatic logic [MEL_HEAD_OFFSET_W-1:0] mel_head_z_offset(
+      input logic [MEL_HEAD_W-1:0] head);
+    return MEL_HEAD_OFFSET_W'(MEL_NORM_OFFSET) + MEL_HEAD_OFFSET_W'({head, 9'd0});
+  endfunction
+
 endpackage

@@ -45,7 +45,6 @@ module mel_sched_copy
   localparam int unsigned NumHeads = MEL_MAX_HEADS;
   localparam int unsigned HalfBeats = MEL_MAX_BURST;
   localparam int unsigned BeatW = $clog2(HalfBeats);
-  localparam int unsigned OffsetW = 22;
   localparam int unsigned SegW = 5;
   localparam int unsigned OutDepth = 2;
 
@@ -116,14 +115,15 @@ module mel_sched_copy
     end
   end
 
-  logic                      seg_is_z;
-  logic        [OffsetW-1:0] seg_offset;
-  beat_count_t               seg_beats;
+  logic                                seg_is_z;
+  logic        [MEL_HEAD_OFFSET_W-1:0] seg_state_offset;
+  logic        [MEL_HEAD_OFFSET_W-1:0] seg_offset;
+  beat_count_t                         seg_beats;
 
   // state in 4 KiB bursts, then the z block of the normalizer area
   assign seg_is_z = seg_q == (dim128_q ? SegW'(16) : SegW'(4));
-  assign seg_offset = seg_is_z ? OffsetW'(MEL_NORM_OFFSET) + OffsetW'({head_q, 9'd0}) :
-      OffsetW'({head_q, seg_q[3:0], 12'd0});
+  assign seg_state_offset = mel_head_state_offset(head_q) + MEL_HEAD_OFFSET_W'({seg_q[3:0], 12'd0});
+  assign seg_offset = seg_is_z ? mel_head_z_offset(head_q) : seg_state_offset;
   assign seg_beats = seg_is_z ? (dim128_q ? beat_count_t'(8) : beat_count_t'(4)) :
       beat_count_t'(HalfBeats);
 

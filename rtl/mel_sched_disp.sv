@@ -214,10 +214,10 @@ module mel_sched_disp
       disp_task.token_stride <= op_desc_q.token_stride;
       disp_dim128 <= op_dim128_q;
       disp_clear <= op_clear_q;
-      disp_fill_state_addr <= op_fill_area_q + MEL_ADDR_W'({op_head_q, 16'd0});
-      disp_fill_z_addr <= op_fill_area_q + MEL_NORM_OFFSET + MEL_ADDR_W'({op_head_q, 9'd0});
-      disp_spill_state_addr <= op_spill_area_q + MEL_ADDR_W'({op_head_q, 16'd0});
-      disp_spill_z_addr <= op_spill_area_q + MEL_NORM_OFFSET + MEL_ADDR_W'({op_head_q, 9'd0});
+      disp_fill_state_addr <= op_fill_area_q + MEL_ADDR_W'(mel_head_state_offset(op_head_q));
+      disp_fill_z_addr <= op_fill_area_q + MEL_ADDR_W'(mel_head_z_offset(op_head_q));
+      disp_spill_state_addr <= op_spill_area_q + MEL_ADDR_W'(mel_head_state_offset(op_head_q));
+      disp_spill_z_addr <= op_spill_area_q + MEL_ADDR_W'(mel_head_z_offset(op_head_q));
       disp_out_addr[LowW-1:0] <= out_low[LowW-1:0];
       q_carry_q <= q_low[LowW];
       k_carry_q <= k_low[LowW];
