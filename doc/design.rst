@@ -129,8 +129,9 @@ into an adder or a table write.
        their carries registered, so a task is offered three cycles after
        its pick. The state and z addresses of the fill and spill records
        are added from the two areas and the head in the first of those
-       cycles. A task of a job that has stopped is dropped from the
-       register
+       cycles, with the head offsets of ``mel_head_state_offset`` and
+       ``mel_head_z_offset`` in mel_pkg, which the copy engine uses too. A
+       task of a job that has stopped is dropped from the register
    * - mel_sched_pages
      - page states, fills, the pass arbiter and spills. A page's output
        address steps by the token stride at each pass start in its lower
@@ -180,6 +181,14 @@ its last beat has been taken by the write engine.
      - the write request is issued and the half is draining
    * - FAILED
      - the read returned SLVERR or DECERR. The half is never drained
+
+The read address of a burst is the source area plus the burst's offset, and
+its write address is the new area plus the same offset. The offset is the
+head's state offset plus 4 KiB per burst, or its z offset. The lower 32 bits
+of both sums and their carries are registered in the cycle after the burst
+cursor moves, and the upper halves take the carries as the read is issued.
+A read therefore waits one cycle after each step of the cursor, which costs
+time only while both halves are free.
 
 Copy reads and writes carry the job-table entry of the MIGRATE, so the
 write engine counts copy writes in the busy flag of that entry and the

@@ -382,7 +382,8 @@ Its copy model checks that a MIGRATE reads only non-FRESH heads, fills a
 free half of the copy buffer, drains each half once to the same offset of
 the new area A, and writes the table only after every copy has returned.
 The table lists the unit tests of the copy engine, the pass order, the
-refused commands, the response watchdog and the macro RAMs.
+refused commands, the address carries, the response watchdog and the macro
+RAMs.
 
 .. list-table::
    :header-rows: 1
@@ -439,12 +440,14 @@ refused commands, the response watchdog and the macro RAMs.
        the two open copy reads interleaved, and a copy completion in the
        same cycle as its last beat.
      - As sched_copy_heads, and the run shows both cases taking place.
-   * - sched_addr_carry_1, sched_addr_carry_2
-     - The multi-job and prefill runs with every tensor address placed
-       just below a 4 GiB boundary, so that head offsets carry into the
-       upper 32 bits.
+   * - sched_addr_carry_1, sched_addr_carry_2, sched_addr_carry_3
+     - The multi-job, prefill and migration mix runs with every tensor
+       address, state area and new area of a MIGRATE placed just below a
+       4 GiB boundary, so that head offsets carry into the upper 32 bits.
      - Each head task's tensor, gate and output addresses against the
-       descriptor address plus the head offset, as in every run.
+       descriptor address plus the head offset, and the fill, spill and
+       copy addresses against the area plus the head offset, as in every
+       run.
    * - sched_cmd_errors, sched_cmd_errors_2
      - Commands with opcodes 0 and 9, RESETs with head counts 0 and 33, a
        SUSPEND and an INVALIDATE of a context past the count, and an

@@ -46,11 +46,14 @@ module mel_sched_copy
   localparam int unsigned HalfBeats = MEL_MAX_BURST;
   localparam int unsigned BeatW = $clog2(HalfBeats);
   localparam int unsigned SegW = 5;
+  localparam int unsigned LowW = 32;
   localparam int unsigned OutDepth = 2;
 
   typedef logic [EntryW-1:0] job_idx_t;
   typedef logic [BeatW-1:0] beat_idx_t;
   typedef logic [BeatW:0] beat_count_t;
+  typedef logic [LowW:0] addr_low_t;
+  typedef logic [MEL_ADDR_W-1:LowW] addr_high_t;
 
   typedef enum logic [2:0] {
     H_FREE,
@@ -127,6 +130,18 @@ module mel_sched_copy
   assign seg_beats = seg_is_z ? (dim128_q ? beat_count_t'(8) : beat_count_t'(4)) :
       beat_count_t'(HalfBeats);
 
+  // The lower halves of the read and write addresses are summed with their carries in the cycle
+  // before the read, and the upper halves take the carry as the read is issued. A read therefore
+  // waits one cycle after each step of the cursor, which matters only while both halves are free.
+  logic      cursor_ready_q;
+  addr_low_t source_low_q;
+  addr_low_t dest_low_q;
+
+  always_ff @(posedge clk) begin
+    source_low_q <= {1'b0, source_q[LowW-1:0]} + addr_low_t'(seg_offset);
+    dest_low_q   <= {1'b0, dest_q[LowW-1:0]} + addr_low_t'(seg_offset);
+  end
+
   // halves of the copy buffer
   half_state_e                  half_q      [2];
   logic        [MEL_ADDR_W-1:0] half_dest_q [2];
@@ -140,28 +155,36 @@ module mel_sched_copy
   // read issue, only into a free half
   logic rd_load;
 
-  assign rd_load = head_valid_q && !owner_stop && free_any &&
+  assign rd_load = head_valid_q && cursor_ready_q && !owner_stop && free_any &&
       (!copy_rd_req_valid || copy_rd_req_ready);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       copy_rd_req_valid <= 1'b0;
-    end else if (rd_load) begin
-      copy_rd_req_valid <= 1'b1;
-    end else if (copy_rd_req_ready) begin
-      copy_rd_req_valid <= 1'b0;
+      cursor_ready_q    <= 1'b0;
+    end else begin
+      cursor_ready_q <= head_valid_q && !rd_load;
+      if (rd_load) begin
+        copy_rd_req_valid <= 1'b1;
+      end else if (copy_rd_req_ready) begin
+        copy_rd_req_valid <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (rd_load) begin
-      copy_rd_req             <= '0;
-      copy_rd_req.addr        <= source_q + MEL_ADDR_W'(seg_offset);
-      copy_rd_req.beats       <= MEL_BEATS_W'(seg_beats);
-      copy_rd_req.dst         <= MEL_RD_COPY;
-      copy_rd_req.dst_idx     <= MEL_DSTIDX_W'(free_half);
-      copy_rd_req.job         <= MEL_JOB_W'(owner_q);
-      half_dest_q[free_half]  <= dest_q + MEL_ADDR_W'(seg_offset);
+      copy_rd_req <= '0;
+      copy_rd_req.addr <= {
+        source_q[MEL_ADDR_W-1:LowW] + addr_high_t'(source_low_q[LowW]), source_low_q[LowW-1:0]
+      };
+      copy_rd_req.beats <= MEL_BEATS_W'(seg_beats);
+      copy_rd_req.dst <= MEL_RD_COPY;
+      copy_rd_req.dst_idx <= MEL_DSTIDX_W'(free_half);
+      copy_rd_req.job <= MEL_JOB_W'(owner_q);
+      half_dest_q[free_half] <= {
+        dest_q[MEL_ADDR_W-1:LowW] + addr_high_t'(dest_low_q[LowW]), dest_low_q[LowW-1:0]
+      };
       half_beats_q[free_half] <= seg_beats;
     end
   end
@@ -411,6 +434,25 @@ module mel_sched_copy
       copy_wr_req
   ))
   else $error("mel_sched: copy write dropped or changed while stalled");
+
+  logic [MEL_ADDR_W-1:0] read_sum;
+  logic [MEL_ADDR_W-1:0] write_sum;
+
+  assign read_sum  = source_q + MEL_ADDR_W'(seg_offset);
+  assign write_sum = dest_q + MEL_ADDR_W'(seg_offset);
+
+  a_rd_addr :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_load |=> copy_rd_req.addr == $past(
+      read_sum
+  ))
+  else $error("mel_sched: copy read address is not the source area plus the head offset");
+
+  a_wr_addr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rd_load |=> half_dest_q[copy_rd_req.dst_idx[0]] == $past(
+      write_sum
+  ))
+  else $error("mel_sched: copy write address is not the new area plus the head offset");
 
   a_rd_into_free :
   assert property (@(posedge clk) disable iff (!rst_n) copy_beat |->

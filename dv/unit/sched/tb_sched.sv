@@ -483,6 +483,10 @@ module tb_sched;
     s = add_cmd(MEL_CMD_MIGRATE, ctx, cq);
     subs[s].cmd.area_a = 64'h30_0000_0000 + 64'(s) * 64'h100_0000;
     subs[s].cmd.area_b = 64'h40_0000_0000 + 64'(s) * 64'h100_0000;
+    if (addr_carry) begin
+      subs[s].cmd.area_a = 64'h30_0000_0000 + 64'(s) * 64'h1_0000_0000 - 64'h8_0000;
+      subs[s].cmd.area_b = 64'h1000_0000_0000 + 64'(s) * 64'h1_0000_0000 - 64'h8_0000;
+    end
     return s;
   endfunction
 
@@ -603,8 +607,8 @@ module tb_sched;
   int fill_beats_since_copy = 0;
   int copy_wr_rate = 100;
   bit copy_reorder = 0;
-  // with addr_carry the tensor addresses sit just below a 4 GiB boundary, so head offsets carry
-  // into the upper 32 bits
+  // with addr_carry the tensor addresses and the state areas sit just below a 4 GiB boundary, so
+  // head offsets carry into the upper 32 bits
   bit addr_carry = 0;
   int copy_beats_reordered = 0;
   int copy_dones_with_beat = 0;
@@ -1506,6 +1510,11 @@ module tb_sched;
       ref_ctx[c] = '0;
       ref_ctx[c].area_a = 64'h10_0000_0000 + 64'(c) * 64'h100_0000;
       ref_ctx[c].area_b = 64'h20_0000_0000 + 64'(c) * 64'h100_0000;
+      // heads 16 and up of area A, 8 and up of area B and every z block above the boundary
+      if (addr_carry) begin
+        ref_ctx[c].area_a = 64'h10_0000_0000 + 64'(c) * 64'h1_0000_0000 - 64'h10_0000;
+        ref_ctx[c].area_b = 64'h20_0000_0000 + 64'(c) * 64'h1_0000_0000 - 64'h8_0000;
+      end
       ref_ctx[c].select = $urandom;
       ref_ctx[c].fresh = c >= 8 ? '0 : c % 3 == 0 ? '1 : $urandom;
       ref_ctx[c].state = MEL_CTX_ACTIVE;
