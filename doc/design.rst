@@ -228,6 +228,25 @@ next rotating ID as soon as a response frees it. The copy engine queues a
 write only for a full buffer half, so a copy write never waits for data
 that is still being read from memory.
 
+Token input fetch
+-----------------
+
+``mel_fmap_fetch`` reads the token inputs of every page that holds a task
+into the page's raw buffer. A round-robin pick over the pages chooses a
+gate beat (scalar gating) or a token group. A group holds up to half the
+page's token slots when the rows are packed (a token stride of 2d bytes)
+and one token otherwise, and it issues one read per region (q, k, v, and g
+with vector gating) in consecutive cycles.
+
+A read address is the region base plus the group's token offset, which is
+the issue count times 2d bytes for packed rows and a running sum of the
+token stride otherwise. The addresses run through a pipe two steps ahead of
+the reads. The first step selects the region base, and the second sums the
+lower 32 bits of base and offset and registers the carry. The upper half of
+the base, the upper offset bits and the carry are added as the read is
+loaded. The pipe fills in two cycles before the q read of a group and then
+gives one read per cycle.
+
 Array and wavefront
 -------------------
 

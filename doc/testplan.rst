@@ -448,6 +448,12 @@ RAMs.
        descriptor address plus the head offset, and the fill, spill and
        copy addresses against the area plus the head offset, as in every
        run.
+   * - fmap_addr_carry
+     - Heads whose q, k, v or g rows cross a 4 GiB boundary (one of them
+       at 2^63), packed and strided, and two heads with token strides near
+       2 GiB and 4 GiB, whose token offsets pass 32 bits.
+     - Every operand against the model, read from the testbench's own
+       memory at the base plus the token offset.
    * - sched_cmd_errors, sched_cmd_errors_2
      - Commands with opcodes 0 and 9, RESETs with head counts 0 and 33, a
        SUSPEND and an INVALIDATE of a context past the count, and an

@@ -7,7 +7,8 @@ module mel_fmap_fetch
     parameter type rd_done_t = mel_rd_done_t,
     localparam int unsigned PageW = $clog2(NumPages),
     localparam int unsigned CountW = MEL_TOK_W + 1,
-    localparam int unsigned OffsetW = MEL_TOK_W + 32
+    localparam int unsigned OffsetW = MEL_TOK_W + 32,
+    localparam int unsigned LowW = 32
 ) (
     input  logic                     clk,
     input  logic                     rst_n,
@@ -43,6 +44,7 @@ module mel_fmap_fetch
 
   typedef logic [PageW-1:0] page_t;
   typedef logic [CountW-1:0] count_t;
+  typedef logic [MEL_ADDR_W-1:LowW] addr_high_t;
 
   typedef enum logic [1:0] {
     REGION_Q = 2'd0,
@@ -202,7 +204,8 @@ module mel_fmap_fetch
   end
 
   // Region addresses run two steps ahead of the requests, the base select in one cycle and the
-  // offset adder in the next. A group spends two cycles filling this pipe before its q request,
+  // lower half of the offset sum in the next, with its carry registered. The upper half is added
+  // as the request is loaded. A group spends two cycles filling this pipe before its q request,
   // which the read latency hides.
   logic [1:0] group_fill;
   logic group_ready;
@@ -210,8 +213,10 @@ module mel_fmap_fetch
   logic [1:0] base_region;
   logic [MEL_ADDR_W-1:0] group_base;
   logic [MEL_ADDR_W-1:0] group_base_q;
-  logic [MEL_ADDR_W-1:0] group_next_addr;
-  logic [MEL_ADDR_W-1:0] group_addr;
+  logic [LowW:0] group_low;
+  logic [LowW:0] group_low_q;
+  addr_high_t group_high_q;
+  addr_high_t group_high;
 
   assign group_ready   = group_fill == 2'd2;
   assign group_advance = group_valid && (!group_ready || req_load);
@@ -226,18 +231,9 @@ module mel_fmap_fetch
     endcase
   end
 
-  // A token offset stays below the token count times the 32-bit stride, so the upper address
-  // bits only take a carry, which selects between two values formed beside the adder.
-  logic [OffsetW:0] group_low_sum;
-  logic [MEL_ADDR_W-1:OffsetW] group_high;
-  logic [MEL_ADDR_W-1:OffsetW] group_high_carry;
-
-  assign group_low_sum = {1'b0, group_base_q[OffsetW-1:0]} + {1'b0, group_offset};
-  assign group_high = group_base_q[MEL_ADDR_W-1:OffsetW];
-  assign group_high_carry = group_high + 1'b1;
-  assign group_next_addr = {
-    group_low_sum[OffsetW] ? group_high_carry : group_high, group_low_sum[OffsetW-1:0]
-  };
+  assign group_low = {1'b0, group_base_q[LowW-1:0]} + {1'b0, group_offset[LowW-1:0]};
+  assign group_high = group_high_q + addr_high_t'(group_offset[OffsetW-1:LowW]) +
+      addr_high_t'(group_low_q[LowW]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -252,13 +248,15 @@ module mel_fmap_fetch
       group_offset <= '0;
       group_fill <= '0;
       group_base_q <= '0;
-      group_addr <= '0;
+      group_low_q <= '0;
+      group_high_q <= '0;
       issue_rr <= '0;
     end else begin
       if (req_fire) rd_req_valid <= 1'b0;
       if (group_advance) begin
         group_base_q <= group_base;
-        group_addr   <= group_next_addr;
+        group_low_q  <= group_low;
+        group_high_q <= group_base_q[MEL_ADDR_W-1:LowW];
         if (!group_ready) group_fill <= group_fill + 2'd1;
       end
       if (group_valid && abort[group_page]) begin
@@ -272,7 +270,7 @@ module mel_fmap_fetch
         rd_req.dst_off <= MEL_DSTOFF_W'({
           group_region, 5'(group_slot << (page_dim128[group_page] ? 2 : 1))
         });
-        rd_req.addr <= group_addr;
+        rd_req.addr <= {group_high, group_low_q[LowW-1:0]};
         if (group_region == REGION_V && !group_vector_g || group_region == REGION_G) begin
           group_valid <= 1'b0;
         end
@@ -370,6 +368,28 @@ module mel_fmap_fetch
                    pick_fire && !pick_g |->
                    offset_strided_q[pick_page] == offset_strided[pick_page])
   else $error("mel_fmap_fetch: token group on page %0d picked with a stale offset", pick_page);
+
+  logic [MEL_ADDR_W-1:0] issue_base;
+  logic [MEL_ADDR_W-1:0] issue_sum;
+
+  always_comb begin
+    case (group_region)
+      REGION_Q: issue_base = task_info[group_page].q_addr;
+      REGION_K: issue_base = task_info[group_page].k_addr;
+      REGION_V: issue_base = task_info[group_page].v_addr;
+      default:  issue_base = task_info[group_page].g_addr;
+    endcase
+  end
+
+  assign issue_sum = issue_base + MEL_ADDR_W'(group_offset);
+
+  a_group_sum :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   req_load && group_valid && group_ready && !abort[group_page] |=>
+                   rd_req.addr == $past(
+      issue_sum
+  ))
+  else $error("mel_fmap_fetch: token request address is not the region base plus the offset");
 
   a_gate_fresh :
   assert property (@(posedge clk) disable iff (!rst_n)

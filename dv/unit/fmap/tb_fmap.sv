@@ -178,7 +178,7 @@ module tb_fmap;
 
   function automatic void add_head(int unsigned page, logic dim128, mel_fmap_e fmap,
                                    mel_gate_e gating, int unsigned tokens, bit contiguous,
-                                   bit tame);
+                                   bit tame, int unsigned stride = 0);
     head_t head;
     int unsigned dim;
     int unsigned row_bytes;
@@ -191,6 +191,7 @@ module tb_fmap;
     head.buf_idx = 12 * int'(dim128) + 3 * int'(fmap) + int'(gating);
     head.tokens = tokens;
     head.stride = contiguous ? row_bytes : row_bytes + 64 * $urandom_range(1, 3);
+    if (stride != 0) head.stride = stride;
     head.q_addr = take_area(tokens * head.stride);
     head.k_addr = take_area(tokens * head.stride);
     head.v_addr = take_area(tokens * head.stride);
@@ -215,6 +216,18 @@ module tb_fmap;
     prof_params[head.buf_idx].fmap   = fmap;
     prof_params[head.buf_idx].gating = gating;
     heads.push_back(head);
+  endfunction
+
+  // Start the next head so that its tensor of the given region (0 q to 3 g) crosses the boundary
+  // between two of its tokens. Every region takes the same whole number of 4 KiB pages.
+  function automatic void place_across(longint unsigned boundary, int unsigned region,
+                                       int unsigned tokens, int unsigned stride);
+    longint unsigned bytes;
+    longint unsigned pages;
+    bytes = longint'(tokens) * stride;
+    pages = (bytes + 64'h1000) & ~64'hFFF;
+    next_base = boundary - region * pages - longint'(stride) * $urandom_range(1, tokens - 1) +
+        64 * $urandom_range(0, 1);
   endfunction
 
   // expected operands
@@ -531,6 +544,23 @@ module tb_fmap;
             heads[n].abort_pass  = $urandom_range(0, heads[n].tokens - 1);
           end
         end
+      end
+      // Token rows across a 4 GiB boundary in each region, one where the upper half of the
+      // address carries into bit 63, and strides near 4 GiB, whose token offsets pass 32 bits.
+      "carry": begin
+        place_across(64'h1_0000_0000, 0, 24, 256);
+        add_head(0, 1'b1, MEL_FMAP_IDENTITY, MEL_GATE_SCALAR, 24, 1'b1, 1'b0);
+        place_across(64'h2_0000_0000, 1, 40, 128);
+        add_head(1, 1'b0, MEL_FMAP_IDENTITY, MEL_GATE_NONE, 40, 1'b1, 1'b0);
+        place_across(64'h3_0000_0000, 2, 20, 384);
+        add_head(2, 1'b1, MEL_FMAP_IDENTITY, MEL_GATE_VECTOR, 20, 1'b0, 1'b0, 384);
+        place_across(64'h4_0000_0000, 3, 30, 128);
+        add_head(3, 1'b0, MEL_FMAP_IDENTITY, MEL_GATE_VECTOR, 30, 1'b1, 1'b0);
+        place_across(64'h8000_0000_0000_0000, 0, 16, 256);
+        add_head(4, 1'b1, MEL_FMAP_IDENTITY, MEL_GATE_NONE, 16, 1'b1, 1'b0);
+        next_base = 64'h0000_0010_FFFF_FF00;
+        add_head(5, 1'b0, MEL_FMAP_IDENTITY, MEL_GATE_VECTOR, 5, 1'b0, 1'b0, 32'h8000_0040);
+        add_head(6, 1'b1, MEL_FMAP_IDENTITY, MEL_GATE_SCALAR, 3, 1'b0, 1'b0, 32'hFFFF_FFC0);
       end
       // strided rows at d = 64 with vector gates keep 16 tokens of four reads each in flight
       "deep": begin
