@@ -70,10 +70,13 @@ Job flow
 mel_csr fetches a descriptor when the scheduler has a free job-table entry
 and the paired completion ring has an unclaimed slot. The ring's work and
 the completion credit reach the arbiter from registers, so a slot freed by a
-finished record is seen a cycle later. Each ring keeps the address of its
-next descriptor in a register, summed from the ring base and head a cycle
-behind them, and a write of either register holds the ring out of
-arbitration for that cycle. The descriptor read
+finished record is seen a cycle later. Each ring keeps bits 31 to 6 of its
+next descriptor address and their carry in a register, summed from the ring
+base and head a cycle behind them, and a write of either register holds the
+ring out of arbitration for that cycle. The offer of a fetched descriptor
+carries that lower half and the upper half of the base, and the carry is
+added to the upper half as the offer is pushed into the descriptor read
+queue. A ring can still be fetched every second cycle. The descriptor read
 names the entry as its destination, so the descriptor lands directly in the
 job table. Entries are admitted in allocation order. Admission checks the
 fields, takes a profile reference in the same cycle as the current-buffer

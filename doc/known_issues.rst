@@ -31,7 +31,11 @@ not yet a release. No test is listed as a known failure.
        mel_ctx, the output address step of mel_sched_pages, the fill and
        spill addresses and the descriptor address of mel_csr were moved
        into registers ahead of their queues. Three whole-design runs were
-       made, and the four paths above were not mended after the last.
+       made. Since the last, the token group address and the descriptor
+       address are summed in two halves over two cycles (design notes,
+       sections Token input fetch and Job flow), which ``make synth-unit``
+       of mel_fmap_fetch and mel_csr times with more than 900 ps of slack,
+       but no whole-design run has timed them yet.
    * - Larger FMA
      - The rebuilt mel_fp_fma takes 570.6 um2 (4,012 cells) in
        ``make synth-unit`` against 466.1 um2 (3,324 cells) before, and

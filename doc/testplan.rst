@@ -448,6 +448,13 @@ RAMs.
        descriptor address plus the head offset, and the fill, spill and
        copy addresses against the area plus the head offset, as in every
        run.
+   * - csr_desc_carry
+     - Four rings whose bases lie just below a 4 GiB boundary, one of them
+       below 2^63, fetched through two wraps each. Ring 0 is first fetched
+       alone.
+     - Every descriptor address against the ring base plus 64 times the
+       index, the indices of each ring in order, and ring 0 fetched every
+       second cycle while alone.
    * - fmap_addr_carry
      - Heads whose q, k, v or g rows cross a 4 GiB boundary (one of them
        at 2^63), packed and strided, and two heads with token strides near

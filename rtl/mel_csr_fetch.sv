@@ -55,6 +55,7 @@ module mel_csr_fetch
   localparam int unsigned JobIdxW = $clog2(NumJobs);
   localparam int unsigned DescDepth = 2;
   localparam logic [MEL_AXIL_ADDR_W-1:0] RegionBase = 16'h0100;
+  localparam int unsigned LowW = 32;
 
   typedef logic [IndexW-1:0] index_t;
   typedef logic [EntryW-1:0] entry_count_t;
@@ -84,7 +85,7 @@ module mel_csr_fetch
   logic         [Rings-1:0] restart_pending;
   entry_count_t             entries         [Rings];
   logic         [      1:0] last_pick;
-  logic         [     63:6] next_desc       [Rings];
+  logic         [ LowW-6:0] desc_low_q      [Rings];
   logic         [Rings-1:0] addr_written;
 
   // register decode
@@ -105,18 +106,21 @@ module mel_csr_fetch
   end
 
   // job to ring, written at allocation
-  logic   [ 1:0] job_ring    [NumJobs];
-  logic          job_is_cmd  [NumJobs];
+  logic   [1:0] job_ring    [NumJobs];
+  logic         job_is_cmd  [NumJobs];
 
   // offer register, held until the job table takes it
-  logic          offer_valid;
-  alloc_t        offer;
-  logic   [63:6] offer_addr;
-  logic          offer_fire;
+  logic         offer_valid;
+  alloc_t       offer;
+  logic         offer_fire;
 
   assign alloc_valid = offer_valid;
   assign alloc       = offer;
   assign offer_fire  = offer_valid && alloc_ready;
+
+  // descriptor address of the offer, before the carry into the upper half
+  logic [63:LowW] offer_high;
+  logic [LowW-6:0] offer_low;
 
   // descriptor read queue
   rd_req_t desc_push;
@@ -125,7 +129,7 @@ module mel_csr_fetch
 
   always_comb begin
     desc_push         = '0;
-    desc_push.addr    = {offer_addr, 6'b0};
+    desc_push.addr    = {offer_high + (64 - LowW)'(offer_low[LowW-6]), offer_low[LowW-7:0], 6'b0};
     desc_push.beats   = MEL_BEATS_W'(1);
     desc_push.dst     = MEL_RD_DESC;
     desc_push.dst_idx = MEL_DSTIDX_W'(alloc_idx);
@@ -252,7 +256,6 @@ module mel_csr_fetch
     if (!rst_n) begin
       for (int n = 0; n < Rings; n++) begin
         base[n]      <= '0;
-        next_desc[n] <= '0;
         size_log2[n] <= '0;
         tail[n]      <= '0;
         head[n]      <= '0;
@@ -272,7 +275,6 @@ module mel_csr_fetch
         // or head clears it too, because the descriptor address follows a cycle behind them.
         has_work_q[n] <= ((tail_next[n] & mask_next[n]) != head_next[n]) && !sq_fetch[n] &&
             !addr_written[n];
-        next_desc[n] <= base[n] + 58'(head[n]);
 
         // host writes
         if (write_ring[n]) begin
@@ -318,12 +320,28 @@ module mel_csr_fetch
     end
   end
 
+  // The descriptor address is summed in two halves. Bits 31 to 6 and their carry are registered
+  // a cycle behind the base and head, and the upper half takes the carry as the offer is pushed
+  // into the read queue.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int n = 0; n < Rings; n++) begin
+        desc_low_q[n] <= '0;
+      end
+    end else begin
+      for (int n = 0; n < Rings; n++) begin
+        desc_low_q[n] <= {1'b0, base[n][LowW-1:6]} + (LowW - 5)'(head[n]);
+      end
+    end
+  end
+
   // offer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       offer_valid <= 1'b0;
       offer       <= '0;
-      offer_addr  <= '0;
+      offer_high  <= '0;
+      offer_low   <= '0;
     end else if (offer_fire) begin
       offer_valid <= 1'b0;
     end else if (cmd_go) begin
@@ -332,14 +350,16 @@ module mel_csr_fetch
       offer.is_cmd <= 1'b1;
       offer.cq     <= cmd.cq;
       offer.cmd    <= cmd;
-      offer_addr   <= '0;
+      offer_high   <= '0;
+      offer_low    <= '0;
     end else if (sq_go) begin
       offer_valid    <= 1'b1;
       offer          <= '0;
       offer.sq       <= pick;
       offer.sq_index <= head[pick];
       offer.cq       <= pick;
-      offer_addr     <= next_desc[pick];
+      offer_high     <= base[pick][63:LowW];
+      offer_low      <= desc_low_q[pick];
     end
   end
 
@@ -422,9 +442,15 @@ module mel_csr_fetch
         sq_fetch[n] |-> (tail[n] & mask[n]) != head[n] && !halted[n] && ring_enable[n])
     else $error("mel_csr_fetch: ring %0d fetched with no work", n);
 
+    logic [63:6] desc_sum;
+
+    assign desc_sum = base[n] + 58'(head[n]);
+
     a_desc_current :
     assert property (@(posedge clk) disable iff (!rst_n)
-        sq_fetch[n] |-> next_desc[n] == base[n] + 58'(head[n]))
+        sq_fetch[n] |=> desc_push.addr[63:6] == $past(
+        desc_sum
+    ))
     else $error("mel_csr_fetch: ring %0d fetched before its descriptor address settled", n);
 
     a_work_current :

@@ -800,6 +800,73 @@ module tb_csr;
     end
   endtask
 
+  // Ring bases just below a 4 GiB boundary, so the descriptor address carries into bits 63 to 32
+  // part way through each ring, and every ring wraps twice. A ring fetched alone must keep one
+  // fetch every two cycles while the job table has room.
+  task automatic test_desc_carry();
+    longint unsigned bases[Rings] = '{
+        64'h0000_0000_FFFF_F000,
+        64'h7FFF_FFFF_FFFF_E000,
+        64'hFFFF_FFFE_FFFF_FFC0,
+        64'h0000_0001_FFFF_C000
+    };
+    int unsigned sizes[Rings] = '{7, 8, 6, 9};
+    int unsigned posted[Rings] = '{0, 0, 0, 0};
+    int unsigned fetched[Rings];
+    bit done;
+    do_reset();
+    wait_cycles(2);
+    record_delay = 2;
+    for (int n = 0; n < Rings; n++) begin
+      setup_ring(n, sizes[n], 12, 8'd2);
+      sq_base[n] = bases[n];
+      wr(RegSq + 16'(32 * n) + SqBaseLo, sq_base[n][31:0]);
+      wr(RegSq + 16'(32 * n) + SqBaseHi, sq_base[n][63:32]);
+    end
+
+    // ring 0 alone first
+    doorbell(0, 12);
+    posted[0] = 12;
+    wr(RegCtrl, 1);
+    wait_cycles(100);
+    if (fetches.size() != 12) fail($sformatf("%0d fetches of ring 0, expected 12", fetches.size()));
+    for (int i = 1; i < 10 && i < fetches.size(); i++) begin
+      if (fetches[i].offered - fetches[i-1].offered != 2)
+        fail($sformatf("ring 0 fetch %0d offered %0d cycles after the one before", i,
+                       fetches[i].offered - fetches[i-1].offered));
+    end
+    host_poll(0);
+
+    // every ring through two wraps
+    do begin
+      done = 1'b1;
+      for (int n = 0; n < Rings; n++) begin
+        int unsigned size = 1 << sizes[n];
+        fetched[n] = 0;
+        foreach (fetches[i]) if (fetches[i].sq == n) fetched[n]++;
+        if (posted[n] < 2 * size + 8 && posted[n] - fetched[n] < size / 2) begin
+          doorbell(n, size / 4);
+          posted[n] += size / 4;
+        end
+        if (fetched[n] < posted[n] || posted[n] < 2 * size + 8) done = 1'b0;
+        host_poll(n);
+      end
+      wait_cycles(40);
+    end while (!done && errors == 0);
+    wr(RegCtrl, 0);
+
+    for (int n = 0; n < Rings; n++) begin
+      int unsigned next = 0;
+      foreach (fetches[i])
+      if (fetches[i].sq == n) begin
+        if (fetches[i].index != next)
+          fail($sformatf("ring %0d fetched index %0d, expected %0d", n, fetches[i].index, next));
+        next = (next + 1) & ring_mask(sizes[n]);
+      end
+    end
+    $display("desc_carry: %0d fetches", fetches.size());
+  endtask
+
   // random traffic with descriptor and record errors, restarts, commands and credits
   task automatic test_traffic(input bit with_reset);
     bit [31:0] data;
@@ -1020,6 +1087,7 @@ module tb_csr;
       "regs": test_regs();
       "wrr": test_wrr();
       "wrr_order": test_wrr_order();
+      "desc_carry": test_desc_carry();
       "traffic": test_traffic(1'b0);
       "reset": test_traffic(1'b1);
       "cmdq": test_cmdq();
