@@ -70,10 +70,13 @@ Job flow
 mel_csr fetches a descriptor when the scheduler has a free job-table entry
 and the paired completion ring has an unclaimed slot. The ring's work and
 the completion credit reach the arbiter from registers, so a slot freed by a
-finished record is seen a cycle later. Each ring keeps the address of its
-next descriptor in a register, summed from the ring base and head a cycle
-behind them, and a write of either register holds the ring out of
-arbitration for that cycle. The descriptor read
+finished record is seen a cycle later. Each ring keeps bits 31 to 6 of its
+next descriptor address and their carry in a register, summed from the ring
+base and head a cycle behind them, and a write of either register holds the
+ring out of arbitration for that cycle. The offer of a fetched descriptor
+carries that lower half and the upper half of the base, and the carry is
+added to the upper half as the offer is pushed into the descriptor read
+queue. A ring can still be fetched every second cycle. The descriptor read
 names the entry as its destination, so the descriptor lands directly in the
 job table. Entries are admitted in allocation order. Admission checks the
 fields, takes a profile reference in the same cycle as the current-buffer
@@ -129,8 +132,9 @@ into an adder or a table write.
        their carries registered, so a task is offered three cycles after
        its pick. The state and z addresses of the fill and spill records
        are added from the two areas and the head in the first of those
-       cycles. A task of a job that has stopped is dropped from the
-       register
+       cycles, with the head offsets of ``mel_head_state_offset`` and
+       ``mel_head_z_offset`` in mel_pkg, which the copy engine uses too. A
+       task of a job that has stopped is dropped from the register
    * - mel_sched_pages
      - page states, fills, the pass arbiter and spills. A page's output
        address steps by the token stride at each pass start in its lower
@@ -181,6 +185,14 @@ its last beat has been taken by the write engine.
    * - FAILED
      - the read returned SLVERR or DECERR. The half is never drained
 
+The read address of a burst is the source area plus the burst's offset, and
+its write address is the new area plus the same offset. The offset is the
+head's state offset plus 4 KiB per burst, or its z offset. The lower 32 bits
+of both sums and their carries are registered in the cycle after the burst
+cursor moves, and the upper halves take the carries as the read is issued.
+A read therefore waits one cycle after each step of the cursor, which costs
+time only while both halves are free.
+
 Copy reads and writes carry the job-table entry of the MIGRATE, so the
 write engine counts copy writes in the busy flag of that entry and the
 error unit records their errors. The engine lets the migration go once
@@ -218,6 +230,25 @@ their ring, so they are issued past a held copy, and the copy takes the
 next rotating ID as soon as a response frees it. The copy engine queues a
 write only for a full buffer half, so a copy write never waits for data
 that is still being read from memory.
+
+Token input fetch
+-----------------
+
+``mel_fmap_fetch`` reads the token inputs of every page that holds a task
+into the page's raw buffer. A round-robin pick over the pages chooses a
+gate beat (scalar gating) or a token group. A group holds up to half the
+page's token slots when the rows are packed (a token stride of 2d bytes)
+and one token otherwise, and it issues one read per region (q, k, v, and g
+with vector gating) in consecutive cycles.
+
+A read address is the region base plus the group's token offset, which is
+the issue count times 2d bytes for packed rows and a running sum of the
+token stride otherwise. The addresses run through a pipe two steps ahead of
+the reads. The first step selects the region base, and the second sums the
+lower 32 bits of base and offset and registers the carry. The upper half of
+the base, the upper offset bits and the carry are added as the read is
+loaded. The pipe fills in two cycles before the q read of a group and then
+gives one read per cycle.
 
 Array and wavefront
 -------------------
