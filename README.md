@@ -151,7 +151,7 @@ Performance and accuracy:
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Prefill array busy (8 contexts of 8 heads, 512 tokens, d = 128, 150-cycle latency) | at least 85% | 98.16% | `make targets` (target_prefill) |
-| Prefill array busy, the same load at d = 64 | none, for information | 97.15% | `make targets` (target_prefill_d64) |
+| Prefill array busy, the same load at d = 64 | none, for information | 97.14% | `make targets` (target_prefill_d64) |
 | Decode R channel busy (64 contexts of 32 heads, one-token jobs) | at least 80% | 99.85% (W 98.99%, no WREADY backpressure) | `make targets` (target_decode) |
 | Throughput loss of the prefill contexts with commits every 2,000 cycles to a held slot and nine migrations during the load | at most 1% | 0.07%, every migration done before the load's last record | `make targets` (target_reconfig) |
 | Commit retirement after the old bank drains, under that load | within 32 cycles | at most 21 cycles (61 commits measured) | `make targets` (target_reconfig) |
