@@ -44,7 +44,7 @@ lint: $(LINT_BUILDS)
 $(LINT_BUILDS): lint-%:
 	@echo "lint $(call build_list,$*)"
 	@mkdir -p build/lint
-	@verilator --lint-only -Wall --top-module $(TOP) -Mdir build/lint/$* -f $(call build_list,$*)
+	@verilator --lint-only -Wall --top-module $(TOP) -Mdir build/lint/$* dv/verilator.vlt -f $(call build_list,$*)
 	@slang -q -Werror --top $(TOP) -f $(call build_list,$*)
 
 test:
