@@ -88,9 +88,10 @@ synth-unit:
 coverage:
 	$(PYTHON) dv/coverage/coverage.py --jobs $(JOBS) --tests '$(TESTS)'
 
-# every unit test and a few short top-level tests of the default build, to keep CI near half an hour
+# Every unit test and a few short top-level tests of the default build. The formal twins of the
+# unit tests are left out, because they hit no point that the unit tests miss.
 coverage-ci:
-	$(PYTHON) dv/coverage/coverage.py --jobs $(JOBS) --compile-jobs $(JOBS) --top-tests '$(COVERAGE_CI_TOP)'
+	$(PYTHON) dv/coverage/coverage.py --jobs $(JOBS) --compile-jobs $(JOBS) --tests '^(?!formal_)' --top-tests '$(COVERAGE_CI_TOP)'
 
 formal:
 	$(PYTHON) dv/formal/run_formal.py --jobs $(JOBS)

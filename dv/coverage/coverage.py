@@ -3,9 +3,11 @@
 
 import argparse
 import concurrent.futures
+import contextlib
 import os
 import re
 import shlex
+import shutil
 import signal
 import subprocess
 import sys
@@ -18,6 +20,7 @@ sys.path.insert(0, str(ROOT / "dv"))
 import run_tests  # noqa: E402
 
 OUT = ROOT / "build" / "coverage"
+RUNTIME = OUT / "runtime"
 
 # one build per file list, top and C sources, shared by the tests that differ only in seed and plusargs
 VERILATE = ("verilator --cc --exe --main --timing --assert --coverage-line --coverage-user -Wno-fatal "
@@ -42,16 +45,15 @@ SHORTER = {"top_migrate_starve": ["+tokens=128"]}
 COVER_FILES = {"dv/coverage/mel_cover_cq.sv": "rtl/mel_csr_cq.sv",
                "dv/coverage/mel_cover_prof.sv": "rtl/mel_prof.sv"}
 
-# Every build that holds the engine verilates the array cell and adder tree once as
-# hierarchical blocks. The liveness pass is left out, because on the inlined testbench
-# tasks it took four fifths of a 300 s verilation, and loops of more than four passes
-# stay loops, which halves the C++.
-ENGINE_TOP = "tb_top"
+# Every build that holds the array verilates its cells and adder trees once as hierarchical
+# blocks. The liveness pass is left out, because on the inlined testbench tasks it took four
+# fifths of a 300 s verilation, and loops of more than four passes stay loops, which halves
+# the C++.
+HIERARCHY = ["dv/coverage/hierarchy.vlt", "--hierarchical", "-fno-life", "-fno-life-post",
+             "--unroll-count", "4"]
 HIER_BLOCKS = ["mel_array_cell", "mel_array_tree"]
-ENGINE_CONFIG = ["dv/coverage/datapath.vlt", "dv/coverage/array.vlt", "dv/coverage/hierarchy.vlt",
-                 "--hierarchical", "-fno-life", "-fno-life-post", "--unroll-count", "4"]
-BUILD_CONFIG = {"dv/unit/array/array.f": ["dv/coverage/datapath.vlt", "-O1"]}
-DEFAULT_CONFIG = ["-O1"]
+FP_TOP = "tb_fp"
+ARRAY_TOP = "tb_array"
 
 # only the product is counted, so the testbench sources carry no points
 TESTBENCH_VLT = """`verilator_config
@@ -136,14 +138,19 @@ def up_to_date(mdir, record):
     return all((ROOT / source).stat().st_mtime < built for source in sources if (ROOT / source).exists())
 
 
-def build_commands(key, engine_jobs):
+def build_commands(key, jobs):
     filelist, top, c_files = key
     mdir = OUT / "build" / build_name(key)
     present = listed_files(filelist)
-    engine = top == ENGINE_TOP
-    jobs = engine_jobs if engine else 1
-    extra = ENGINE_CONFIG if engine else BUILD_CONFIG.get(filelist, DEFAULT_CONFIG)
-    extra = extra + [str(mdir / "testbench.vlt")]
+    extra = ["dv/verilator.vlt", str(mdir / "testbench.vlt")]
+    # the FP primitives are counted in the fp unit build, and the array cells and trees in the array unit build
+    if top != FP_TOP:
+        extra.append("dv/coverage/datapath.vlt")
+    hierarchical = "rtl/mel_array_cell.sv" in present
+    if hierarchical:
+        extra += HIERARCHY + ([] if top == ARRAY_TOP else ["dv/coverage/array.vlt"])
+    else:
+        extra.append("-O1")
     extra += [cover for cover, unit in COVER_FILES.items() if unit in present]
     prefix = "V" + top
     verilate_command = shlex.split(VERILATE.format(top=top, prefix=prefix, mdir=mdir, filelist=filelist,
@@ -151,43 +158,61 @@ def build_commands(key, engine_jobs):
     # The array cells and trees run every cycle in 272 instances, so their small libraries
     # are optimized. The rest of the model compiles without optimization.
     steps = []
-    if "--hierarchical" in extra:
+    if hierarchical:
         libraries = " ".join(f"V{block}/lib{block}.a" for block in HIER_BLOCKS)
         steps.append(dict(makefile=f"{prefix}_hier.mk", fast="-O2", targets=libraries))
         steps.append(dict(makefile=f"{prefix}_hier.mk", fast="-O0", targets="hier_build"))
     else:
-        steps.append(dict(makefile=f"{prefix}.mk", fast="-O0", targets=""))
-    compile_commands = [shlex.split(COMPILE.format(mdir=mdir, jobs=jobs, **step)) for step in steps]
+        # one file on one core, which saves the two precompiled headers
+        steps.append(dict(makefile=f"{prefix}.mk", fast="-O0", targets="VM_PARALLEL_BUILDS=0"))
+    compile_commands = [shlex.split(COMPILE.format(mdir=mdir, jobs=jobs if hierarchical else 1, **step))
+                        for step in steps]
     # the record leaves out the job count, which does not change the binary
     record = "# " + " && ".join([shlex.join(verilate_command)] +
                                 [COMPILE.format(mdir=mdir, jobs="N", **step) for step in steps])
     return mdir, verilate_command, compile_commands, record
 
 
-def verilate(key, engine_jobs, timeout_s):
-    mdir, verilate_command, _, record = build_commands(key, engine_jobs)
+def build(key, jobs, timeout_s):
+    mdir, verilate_command, compile_commands, record = build_commands(key, jobs)
     mdir.mkdir(parents=True, exist_ok=True)
     (mdir / "testbench.vlt").write_text(TESTBENCH_VLT.format(root=ROOT))
     if up_to_date(mdir, record):
-        return "current", 0.0
+        return True, "up to date"
     (mdir / "sim").unlink(missing_ok=True)
     code, seconds = run(verilate_command, ROOT, mdir / "verilate.log", timeout_s)
-    return ("verilated" if code == 0 else "failed"), seconds
+    if code != 0:
+        return False, f"verilation failed after {seconds:.0f} s"
+    note = f"verilate {seconds:.0f} s, compile"
 
-
-def compile_model(key, engine_jobs, timeout_s):
-    mdir, _, compile_commands, record = build_commands(key, engine_jobs)
-    seconds = 0.0
+    # Every build of a run gives the run-time library the same flags, so its objects are
+    # compiled once and linked into the later builds, touched to look newer than the makefile.
+    for shared in RUNTIME.glob("*.o"):
+        (mdir / shared.name).unlink(missing_ok=True)
+        os.link(shared, mdir / shared.name)
+        os.utime(mdir / shared.name)
     for number, command in enumerate(compile_commands):
-        code, step_seconds = run(command, ROOT, mdir / f"compile{number}.log", timeout_s)
-        seconds += step_seconds
+        code, seconds = run(command, ROOT, mdir / f"compile{number}.log", timeout_s)
+        note += f" {seconds:.0f} s"
         if code != 0:
-            return False, seconds
-    good = (mdir / "sim").exists()
-    if good:
-        # the first line names every step, so that a later run can reuse the binary
-        (mdir / "build.log").write_text(record + "\n")
-    return good, seconds
+            return False, note + " failed"
+
+    for made in mdir.glob("verilated*.o"):
+        with contextlib.suppress(FileExistsError):
+            os.link(made, RUNTIME / made.name)
+
+    # Only the binary, the logs and the list of sources read are kept. The C++, objects and
+    # precompiled headers take up to a gigabyte a build.
+    for path in mdir.iterdir():
+        if path.is_dir():
+            shutil.rmtree(path)
+        elif path.name != "sim" and not path.name.endswith((".log", "__verFiles.dat")):
+            path.unlink()
+    if not (mdir / "sim").exists():
+        return False, note + " without a binary"
+    # the first line names every step, so that a later run can reuse the binary
+    (mdir / "build.log").write_text(record + "\n")
+    return True, note
 
 
 def sources_read(binary):
@@ -274,13 +299,20 @@ def read_exclusions(path):
         if where.startswith("cover:"):
             names.add(where.removeprefix("cover:"))
             continue
-        match = re.fullmatch(r"(rtl/[^:]+\.sv):(\d+)(?:-(\d+))?", where)
+        match = re.fullmatch(r"(rtl/[^:]+\.sv):(?:(\d+)(?:-(\d+))?|(\w+))", where)
         if not match:
-            sys.exit(f"{path.relative_to(ROOT)}:{number}: expected rtl/FILE.sv:LINE[-LINE] or "
-                     "cover:NAME, then a reason")
-        first = int(match.group(2))
-        last = int(match.group(3) or first)
-        rules.append((match.group(1), first, last))
+            sys.exit(f"{path.relative_to(ROOT)}:{number}: expected rtl/FILE.sv:LINE[-LINE], "
+                     "rtl/FILE.sv:FUNCTION or cover:NAME, then a reason")
+        source, first, last, function = match.groups()
+        if function:
+            # a function is excluded from its header to its endfunction, wherever it has moved
+            text = (ROOT / source).read_text().splitlines()
+            heads = [n for n, line in enumerate(text, 1) if re.search(rf"\bfunction\b.*\b{function}\s*\(", line)]
+            if len(heads) != 1:
+                sys.exit(f"{path.relative_to(ROOT)}:{number}: {source} declares {function} {len(heads)} times")
+            first = heads[0]
+            last = next(n for n in range(first, len(text) + 1) if re.search(r"\bendfunction\b", text[n - 1]))
+        rules.append((source, int(first), int(last or first)))
     return rules, names
 
 
@@ -296,17 +328,12 @@ def excluded(key, rules):
     return any(source == rule[0] and rule[1] <= line <= rule[2] for rule in rules)
 
 
-def queue_runs(tests, key):
-    rank = 2 if key[1] == ENGINE_TOP else 3
-    return [((rank, -test.timeout_s, 0), "run", (test, key)) for test in tests]
-
-
 def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
 
 def main():
-    global OUT
+    global OUT, RUNTIME
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--tests", default="", help="regular expression on test names")
@@ -315,7 +342,7 @@ def main():
                         help="factor on each test's time limit, for the slower coverage build")
     parser.add_argument("--build-timeout", type=float, default=3600.0)
     parser.add_argument("--compile-jobs", type=int, default=4,
-                        help="cores for the compile of each engine build")
+                        help="compile jobs of each build that holds the array")
     parser.add_argument("--out", default="build/coverage", help="output folder")
     parser.add_argument("--kinds", default="unit,top", help="test kinds to include")
     parser.add_argument("--top-tests", default="",
@@ -324,6 +351,7 @@ def main():
     signal.signal(signal.SIGTERM, abort)
     signal.signal(signal.SIGINT, abort)
     OUT = (ROOT / args.out).resolve()
+    RUNTIME = OUT / "runtime"
     wall_start = time.monotonic()
 
     kinds = set(args.kinds.split(","))
@@ -338,79 +366,49 @@ def main():
         sys.exit("no tests selected")
     known = run_tests.read_known(ROOT / "dv" / "coverage" / "known_failures.txt")
     rules, cover_waived = read_exclusions(ROOT / "dv" / "coverage" / "exclusions.txt")
-    OUT.mkdir(parents=True, exist_ok=True)
+    shutil.rmtree(RUNTIME, ignore_errors=True)
+    RUNTIME.mkdir(parents=True)
 
+    # a build whose file list holds no product source adds nothing to the figures
     groups = defaultdict(list)
     for test in tests:
-        groups[build_key(test)].append(test)
+        if any(source.startswith("rtl/") for source in listed_files(test.filelist)):
+            groups[build_key(test)].append(test)
 
-    # Each step holds a number of cores from the budget. The engine builds go first because
-    # their compile and their tests are the longest chain. A ready step of lower rank starts
-    # first, and the tests of each build run longest first.
-    budget = max(1, args.jobs)
-    engine_jobs = min(budget, args.compile_jobs)
-    ready = []
-    order = 0
-    for key in groups:
-        engine = key[1] == ENGINE_TOP
-        ready.append(((0 if engine else 3, -len(groups[key]), order), "verilate", key))
-        order += 1
+    # Longest first, so that the last steps end together. The tests of a finished build go
+    # ahead of the builds still waiting, and the builds are taken by the time limits of their
+    # tests, the array builds first.
+    def build_rank(key):
+        return (0, -("rtl/mel_array_cell.sv" in listed_files(key[0])), -sum(t.timeout_s for t in groups[key]))
+
+    ready = [(build_rank(key), "build", key) for key in groups]
+    compile_jobs = min(max(1, args.jobs), args.compile_jobs)
     binaries = {}
     problems = []
     data_files = []
     compiled = set()
-    step_seconds = defaultdict(float)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=budget) as pool:
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         running = {}
-        used = 0
         while ready or running:
             ready.sort(key=lambda step: step[0])
-            index = 0
-            while index < len(ready):
-                rank, what, item = ready[index]
-                key = item[1] if what == "run" else item
-                cores = engine_jobs if what == "compile" and key[1] == ENGINE_TOP else 1
-                # a step that does not fit waits for cores, and no step of lower rank passes it
-                if running and used + cores > budget:
-                    break
-                ready.pop(index)
-                if what == "verilate":
-                    future = pool.submit(verilate, key, engine_jobs, args.build_timeout)
-                elif what == "compile":
-                    future = pool.submit(compile_model, key, engine_jobs, args.build_timeout)
+            while ready and len(running) < max(1, args.jobs):
+                _, what, item = ready.pop(0)
+                if what == "build":
+                    future = pool.submit(build, item, compile_jobs, args.build_timeout)
                 else:
-                    future = pool.submit(run_one, item[0], binaries[key], args.timeout_scale)
-                running[future] = (what, item, cores)
-                used += cores
+                    future = pool.submit(run_one, item[0], binaries[item[1]], args.timeout_scale)
+                running[future] = (what, item)
             done, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
             for future in done:
-                what, item, cores = running.pop(future)
-                used -= cores
-                if what == "verilate":
-                    key = item
-                    state, seconds = future.result()
-                    step_seconds[(key, "verilate")] = seconds
-                    if state == "failed":
-                        print(f"NOBUILD {build_name(key)}  verilation failed after {seconds:.0f} s", flush=True)
-                        problems += [(test.name, "build failed") for test in groups[key]]
-                    elif state == "current":
-                        binaries[key] = OUT / "build" / build_name(key) / "sim"
-                        print(f"BUILT   {build_name(key)}  up to date", flush=True)
-                        ready += queue_runs(groups[key], key)
-                    else:
-                        ready.append(((1 if key[1] == ENGINE_TOP else 3, -len(groups[key]), 0), "compile", key))
-                    continue
-                if what == "compile":
-                    key = item
-                    good, seconds = future.result()
-                    step_seconds[(key, "compile")] = seconds
-                    print(f"{'BUILT  ' if good else 'NOBUILD'} {build_name(key)}  verilate "
-                          f"{step_seconds[(key, 'verilate')]:.0f} s, compile {seconds:.0f} s", flush=True)
+                what, item = running.pop(future)
+                if what == "build":
+                    good, note = future.result()
+                    print(f"{'BUILT  ' if good else 'NOBUILD'} {build_name(item)}  {note}", flush=True)
                     if not good:
-                        problems += [(test.name, "build failed") for test in groups[key]]
+                        problems += [(test.name, "build failed") for test in groups[item]]
                         continue
-                    binaries[key] = OUT / "build" / build_name(key) / "sim"
-                    ready += queue_runs(groups[key], key)
+                    binaries[item] = OUT / "build" / build_name(item) / "sim"
+                    ready += [((-1, -test.timeout_s), "run", (test, item)) for test in groups[item]]
                     continue
                 test, status, data, seconds = future.result()
                 note = ""
