@@ -191,6 +191,9 @@ def main():
     known = read_known(Path(args.known))
     out = Path(args.out)
 
+    # longest first, so that the last tests end together: the top-level tests by their time
+    # limits, then the rest
+    tests.sort(key=lambda t: (t.kind != "top", -t.timeout_s))
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = [pool.submit(run_test, t, args, out / t.name) for t in tests]
