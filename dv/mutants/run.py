@@ -65,6 +65,8 @@ def run_proof(script, workdir, timeout_s):
                                     folder / "eqy.log", timeout_s)
     marks = {name for name in ("PASS", "FAIL", "UNKNOWN", "ERROR", "TIMEOUT")
              if (folder / "proof" / name).exists()}
+    # the proof's own folder holds up to a hundred megabytes, and its log is kept beside it
+    shutil.rmtree(folder / "proof", ignore_errors=True)
     return code == 0 and marks == {"PASS"}
 
 
