@@ -195,12 +195,13 @@ and fast (BC) corners. Every unit in the table below has all nets routed,
 no router DRC violation, and its routed netlist proved equal to its RTL.
 Cells are counted after timing repair. The units below were laid out with
 the port timing of the virtual clock. The figures of mel_fp_fma, mel_fp_mul,
-mel_array_cell, mel_array_tree, mel_array_slice, mel_norm_recip,
-mel_norm_slice, mel_fmap_lane, mel_err, mel_rd and mel_wr come from the layout
-flow of commit 3bacc21. Those of mel_fp_add, mel_fmap_fetch, mel_csr, mel_ctx,
+mel_array_cell, mel_norm_recip, mel_fmap_lane, mel_err, mel_rd and mel_wr come
+from the layout flow of commit 3bacc21. The units marked as on the near and far
+path adder were laid out again on that adder with the final flow. The figures
+of mel_fmap_fetch, mel_csr, mel_ctx,
 mel_sched_jobs and mel_sched_pages come from the flow of commit 5d8e4a1, whose
 changes to the constraints and the configuration reach only mel_rst_sync,
-mel_array and mel_fmap, and mel_fp_add and mel_fmap_fetch gave the same
+mel_array and mel_fmap, and mel_fmap_fetch gave the same
 figures with both. mel_norm, mel_sched and mel_sched_copy were
 laid out on the final RTL with the final flow. The figures of mel_sbuf,
 mel_prof, mel_array and mel_rst_sync come from the flow of commit 3bacc21
@@ -212,22 +213,22 @@ register-to-register delay lines, which the 50 ps hold uncertainty asks for:
 
 | Unit | Cells | Setup WC / BC | Hold WC / BC | Make target |
 |---|---|---|---|---|
-| mel_fp_add | 1,152 | +733.9 / +1,392.7 ps | +44.5 / +7.6 ps | `make pnr UNIT=mel_fp_add` |
-| mel_norm | 414,214 | +620.8 / +1,297.5 ps | +49.7 / +1.2 ps | `make pnr UNIT=mel_norm` |
+| mel_fp_add (near and far path adder) | 1,471 | +1,201.8 / +1,562.6 ps | +43.4 / +7.5 ps | `make pnr UNIT=mel_fp_add` |
+| mel_norm (near and far path adder) | 424,038 | +518.4 / +1,297.5 ps | +48.2 / +1.4 ps | `make pnr UNIT=mel_norm` |
 | mel_sched_copy | 11,700 | +537.4 / +1,462.0 ps | +69.8 / +6.6 ps | `make pnr UNIT=mel_sched_copy` |
 | mel_sbuf (2 pages) | 102,078 | +1,116.5 / +1,484.6 ps | +66.5 / +4.4 ps | `make pnr UNIT=mel_sbuf` |
 | mel_rst_sync | 28 | +2,295.2 / +2,579.3 ps | +83.7 / +11.1 ps | `make pnr UNIT=mel_rst_sync` |
 | mel_prof | 14,086 | +854.4 / +1,317.2 ps | +73.9 / +8.7 ps | `make pnr UNIT=mel_prof` |
 | mel_sched (256 contexts, 4 jobs) | 75,697 | +395.2 / +1,103.0 ps | +66.5 / +6.4 ps | `make pnr UNIT=mel_sched` |
 | mel_ctx (256 contexts, 4 jobs) | 43,030 | +689.5 / +1,340.1 ps | +71.0 / +7.8 ps | `make pnr UNIT=mel_ctx` |
-| mel_array (cells and trees as stand-ins) | 101,448 | +722.9 / +1,865.9 ps | +60.5 / +4.2 ps | `make pnr UNIT=mel_array` |
+| mel_array (cells and trees as stand-ins, near and far path adder) | 106,935 | +1,349.4 / +1,897.0 ps | +64.5 / +4.1 ps | `make pnr UNIT=mel_array` |
 | mel_fp_fma | 4,601 | +679.2 / +1,314.2 ps | +36.2 / +6.6 ps | `make pnr UNIT=mel_fp_fma` |
 | mel_fp_mul | 2,070 | +676.8 / +1,306.9 ps | +47.4 / +6.7 ps | `make pnr UNIT=mel_fp_mul` |
 | mel_array_cell | 8,612 | +656.8 / +1,279.4 ps | +47.6 / +7.6 ps | `make pnr UNIT=mel_array_cell` |
-| mel_array_tree | 16,938 | +582.3 / +1,390.5 ps | +52.7 / +4.7 ps | `make pnr UNIT=mel_array_tree` |
-| mel_array_slice | 34,055 | +645.2 / +1,277.6 ps | +68.0 / +4.6 ps | `make pnr UNIT=mel_array_slice` |
+| mel_array_tree (near and far path adder) | 22,143 | +1,274.7 / +1,602.2 ps | +63.7 / +4.4 ps | `make pnr UNIT=mel_array_tree` |
+| mel_array_slice (near and far path adder) | 39,127 | +659.5 / +1,292.9 ps | +61.8 / +0.6 ps | `make pnr UNIT=mel_array_slice` |
 | mel_norm_recip | 20,489 | +815.9 / +1,505.1 ps | +70.0 / +6.3 ps | `make pnr UNIT=mel_norm_recip` |
-| mel_norm_slice | 54,395 | +612.1 / +1,281.7 ps | +60.3 / +4.0 ps | `make pnr UNIT=mel_norm_slice` |
+| mel_norm_slice (near and far path adder) | 60,766 | +631.4 / +1,278.6 ps | +65.2 / +4.4 ps | `make pnr UNIT=mel_norm_slice` |
 | mel_fmap_lane | 17,673 | +717.7 / +1,362.3 ps | +48.0 / +5.8 ps | `make pnr UNIT=mel_fmap_lane` |
 | mel_fmap_fetch | 14,324 | +593.8 / +1,243.4 ps | +42.2 / +5.5 ps | `make pnr UNIT=mel_fmap_fetch` |
 | mel_csr | 18,607 | +352.9 / +1,456.7 ps | +34.4 / +7.7 ps | `make pnr UNIT=mel_csr` |
