@@ -12,10 +12,13 @@ module mel_fp_compound_add #(
   localparam int unsigned Levels = $clog2(WIDTH);
 
   logic [WIDTH-1:0] half_sum;
-  logic [WIDTH-1:0] up_generate[Levels+1];
-  logic [WIDTH-1:0] up_propagate[Levels+1];
-  logic [WIDTH-1:0] down_generate[Levels];
-  logic [WIDTH-1:0] down_propagate[Levels];
+
+  // The nodes of every level are kept, because a flattened build otherwise merged the tree of
+  // some instances into a ripple chain of full adders that missed timing.
+  (* keep *) logic [WIDTH-1:0] up_generate[Levels+1];
+  (* keep *) logic [WIDTH-1:0] up_propagate[Levels+1];
+  (* keep *) logic [WIDTH-1:0] down_generate[Levels];
+  (* keep *) logic [WIDTH-1:0] down_propagate[Levels];
 
   assign half_sum = a ^ b;
   assign up_generate[0] = a & b;
