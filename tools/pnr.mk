@@ -23,6 +23,13 @@ PNR_CTS_ARGS_mel_ctx := -sink_clustering_enable -repair_clock_nets -max_skew 30
 PNR_CTS_ARGS_mel_sbuf := $(PNR_CTS_ARGS_mel_ctx)
 PNR_CTS_ARGS_mel_fmap := $(PNR_CTS_ARGS_mel_ctx)
 
+# The platform's wire values come from a correlation on other designs. Against laypnr's own
+# extraction they put the clock tree of mel_fmap about 100 ps late at BC and its worst hold path's
+# data 17 ps slow, so hold repair saw up to 27 ps more slack than the routed unit had. Its
+# estimates come from the extraction rules instead (set_extraction_rules_file, which OpenROAD
+# lacks), through the file that the flow sources for wire values.
+PNR_ESTIMATE_mel_fmap := $(abspath tools/pnr_estimate.tcl)
+
 # the stock flow from the netlist; -o keeps the flow from synthesizing again
 # (1 unit, 2 folder, 3 config, 4 constraints)
 PNR_RESULTS = $(abspath $(2))/results/asap7/$(1)/base
@@ -33,6 +40,7 @@ PNR_FLOW = mkdir -p $(call PNR_RESULTS,$(1),$(2)) && \
     DESIGN_CONFIG=$(abspath $(3)) UNIT=$(1) WORK_HOME=$(abspath $(2)) \
     SYNTH_NETLIST_FILES=$(abspath $(2))/synth/$(1).v OPENROAD_EXE=$(PNR_ROUTER) NUM_CORES=$(PNR_CORES) \
     $(if $(PNR_CTS_ARGS_$(1)),CTS_ARGS='$(PNR_CTS_ARGS_$(1))') \
+    $(if $(PNR_ESTIMATE_$(1)),LAYER_PARASITICS_FILE=$(PNR_ESTIMATE_$(1))) \
     -o $(call PNR_RESULTS,$(1),$(2))/1_2_yosys.v -o $(call PNR_RESULTS,$(1),$(2))/1_2_yosys.sdc \
     finish > flow.log 2>&1 || { tail -40 flow.log; exit 1; }
 
