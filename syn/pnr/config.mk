@@ -55,10 +55,10 @@ export DETAILED_ROUTE_END_ITERATION = 20
 
 # Hold is repaired to 5 ps rather than 0, because the slack after extraction at BC can come out
 # up to 2 ps below the estimate that repair works from. On the large die of mel_fmap the estimate
-# after global routing comes out up to 11 ps above the extracted hold slack at BC, so its margin
-# is 15 ps.
+# after global routing comes out up to 14 ps above the extracted hold slack at BC, so its margin
+# is 20 ps.
 ifeq ($(UNIT),mel_fmap)
-export HOLD_SLACK_MARGIN = 15
+export HOLD_SLACK_MARGIN = 20
 else
 export HOLD_SLACK_MARGIN = 5
 endif
