@@ -43,27 +43,25 @@ not yet a release. No test is listed as a known failure.
    * - Macros timed at one corner
      - The ASAP7 memory macros have typical libraries only (0.7 V, 25 C),
        so paths into and out of them mix slow cells with typical macros.
+       At BC their pins keep the typical hold time of 50 ps, against
+       11 ps for a register (DFFHQNx1), so a path into one needs some
+       40 ps more delay there than a path between registers.
+   * - Slew limit broken at hold buffers
+     - Hold repair after global routing runs after the last repair of
+       slew and capacitance, and some of its buffers drive the data pins of
+       nine to ten register file macros past the 320 ps slew limit of the
+       cell libraries. In ``make pnr UNIT=mel_fmap PNR_CORES=4`` 58 buffer
+       outputs exceed it, by up to 171 ps, and in
+       ``make pnr UNIT=mel_prof PNR_CORES=4`` 4, by up to 42 ps. mel_sbuf,
+       mel_array and mel_rst_sync have none, and the other units were not
+       checked. The report check does not count slew, and both units meet
+       setup and hold at both corners with these slews.
    * - Flop arrays above 4,096 bits
      - The 16 pending table entries of mel_ctx (4,368 bits) are flops,
        because the write data, the copy into the cache and the read port
        can each take one in the same cycle. The z store of mel_norm (eight
        pages of 8 x 512 bits) is flops, because a page is cleared whole in
        one cycle.
-   * - mel_fmap misses hold at BC
-     - mel_fmap laid out whole at full size (387,581 cells after repair,
-       448 fakeregfile_64x64 macros) routes every net with no DRC
-       violation and meets setup at both corners (+459.6 / +1,243.4 ps)
-       and hold at WC (+18.2 ps), but misses hold at BC by 6.4 ps
-       (-46.2 ps in all), because its long wires came out up to 11 ps below
-       the estimate that hold repair works from. This is its second
-       attempt, with the skew limit of mel_ctx and mel_sbuf and 25% core
-       utilization. The first, at 40% and without the limit, had a
-       339 ps tree skew and was stopped in global routing with 334,002
-       tracks of overflow and -106.9 ps of hold left. Its routed netlist
-       has not been checked for equivalence, because ``make pnr`` stops at
-       the report check. A third run that repaired hold to 20 ps instead of
-       5 ps ended at -4.4 ps at BC, and its setting was not kept. mel_fmap_stream and mel_fmap_map are laid out
-       only within it.
    * - Ports timed with one tree latency for both corners
      - The constraints give the virtual clock of the ports one source
        latency, the 500 ps taken for the mel_top tree at WC, and the
@@ -76,9 +74,8 @@ not yet a release. No test is listed as a known failure.
    * - Parts not laid out
      - mel_top whole (3,186,750 cells in the last whole-design synthesis),
        which leaves its own logic between the units unplaced, mel_sbuf at
-       eight pages, the array whole (its cells and trees are laid out alone
-       and in the slice, its own logic with stand-ins for them), and
-       mel_fmap whole, above.
+       eight pages, and the array whole (its cells and trees are laid out
+       alone and in the slice, its own logic with stand-ins for them).
    * - Full coverage run outside CI
      - CI runs ``make coverage-ci``, every unit test and ten short
        top-level tests of the default build (97.5% of lines, 97.9% of

@@ -193,34 +193,30 @@ and decode_d128_h1 (494 s) in `make gates`.
 Layout of single units at 333 MHz, slack after extraction at the slow (WC)
 and fast (BC) corners. Every unit in the table below has all nets routed,
 no router DRC violation, and its routed netlist proved equal to its RTL.
-Cells are counted after timing repair. The units below were laid out with
-the port timing of the virtual clock. The figures of mel_fp_fma, mel_fp_mul,
-mel_array_cell, mel_array_tree, mel_array_slice, mel_norm_recip,
-mel_norm_slice, mel_fmap_lane, mel_err, mel_rd and mel_wr come from the layout
-flow of commit 3bacc21. Those of mel_fp_add, mel_fmap_fetch, mel_csr, mel_ctx,
-mel_sched_jobs and mel_sched_pages come from the flow of commit 5d8e4a1, whose
-changes to the constraints and the configuration reach only mel_rst_sync,
-mel_array and mel_fmap, and mel_fp_add and mel_fmap_fetch gave the same
-figures with both. mel_norm, mel_sched and mel_sched_copy were
-laid out on the final RTL with the final flow. The figures of mel_sbuf,
-mel_prof, mel_array and mel_rst_sync come from the flow of commit 3bacc21
-and its layout settings that followed, and mel_sbuf was laid out before the
-write mask of each register file row was gated with its write enable. Most of
-the growth of mel_norm
-(305,324 cells in synthesis) and mel_array (52,409) is hold buffers on the
-register-to-register delay lines, which the 50 ps hold uncertainty asks for:
+Cells are counted after timing repair, and every unit was laid out with the
+port timing of the virtual clock. mel_fmap, mel_sbuf, mel_prof, mel_array and
+mel_rst_sync were laid out last, on the current flow and RTL, with four
+cores (`PNR_CORES=4`). mel_sbuf, mel_prof, mel_array and mel_rst_sync gave
+the same figures as in their layouts before. The other units were laid out
+earlier, and the layout settings have changed since only for mel_rst_sync,
+mel_array and mel_fmap, so their figures hold for the current flow. The units
+that hold mel_fp_fma, other than mel_fmap, were laid out before its select
+groups were last rewritten. Most of the growth of mel_norm (305,324 cells in
+synthesis) and mel_array (52,409) is hold buffers on the register-to-register
+delay lines, which the 50 ps hold uncertainty asks for:
 
 | Unit | Cells | Setup WC / BC | Hold WC / BC | Make target |
 |---|---|---|---|---|
 | mel_fp_add | 1,152 | +733.9 / +1,392.7 ps | +44.5 / +7.6 ps | `make pnr UNIT=mel_fp_add` |
 | mel_norm | 414,214 | +620.8 / +1,297.5 ps | +49.7 / +1.2 ps | `make pnr UNIT=mel_norm` |
+| mel_fmap | 401,061 | +663.8 / +1,243.7 ps | +41.7 / +16.0 ps | `make pnr UNIT=mel_fmap PNR_CORES=4` |
 | mel_sched_copy | 11,700 | +537.4 / +1,462.0 ps | +69.8 / +6.6 ps | `make pnr UNIT=mel_sched_copy` |
-| mel_sbuf (2 pages) | 102,078 | +1,116.5 / +1,484.6 ps | +66.5 / +4.4 ps | `make pnr UNIT=mel_sbuf` |
-| mel_rst_sync | 28 | +2,295.2 / +2,579.3 ps | +83.7 / +11.1 ps | `make pnr UNIT=mel_rst_sync` |
-| mel_prof | 14,086 | +854.4 / +1,317.2 ps | +73.9 / +8.7 ps | `make pnr UNIT=mel_prof` |
+| mel_sbuf (2 pages) | 102,078 | +1,116.5 / +1,484.6 ps | +66.5 / +4.4 ps | `make pnr UNIT=mel_sbuf PNR_CORES=4` |
+| mel_rst_sync | 28 | +2,295.2 / +2,579.3 ps | +83.7 / +11.1 ps | `make pnr UNIT=mel_rst_sync PNR_CORES=4` |
+| mel_prof | 14,086 | +854.4 / +1,317.2 ps | +73.9 / +8.7 ps | `make pnr UNIT=mel_prof PNR_CORES=4` |
 | mel_sched (256 contexts, 4 jobs) | 75,697 | +395.2 / +1,103.0 ps | +66.5 / +6.4 ps | `make pnr UNIT=mel_sched` |
 | mel_ctx (256 contexts, 4 jobs) | 43,030 | +689.5 / +1,340.1 ps | +71.0 / +7.8 ps | `make pnr UNIT=mel_ctx` |
-| mel_array (cells and trees as stand-ins) | 101,448 | +722.9 / +1,865.9 ps | +60.5 / +4.2 ps | `make pnr UNIT=mel_array` |
+| mel_array (cells and trees as stand-ins) | 101,448 | +722.9 / +1,865.9 ps | +60.5 / +4.2 ps | `make pnr UNIT=mel_array PNR_CORES=4` |
 | mel_fp_fma | 4,601 | +679.2 / +1,314.2 ps | +36.2 / +6.6 ps | `make pnr UNIT=mel_fp_fma` |
 | mel_fp_mul | 2,070 | +676.8 / +1,306.9 ps | +47.4 / +6.7 ps | `make pnr UNIT=mel_fp_mul` |
 | mel_array_cell | 8,612 | +656.8 / +1,279.4 ps | +47.6 / +7.6 ps | `make pnr UNIT=mel_array_cell` |
@@ -237,9 +233,19 @@ register-to-register delay lines, which the 50 ps hold uncertainty asks for:
 | mel_sched_jobs (256 contexts, 4 jobs) | 35,992 | +492.7 / +1,422.5 ps | +58.3 / +6.5 ps | `make pnr UNIT=mel_sched_jobs` |
 | mel_sched_pages | 31,811 | +484.5 / +1,143.9 ps | +66.1 / +5.6 ps | `make pnr UNIT=mel_sched_pages` |
 
-`make pnr` fails, because mel_fmap laid out whole misses hold at BC by
-6.4 ps, and it stops at the first unit that fails. The figures of each miss, and the parts not laid
-out, are in [doc/known_issues.rst](doc/known_issues.rst).
+mel_fmap is laid out at 25% utilization, with the clock skew limit of mel_ctx
+and mel_sbuf, and takes its wire estimates from the platform's extraction
+rules instead of its fitted wire values. Its hold is repaired to 20 ps
+rather than 5, because on its large die the estimate after global routing
+still came out up to 14 ps above the extracted hold slack at BC, in a layout
+repaired to 15 ps (`make pnr UNIT=mel_fmap PNR_CORES=4`) that met hold at
+BC by 11.9 ps. With the fitted values, in
+the layout before (`make pnr UNIT=mel_fmap`, 387,581 cells), its hold repair
+saw up to 27 ps more slack at BC than the routed unit had, and the unit
+missed hold at BC by 6.4 ps. Both earlier layouts were timed again at BC
+from their results after global routing and after extraction, as
+[tools/README.rst](tools/README.rst) describes with the settings. The parts
+not laid out are listed in [doc/known_issues.rst](doc/known_issues.rst).
 
 Register file arrays are built from fakeregfile_64x64 and fakeregfile_32x46,
 because the pins of fakeregfile_128x64 cannot be routed without M4 spacing
@@ -258,8 +264,9 @@ own AXI memory model.
 
 This is not release 1.0. Every feature is in and tested at the top level,
 and lint, the elaboration check, the mutants, the proofs, coverage and the
-tests run in CI, and every performance and accuracy target is met. Two
-figures hold the release back: mel_top misses 333 MHz in synthesis
-(-225.3 ps, `make gates`), and `make pnr` fails because mel_fmap laid out
-whole misses hold at BC by 6.4 ps. The open points are listed in
+tests run in CI, and every performance and accuracy target is met. One
+figure holds the release back: mel_top misses 333 MHz in synthesis
+(-225.3 ps, `make gates`). Every unit of `make pnr` passed its last layout,
+but `make pnr` has not been run whole on the current RTL. The open points
+are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
