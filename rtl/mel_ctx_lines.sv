@@ -78,19 +78,35 @@ module mel_ctx_lines
     LINE_VALID   = 2'd2
   } line_state_e;
 
-  // lowest set bit at or above start, wrapping
-  function automatic logic [MEL_CSLOT_W:0] pick_line(input line_vec_t candidates,
-                                                     input cslot_t start);
-    logic [MEL_CSLOT_W:0] result;
-    cslot_t index;
-    result = '0;
-    for (int step = Entries - 1; step >= 0; step--) begin
-      index = start + cslot_t'(step);
-      if (candidates[index]) begin
-        result = {1'b1, index};
+  // lowest set bit, as a tree of pairs
+  function automatic logic [MEL_CSLOT_W:0] first_line(input line_vec_t candidates);
+    logic   node_found[Entries];
+    cslot_t node_index[Entries];
+    for (int line = 0; line < Entries; line++) begin
+      node_found[line] = candidates[line];
+      node_index[line] = '0;
+    end
+    for (int level = 0; level < MEL_CSLOT_W; level++) begin
+      for (int node = 0; node < (Entries >> (level + 1)); node++) begin
+        node_index[node] = (node_found[2*node] || !node_found[2*node+1]) ? node_index[2*node] :
+            (node_index[2*node+1] | cslot_t'(1 << level));
+        node_found[node] = node_found[2*node] || node_found[2*node+1];
       end
     end
-    return result;
+    return {node_found[0], node_index[0]};
+  endfunction
+
+  // lowest set bit at or above start, wrapping
+  function automatic cslot_t pick_line(input line_vec_t candidates, input cslot_t start);
+    line_vec_t upper;
+    logic [MEL_CSLOT_W:0] upper_pick;
+    cslot_t any_line;
+    for (int line = 0; line < Entries; line++) begin
+      upper[line] = candidates[line] && (cslot_t'(line) >= start);
+    end
+    upper_pick = first_line(upper);
+    any_line = cslot_t'(first_line(candidates));
+    return upper_pick[MEL_CSLOT_W] ? upper_pick[MEL_CSLOT_W-1:0] : any_line;
   endfunction
 
   function automatic logic [MEL_JOB_W:0] pick_job(input job_vec_t candidates, input job_t start);
@@ -220,7 +236,7 @@ module mel_ctx_lines
   cslot_t hit_line;
   logic hit_filling;
   logic [MEL_CSLOT_W:0] free_pick;
-  logic [MEL_CSLOT_W:0] evict_pick;
+  cslot_t evict_line;
   logic victim_found;
   cslot_t victim_line;
   logic victim_evicts;
@@ -231,12 +247,11 @@ module mel_ctx_lines
   assign hit_any = |tag_hit;
   assign hit_line = line_index(tag_hit);
   assign hit_filling = line_filling[hit_line];
-  assign free_pick = pick_line(line_free, '0);
-  assign evict_pick = pick_line(line_evictable, victim_ptr);
-  assign victim_found = free_pick[MEL_CSLOT_W] || evict_pick[MEL_CSLOT_W];
-  assign victim_evicts = !free_pick[MEL_CSLOT_W];
-  assign victim_line = free_pick[MEL_CSLOT_W] ? free_pick[MEL_CSLOT_W-1:0] :
-      evict_pick[MEL_CSLOT_W-1:0];
+  assign free_pick = first_line(line_free);
+  assign evict_line = pick_line(line_evictable, victim_ptr);
+  assign victim_found = (line_free != '0) || (line_evictable != '0);
+  assign victim_evicts = (line_free == '0);
+  assign victim_line = free_pick[MEL_CSLOT_W] ? free_pick[MEL_CSLOT_W-1:0] : evict_line;
 
   // a lookup waits out an update or a fill landing on its line in the same cycle, to keep
   // pins, waits and state to one source per cycle
@@ -268,7 +283,7 @@ module mel_ctx_lines
   logic [MEL_CTX_W-1:0] stage_tag;
   job_t stage_job;
 
-  assign fill_pick  = pick_line(line_fill_req, '0);
+  assign fill_pick  = first_line(line_fill_req);
   assign fill_line  = fill_pick[MEL_CSLOT_W-1:0];
   assign stage_move = stage_valid && (!rd_req_valid || rd_req_ready);
   assign fill_take  = fill_pick[MEL_CSLOT_W] && (!stage_valid || stage_move);
