@@ -245,13 +245,28 @@ module mel_csr_cq
     end
   end
 
+  // The slot address adds the write pointer to the low base bits only and selects between the
+  // upper base bits and their increment on the carry, to keep the long carry off the pointer path.
+  localparam int unsigned SlotTop = IndexW + 4;
+
+  logic [63:SlotTop] base_upper_inc[Rings];
+  logic [SlotTop:6] slot_low[Rings];
+
+  always_comb begin
+    for (int n = 0; n < Rings; n++) begin
+      base_upper_inc[n] = base[n][63:SlotTop] + 1'b1;
+      slot_low[n] = {1'b0, base[n][SlotTop-1:6]} + {1'b0, wptr[n][IndexW-1:2]};
+    end
+  end
+
   // slots and interrupts
   always_comb begin
     for (int n = 0; n < Rings; n++) begin
       index_t threshold;
       logic   count_hit;
       logic   timer_hit;
-      cq_slot[n].addr = {base[n], 6'b0} + {48'b0, wptr[n], 4'b0};
+      cq_slot[n].addr = {slot_low[n][SlotTop] ? base_upper_inc[n] : base[n][63:SlotTop],
+                         slot_low[n][SlotTop-1:6], wptr[n][1:0], 4'b0};
       cq_slot[n].index = wptr[n];
       cq_slot[n].phase = wptr_phase[n];
       cq_slot[n].halted = fault_flag[n];
