@@ -11,31 +11,20 @@ not yet a release. No test is listed as a known failure.
 
    * - Item
      - Reason
-   * - 333 MHz missed in the whole design
-     - ``make gates`` on the final RTL times the synthesized mel_top
-       (3,186,750 cells) with its buffer trees in place at -225.3 ps of
-       worst setup slack and -7,744 ps of total negative slack, and
-       synthesis's own layout estimate misses by 3.9 ps. Four paths miss.
-       The token group address of the mel_fmap fetch adds a 64-bit offset
-       to its registered base in one cycle (-225.3 ps, and the whole
-       estimate miss). In mel_array the row-tile compare of the sum stage
-       selects the carried sum of all 16 columns (512 loads) ahead of the
-       alignment of the row-tile adders (-182.7 ps); the select could come
-       from per-column register copies formed a stage earlier. The next
-       descriptor address of mel_csr adds the ring head to the 58-bit base
-       in one cycle (-62.1 ps), and the leading-zero count of an adder of
-       the mel_norm denominator tree misses by 12.6 ps. The run before, on
-       the earlier FMA, gave -439.2 ps and -1,884,406 ps, with the FMA of
-       the array cells worst. Since then the FMA was rebuilt (design
-       notes, section Fused multiply-add) and the table-write address of
-       mel_ctx, the output address step of mel_sched_pages, the fill and
-       spill addresses and the descriptor address of mel_csr were moved
-       into registers ahead of their queues. Three whole-design runs were
-       made. Since the last, the token group address and the descriptor
-       address are summed in two halves over two cycles (design notes,
-       sections Token input fetch and Job flow), which ``make synth-unit``
-       of mel_fmap_fetch and mel_csr times with more than 900 ps of slack,
-       but no whole-design run has timed them yet.
+   * - Thin margin in the whole design
+     - ``make gates`` on the final RTL meets 333 MHz with +14.9 ps of worst
+       setup slack with the buffer trees in place and +10.5 ps in
+       synthesis's own layout estimate. Runs of whole-design synthesis on
+       nearly the same RTL have moved single endpoints by tens of
+       picoseconds, so a layout of mel_top could miss by that much. The
+       latest endpoints are the credit flags of the mel_csr completion
+       rings, behind the decode of a register write and the read of the
+       register it writes, and in the estimate the first partial products
+       of the multiplier of the array cells, whose adders synthesis builds
+       as carry chains. Neither was mended. The run before gave -263.4 ps,
+       led by the rotating victim pick of the mel_ctx cache lines and by
+       one FMA whose prefix adder synthesis had rebuilt as a carry chain;
+       the pick is now a find-first-set tree and the prefix nodes are kept.
    * - Larger FMA
      - The rebuilt mel_fp_fma takes 570.6 um2 (4,012 cells) in
        ``make synth-unit`` against 466.1 um2 (3,324 cells) before, and

@@ -169,23 +169,29 @@ step of `make gates`, which runs the recipe of `make synth`:
 
 | Design | Target | Worst slack | Total negative slack | Estimate | Cells | Make target |
 |---|---|---|---|---|---|---|
-| mel_top (default build, macro mapping) | 0 ps or more | -225.3 ps | -7,744 ps | -3.9 ps | 3,186,750 | `make gates` |
-| mel_fmap within mel_top | 0 ps or more | -225.3 ps | -2,516 ps | -3.9 ps | 252,240 | `make gates` |
-| mel_array within mel_top | 0 ps or more | -182.7 ps | -5,078 ps | +12.4 ps or more | 2,223,092 | `make gates` |
-| mel_csr within mel_top | 0 ps or more | -62.1 ps | -126 ps | +12.4 ps or more | 13,928 | `make gates` |
-| mel_norm within mel_top | 0 ps or more | -12.6 ps | -25 ps | +12.4 ps or more | 318,472 | `make gates` |
-| mel_sched within mel_top | 0 ps or more | +1.0 ps | 0 | +12.4 ps or more | 107,822 | `make gates` |
-| mel_err within mel_top | 0 ps or more | +57.6 ps | 0 | +12.4 ps or more | 3,820 | `make gates` |
-| mel_ctx within mel_top | 0 ps or more | +98.8 ps | 0 | +12.4 ps or more | 75,962 | `make gates` |
-| mel_wr within mel_top | 0 ps or more | +326.7 ps | 0 | +838.2 ps | 13,927 | `make gates` |
-| mel_rd within mel_top | 0 ps or more | +392.4 ps | 0 | +12.4 ps or more | 18,301 | `make gates` |
-| mel_prof within mel_top | 0 ps or more | +1,182.7 ps | 0 | +12.4 ps or more | 8,896 | `make gates` |
-| mel_sbuf within mel_top | 0 ps or more | +1,413.5 ps | 0 | +12.4 ps or more | 148,896 | `make gates` |
-| mel_fp_mul, mel_fp_add, mel_fp_fma alone | 0 ps or more | +243.6, +279.4, +240.5 ps | 0 | +367 ps (mel_fp_fma) | 4,012 (mel_fp_fma) | `make synth-unit TOP=...` |
-| mel_array_cell alone | 0 ps or more | +218.0 ps | 0 | +321 ps | 7,528 | `make synth-unit TOP=mel_array_cell` |
+| mel_top (default build, macro mapping) | 0 ps or more | +14.9 ps | 0 | +10.5 ps | 3,318,144 | `make gates` |
+| mel_csr within mel_top | 0 ps or more | +14.9 ps | 0 | +825.1 ps | 13,877 | `make gates` |
+| mel_sched within mel_top | 0 ps or more | +127.6 ps | 0 | +14.9 ps or more | 108,754 | `make gates` |
+| mel_fmap within mel_top | 0 ps or more | +161.2 ps | 0 | +14.9 ps or more | 258,884 | `make gates` |
+| mel_array within mel_top | 0 ps or more | +178.8 ps | 0 | +10.5 ps | 2,339,478 | `make gates` |
+| mel_ctx within mel_top | 0 ps or more | +220.5 ps | 0 | +14.9 ps or more | 76,066 | `make gates` |
+| mel_norm within mel_top | 0 ps or more | +283.7 ps | 0 | +14.9 ps or more | 325,389 | `make gates` |
+| mel_rd within mel_top | 0 ps or more | +346.8 ps | 0 | +14.9 ps or more | 18,973 | `make gates` |
+| mel_wr within mel_top | 0 ps or more | +440.2 ps | 0 | +14.9 ps or more | 13,707 | `make gates` |
+| mel_err within mel_top | 0 ps or more | +886.6 ps | 0 | +1,574.5 ps | 3,795 | `make gates` |
+| mel_prof within mel_top | 0 ps or more | +1,104.9 ps | 0 | +14.9 ps or more | 8,782 | `make gates` |
+| mel_sbuf within mel_top | 0 ps or more | +1,200.2 ps | 0 | +14.9 ps or more | 149,045 | `make gates` |
+| mel_fp_mul, mel_fp_add, mel_fp_fma alone | 0 ps or more | +243.6, +1,095.6, +240.2 ps | 0 | +1,176.5 ps (mel_fp_add), +370.6 ps (mel_fp_fma) | 1,467 (mel_fp_add), 4,128 (mel_fp_fma) | `make synth-unit TOP=...` |
+| mel_array_cell alone | 0 ps or more | +141.9 ps | 0 | +239.6 ps | 7,588 | `make synth-unit TOP=mel_array_cell` |
 
-The mel_top rows come from the final RTL. The misses and the paths behind
-them are listed in [doc/known_issues.rst](doc/known_issues.rst).
+The mel_top rows come from the final RTL, on which every unit meets the
+clock in both figures. The margin is thin: the latest endpoints of mel_csr
+(its credit flags, behind the register write decode) and of the array cells
+(the first partial products of the multiplier, in the estimate) have 10 to
+15 ps, and two runs of synthesis on nearly the same RTL have differed by
+tens of picoseconds at one endpoint. The unit rows below mel_top come from
+`make synth-unit`, whose ports carry the constraints' 600 ps input and output
+delays.
 
 The synthesized mel_top passes the reset check from unknown state (115 s)
 and decode_d128_h1 (494 s) in `make gates`.
