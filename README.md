@@ -193,8 +193,8 @@ tens of picoseconds at one endpoint. The unit rows below mel_top come from
 `make synth-unit`, whose ports carry the constraints' 600 ps input and output
 delays.
 
-The synthesized mel_top passes the reset check from unknown state (115 s)
-and decode_d128_h1 (494 s) in `make gates`.
+The synthesized mel_top passes the reset check from unknown state (47 s)
+and decode_d128_h1 (378 s) in `make gates`.
 
 Layout of single units at 333 MHz, slack after extraction at the slow (WC)
 and fast (BC) corners. Every unit in the table below has all nets routed,
