@@ -28,7 +28,7 @@ PNR_FILELIST_mel_sbuf := syn/pnr/mel_p2.f
 PNR_FILELIST_mel_array := syn/pnr/mel_array_shell.f
 PNR_SOURCES := $(wildcard syn/pnr/*.sv)
 PNR_TARGETS := $(addprefix pnr-,$(or $(UNIT),$(PNR_UNITS)))
-COVERAGE_CI_TOP := ^(decode_d128_h4|decode_d64_h32|prefill_d128_t64|multi_ring|cmd_sequence|gating_modes|record_write_error|out_of_order|mig_read_error|top_commit_held_queued)$$
+COVERAGE_CI_TOP := ^(prefill_d128_t64|cmd_sequence)$$
 GATE_TOP ?= mel_top
 GATE_TESTS ?= decode_d128_h1
 GATE_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
@@ -88,8 +88,9 @@ synth-unit:
 coverage:
 	$(PYTHON) dv/coverage/coverage.py --jobs $(JOBS) --tests '$(TESTS)'
 
-# Every unit test and a few short top-level tests of the default build. The formal twins of the
-# unit tests are left out, because they hit no point that the unit tests miss.
+# Every unit test and two short top-level tests of the default build, which build mel_top. The
+# formal twins of the unit tests, and eight more top-level tests that ran here before, hit no
+# point that the unit tests miss.
 coverage-ci:
 	$(PYTHON) dv/coverage/coverage.py --jobs $(JOBS) --compile-jobs $(JOBS) --tests '^(?!formal_)' --top-tests '$(COVERAGE_CI_TOP)'
 
