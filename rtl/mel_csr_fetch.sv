@@ -442,15 +442,26 @@ module mel_csr_fetch
         sq_fetch[n] |-> (tail[n] & mask[n]) != head[n] && !halted[n] && ring_enable[n])
     else $error("mel_csr_fetch: ring %0d fetched with no work", n);
 
-    logic [63:6] desc_sum;
+    // The full sum is registered at the fetch rather than taken with $past, because one
+    // simulator gave every ring the $past of ring 0 for a net declared in this loop.
+    logic        fetched;
+    logic [63:6] fetch_addr;
 
-    assign desc_sum = base[n] + 58'(head[n]);
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fetched    <= 1'b0;
+        fetch_addr <= '0;
+      end else begin
+        fetched <= sq_fetch[n];
+        if (sq_fetch[n]) begin
+          fetch_addr <= base[n] + 58'(head[n]);
+        end
+      end
+    end
 
     a_desc_current :
     assert property (@(posedge clk) disable iff (!rst_n)
-        sq_fetch[n] |=> desc_push.addr[63:6] == $past(
-        desc_sum
-    ))
+        fetched |-> desc_push.addr[63:6] == fetch_addr)
     else $error("mel_csr_fetch: ring %0d fetched before its descriptor address settled", n);
 
     a_work_current :
