@@ -77,19 +77,19 @@ not yet a release. No test is listed as a known failure.
        eight pages, and the array whole (its cells and trees are laid out
        alone and in the slice, its own logic with stand-ins for them).
    * - Full coverage run outside CI
-     - CI runs ``make coverage-ci``, every unit test and ten short
-       top-level tests of the default build (97.5% of lines, 97.9% of
-       branches). The full ``make coverage`` builds all seven top-level
-       configurations and runs every top-level test, which in Verilator
-       take four to twelve times as long as in ``make test``, so it is left
-       out of CI. top_migrate_starve runs there at 128 tokens a job
-       instead of 512, because at full length it ran past an hour. No full
-       run has finished, so no full figure exists. The last one had not
-       finished after two hours with ``JOBS`` = 3, of which about 100
-       minutes went to compiling the seven top-level configurations, and
-       the shortened top_migrate_starve had then run for 30 minutes. Nine
-       of 98 top-level tests had passed and none had failed when it was
-       stopped to free the machine for layout.
+     - CI runs ``make coverage-ci``, every unit test and two short
+       top-level tests of the default build. The full ``make coverage``
+       builds all seven top-level configurations and runs every test, and
+       top_migrate_starve runs there at 128 tokens a job instead of 512,
+       because at full length it ran past an hour in Verilator. No full run
+       has finished, so no full figure exists. The last one was stopped
+       after 65 tests, of which 26 top-level tests of several
+       configurations had failed at the descriptor address check of
+       mel_csr_fetch: Verilator kept one ``$past`` register for the check of
+       every ring and loaded it from ring 0 alone, while the simulator of
+       ``make test`` passed the same tests. The check now compares against
+       a sum registered per ring at the fetch, and the two failing tests
+       rerun in Verilator pass, but the full run was not repeated.
    * - CI time on a two-core machine
      - The last ``.ci/run`` on a clean clone passed in 77 minutes of wall
        time on a machine of eight cores shared with layout runs, and its
