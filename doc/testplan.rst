@@ -546,14 +546,23 @@ Coverage
 Verilator with line, branch and user coverage and runs it. Tests that share
 a file list, top module and C sources share one build, so each top-level
 configuration is verilated and compiled once and every top-level test of it
-runs on that binary with its own plusargs and seed. Verilation and the C++
-compile are separate steps, and each step holds cores out of ``JOBS``. A
-verilation, a unit compile and a test hold one core each, and the compile of
-a top-level build holds four. The top-level builds are verilated first. A
-step that does not fit waits, and no step of lower rank overtakes it, so the
-top-level compiles are not starved by unit work. The tests of each build run
-longest first. Each model runs on one thread, and test time limits are three
-times those of ``make test``.
+runs on that binary with its own plusargs and seed. A build whose file list
+holds no file of ``rtl/`` (the AXI memory model, the DPI model check) carries
+no point and is left out. Each model runs on one thread, and test time limits
+are three times those of ``make test``.
+
+A build, which verilates, compiles and then deletes what its tests do not
+need, and a test each take one of ``JOBS`` workers. The compile of a build
+that holds the array runs ``--compile-jobs`` compiler processes. Work is taken
+longest first: the tests of a finished build ahead of any waiting build, and
+of the builds those that hold the array first, then the others by the summed
+time limits of their tests. Once a build has compiled, only its binary, its
+logs and Verilator's list of the sources it read are kept, and the C++,
+objects, archives and precompiled headers (up to a gigabyte for a top-level
+build) are deleted. A later run reuses a binary whose commands and sources
+are unchanged. The run-time library of Verilator is compiled by the first
+build of a run and linked into the others, and a build without the array
+compiles as one file, which needs no precompiled header.
 
 top_migrate_starve is the one test that runs shorter here than in ``make
 test``. Its prefill load takes 128 tokens a job instead of 512 (``SHORTER``
@@ -562,7 +571,8 @@ in Verilator. The migration is still posted 20,000 cycles into the load and
 must complete before the load's last record. The runner names the shortened
 test in its output and in the summary.
 
-The top-level builds differ from the unit builds in three settings, all in
+The builds that hold the array, the top-level builds and the array unit
+build, differ from the others in three settings, all in
 ``dv/coverage/coverage.py``:
 
 * The array cell and the adder tree are hierarchical blocks
@@ -573,9 +583,18 @@ The top-level builds differ from the unit builds in three settings, all in
   pass took about 240 of the 300 s of a verilation.
 * Loops of more than four passes are not unrolled, which halves the C++.
 
-The FP primitives are counted in the fp unit build only, and the array cells
-and adder trees in the array unit build only. In the top-level build the 256
-cells would each carry their own points. Testbench sources carry no points.
+Every build, and ``make lint`` as well, reads ``dv/verilator.vlt``, which
+splits the per-level arrays of the FMA, the prefix adder and the
+leading-zero count into one variable a level. Kept whole, each array looks
+like a combinational loop to Verilator, and breaking these loops took about
+200 s of each verilation or lint run of the whole design.
+
+The FP primitives are counted in the fp unit build only
+(``dv/coverage/datapath.vlt`` in every other build), and mel_array.sv in the
+array unit build and the top-level builds. The array cells and adder trees
+hold nothing but instances, so they carry no point of their own. In the
+top-level build the 256 cells would each carry the points of their FP
+primitives. Testbench sources carry no points.
 
 Only passing tests add to the figures. The data of every passing test is
 merged per source line, over all instances and parameter sets, and the
@@ -583,18 +602,37 @@ figures count the files in ``rtl/``. The run fails when a build fails, when a
 test fails that is not listed in ``dv/coverage/known_failures.txt``, when the
 merged data holds no RTL point, when a file in ``rtl/`` is in no passing
 build, when lines or branches are below 90%, or when a cover point is not
-hit. These checks apply to a run restricted with ``TESTS`` as well. Lines
-and cover points can be excluded in ``dv/coverage/exclusions.txt``,
-and every exclusion carries its reason. The report is written to
+hit. These checks apply to a run restricted with ``TESTS`` as well. Lines,
+functions and cover points can be excluded in
+``dv/coverage/exclusions.txt``, and every exclusion carries its reason. A
+function that only sets localparams runs while the design elaborates and
+never in simulation, yet Verilator gives its body line points, so such
+functions are excluded by name: the macro choice of the two RAM wrappers,
+the select groups of mel_fp_fma and the join masks of mel_fp_compound_add.
+These masks held the four lines of mel_fp_compound_add that earlier runs
+counted as never hit. The rest of that adder is continuous assignments
+without a conditional operator, which carry no line or branch point, so the
+file has no point left. The report is written to
 ``build/coverage/summary.txt``, the missed points to
 ``build/coverage/missed.txt`` and annotated sources to
 ``build/coverage/annotate/``.
 
-``make coverage-ci``, which CI runs, takes every unit test and ten short
+``make coverage-ci``, which CI runs, takes every unit test and two short
 top-level tests of the default build (``COVERAGE_CI_TOP`` in the Makefile),
-with the same checks. A full ``make coverage`` takes far longer, because a
-top-level test runs four to twelve times longer than in ``make test`` and
-the seven top-level configurations each need their own build.
+with the same checks. The two top-level tests build mel_top and run the
+whole design in Verilator. The formal twins of the unit tests
+(``formal_*``), which run the unit testbenches with the proofs' properties
+bound in, are left out. Over the unit tests alone (``dv/coverage/coverage.py
+--kinds unit``) the other unit tests hit 1,904 of the 1,944 line and branch
+points, and the twins hit none of the other 40 and no cover point that the
+others miss. Eight more top-level tests that ``make coverage-ci`` ran before
+(decode_d128_h4, decode_d64_h32, multi_ring, gating_modes,
+record_write_error, out_of_order, mig_read_error and
+top_commit_held_queued) likewise added no point to the unit tests, in a
+``.ci/run`` on two cores. ``make test`` still runs all of them. A full
+``make coverage`` takes far longer, because a top-level test runs four to
+twelve times longer than in ``make test`` and the seven top-level
+configurations each need their own build.
 
 The cover points below are bound into every build that holds their unit.
 
@@ -624,17 +662,18 @@ The cover points below are bound into every build that holds their unit.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-``make coverage-ci`` (run by CI, ``JOBS`` = 8) merged 140 passing tests,
-every unit test and the ten top-level tests of ``COVERAGE_CI_TOP``, in
-2,333 s of wall time on a machine that was laying out units at the same time.
-It reached 97.5% of lines (743 of 762) and 97.9% of branches (1,161 of
-1,186), and every cover point was hit. Two ranges are excluded: the constant
-functions that choose the macros of the two RAM wrappers, which run only
-while the design elaborates. The top-level build took 149 s to verilate and
-156 s to compile, and the array unit build 362 s and 1,434 s, the longest
-step of the run. The four lines of mel_fp_compound_add are counted as never
-hit, although the FP unit tests drive the adder on every operation. The
-cause has not been examined.
+``make coverage-ci``, run by ``.ci/run`` on two cores of a machine shared
+with other jobs, merged 114 passing tests, every unit test but the formal
+twins and the two top-level tests of ``COVERAGE_CI_TOP``, in 1,062 s of wall
+time. It reached 98.0% of lines (743 of 758) and 97.9% of branches (1,161 of
+1,186), and every cover point was hit. Twelve functions are excluded, all of
+which only set localparams. The top-level build took 76 s to verilate and
+886 s to compile and was the longest step, and the array unit build 7 s and
+108 s, against 362 s and 1,434 s before its cells and trees became
+hierarchical blocks. Each unit build took under a minute. The whole of
+``build/`` held at most 868 MB during the run, sampled every 30 s, while the
+top-level build compiled, and ``build/coverage`` held 88 MB at its end,
+against 5.2 GB before the builds were pruned.
 
 .. list-table::
    :header-rows: 1
@@ -643,6 +682,9 @@ cause has not been examined.
    * - Files below 95% of lines or branches
      - Lines
      - Branches
+   * - mel_csr_cq
+     - 34 of 35
+     - 32 of 34
    * - mel_csr_fetch
      - 37 of 40
      - 41 of 42
@@ -652,9 +694,6 @@ cause has not been examined.
    * - mel_fmap_map
      - 5 of 5
      - 5 of 6
-   * - mel_fp_compound_add
-     - 0 of 4
-     - no branch points
    * - mel_fp_lzc
      - no line points
      - 3 of 4

@@ -80,7 +80,7 @@ in [doc/interface.rst](doc/interface.rst). The units are described in
 
 `make test` runs the unit and top-level tests. CI runs `.ci/run`, which calls
 `make lint`, `make elab`, `make mutants`, `make formal`, `make coverage-ci`
-(line and branch coverage of every unit test and ten top-level tests) and
+(line and branch coverage of the unit tests and two top-level tests) and
 then `make test`. Other targets are `make targets` (the performance
 measurements, about ten minutes), `make model` (the protocol models),
 `make formal-deep` (the longer bounded proofs), `make
