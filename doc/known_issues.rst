@@ -80,8 +80,8 @@ not yet a release. No test is listed as a known failure.
        and in the slice, its own logic with stand-ins for them), and
        mel_fmap whole, above.
    * - Full coverage run outside CI
-     - CI runs ``make coverage-ci``, every unit test and ten short
-       top-level tests of the default build (97.5% of lines, 97.9% of
+     - CI runs ``make coverage-ci``, the unit tests and two short
+       top-level tests of the default build (98.0% of lines, 97.9% of
        branches). The full ``make coverage`` builds all seven top-level
        configurations and runs every top-level test, which in Verilator
        take four to twelve times as long as in ``make test``, so it is left
@@ -94,20 +94,18 @@ not yet a release. No test is listed as a known failure.
        of 98 top-level tests had passed and none had failed when it was
        stopped to free the machine for layout.
    * - CI time on a two-core machine
-     - The last ``.ci/run`` on a clean clone passed in 77 minutes of wall
-       time on a machine of eight cores shared with layout runs, and its
-       processes took 293 minutes of CPU time. A machine of two cores would
-       need about 147 minutes, past the 120 minutes that CI allows. The
-       coverage build of the array unit (below), the mutants and the
-       top-level tests take most of it, and none has been cut down yet.
-   * - Coverage build of the array unit
-     - Since the FMA was rebuilt, the Verilator build of the array unit
-       testbench for ``make coverage-ci`` took 362 s to verilate and
-       1,434 s to compile (``JOBS`` = 8, on a machine shared with layout
-       runs), and the whole target 2,333 s against 732 s before. It is the
-       longest step of CI, and on a machine of two cores it may take most
-       of CI's time limit. mel_fp_compound_add is counted at 0 of 4 lines
-       in that run, for a reason not yet examined.
+     - The last ``.ci/run`` on a clean clone, held to two cores with an
+       empty home folder on a machine that other jobs shared, passed in
+       97 minutes of wall time, within the 120 minutes that CI allows but
+       above the 90 minutes aimed at. Its processes took 163 minutes of CPU
+       time (293 before the lint, coverage and ordering changes), 1.69 cores
+       on average out of its two. ``make lint`` took 780 s,
+       ``make elab`` 19 s, ``make mutants`` 532 s, ``make formal`` 1,169 s,
+       ``make coverage-ci`` 1,062 s and ``make test`` about 2,240 s, and
+       ``build/`` never held more than 868 MB (sampled every 30 s).
+       ``make test`` runs all 235 tests in the simulator and is the largest
+       share. In ``make coverage-ci`` the top-level build (76 s of
+       verilation, 886 s of compile) is the longest step.
    * - Formal proofs bounded
      - The context cache is proved to 12 cycles, the write engine to 11 and
        its copy client to 10, mel_rd to 9 with every client and to 11 with
