@@ -554,9 +554,9 @@ are three times those of ``make test``.
 A build, which verilates, compiles and then deletes what its tests do not
 need, and a test each take one of ``JOBS`` workers. The compile of a build
 that holds the array runs ``--compile-jobs`` compiler processes. Work is taken
-longest first: the tests of a finished build ahead of any waiting build, and
-of the builds those that hold the array first, then the others by the summed
-time limits of their tests. Once a build has compiled, only its binary, its
+longest first. The tests of a finished build go ahead of any waiting build,
+the builds that hold the array go first, and the other builds follow by the
+summed time limits of their tests. Once a build has compiled, only its binary, its
 logs and Verilator's list of the sources it read are kept, and the C++,
 objects, archives and precompiled headers (up to a gigabyte for a top-level
 build) are deleted. A later run reuses a binary whose commands and sources
