@@ -212,7 +212,7 @@ register-to-register delay lines, which the 50 ps hold uncertainty asks for:
 | mel_fp_add (near and far path adder) | 1,471 | +1,201.8 / +1,562.6 ps | +43.4 / +7.5 ps | `make pnr UNIT=mel_fp_add` |
 | mel_norm (near and far path adder) | 424,038 | +518.4 / +1,297.5 ps | +48.2 / +1.4 ps | `make pnr UNIT=mel_norm` |
 | mel_fmap | 401,061 | +663.8 / +1,243.7 ps | +41.7 / +16.0 ps | `make pnr UNIT=mel_fmap PNR_CORES=4` |
-| mel_sched_copy | 11,700 | +537.4 / +1,462.0 ps | +69.8 / +6.6 ps | `make pnr UNIT=mel_sched_copy` |
+| mel_sched_copy | 12,013 | +1,215.4 / +1,502.7 ps | +71.5 / +7.6 ps | `make pnr UNIT=mel_sched_copy PNR_CORES=2` |
 | mel_sbuf (2 pages) | 102,078 | +1,116.5 / +1,484.6 ps | +66.5 / +4.4 ps | `make pnr UNIT=mel_sbuf PNR_CORES=4` |
 | mel_rst_sync | 28 | +2,295.2 / +2,579.3 ps | +83.7 / +11.1 ps | `make pnr UNIT=mel_rst_sync PNR_CORES=4` |
 | mel_prof | 14,086 | +854.4 / +1,317.2 ps | +73.9 / +8.7 ps | `make pnr UNIT=mel_prof PNR_CORES=4` |
