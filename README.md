@@ -232,7 +232,7 @@ register-to-register delay lines, which the 50 ps hold uncertainty asks for:
 | mel_err | 5,248 | +919.2 / +1,433.0 ps | +58.9 / +7.7 ps | `make pnr UNIT=mel_err` |
 | mel_rd | 27,623 | +1,003.2 / +1,438.7 ps | +53.0 / +8.0 ps | `make pnr UNIT=mel_rd` |
 | mel_wr | 22,839 | +735.1 / +1,462.3 ps | +42.5 / +7.9 ps | `make pnr UNIT=mel_wr` |
-| mel_sched_jobs (256 contexts, 4 jobs) | 35,992 | +492.7 / +1,422.5 ps | +58.3 / +6.5 ps | `make pnr UNIT=mel_sched_jobs` |
+| mel_sched_jobs (256 contexts, 4 jobs) | 35,936 | +537.2 / +1,431.5 ps | +51.7 / +5.4 ps | `make pnr UNIT=mel_sched_jobs PNR_CORES=2` |
 | mel_sched_pages | 31,811 | +484.5 / +1,143.9 ps | +66.1 / +5.6 ps | `make pnr UNIT=mel_sched_pages` |
 
 mel_fmap is laid out at 25% utilization, with the clock skew limit of mel_ctx
