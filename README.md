@@ -216,7 +216,7 @@ register-to-register delay lines, which the 50 ps hold uncertainty asks for:
 | mel_sbuf (2 pages) | 102,078 | +1,116.5 / +1,484.6 ps | +66.5 / +4.4 ps | `make pnr UNIT=mel_sbuf PNR_CORES=4` |
 | mel_rst_sync | 28 | +2,295.2 / +2,579.3 ps | +83.7 / +11.1 ps | `make pnr UNIT=mel_rst_sync PNR_CORES=4` |
 | mel_prof | 14,086 | +854.4 / +1,317.2 ps | +73.9 / +8.7 ps | `make pnr UNIT=mel_prof PNR_CORES=4` |
-| mel_sched (256 contexts, 4 jobs) | 75,697 | +395.2 / +1,103.0 ps | +66.5 / +6.4 ps | `make pnr UNIT=mel_sched` |
+| mel_sched (256 contexts, 4 jobs) | 75,485 | +499.3 / +1,143.9 ps | +70.7 / +6.8 ps | `make pnr UNIT=mel_sched PNR_CORES=2` |
 | mel_ctx (256 contexts, 4 jobs) | 40,972 | +773.6 / +1,336.0 ps | +71.4 / +7.9 ps | `make pnr UNIT=mel_ctx PNR_CORES=2` |
 | mel_array (cells and trees as stand-ins, near and far path adder) | 106,935 | +1,349.4 / +1,897.0 ps | +64.5 / +4.1 ps | `make pnr UNIT=mel_array` |
 | mel_fp_fma | 4,601 | +679.2 / +1,314.2 ps | +36.2 / +6.6 ps | `make pnr UNIT=mel_fp_fma` |
