@@ -223,7 +223,7 @@ register-to-register delay lines, which the 50 ps hold uncertainty asks for:
 | mel_fp_mul | 2,070 | +676.8 / +1,306.9 ps | +47.4 / +6.7 ps | `make pnr UNIT=mel_fp_mul` |
 | mel_array_cell | 8,612 | +656.8 / +1,279.4 ps | +47.6 / +7.6 ps | `make pnr UNIT=mel_array_cell` |
 | mel_array_tree (near and far path adder) | 23,006 | +1,303.0 / +1,606.3 ps | +64.9 / +5.1 ps | `make pnr UNIT=mel_array_tree PNR_CORES=2` |
-| mel_array_slice (near and far path adder) | 39,127 | +659.5 / +1,292.9 ps | +61.8 / +0.6 ps | `make pnr UNIT=mel_array_slice` |
+| mel_array_slice (near and far path adder) | 40,738 | +712.1 / +1,302.1 ps | +64.6 / +4.9 ps | `make pnr UNIT=mel_array_slice PNR_CORES=2` |
 | mel_norm_recip | 20,489 | +815.9 / +1,505.1 ps | +70.0 / +6.3 ps | `make pnr UNIT=mel_norm_recip` |
 | mel_norm_slice (near and far path adder) | 60,766 | +631.4 / +1,278.6 ps | +65.2 / +4.4 ps | `make pnr UNIT=mel_norm_slice` |
 | mel_fmap_lane | 17,673 | +717.7 / +1,362.3 ps | +48.0 / +5.8 ps | `make pnr UNIT=mel_fmap_lane` |
