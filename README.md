@@ -218,7 +218,7 @@ register-to-register delay lines, which the 50 ps hold uncertainty asks for:
 | mel_prof | 14,086 | +854.4 / +1,317.2 ps | +73.9 / +8.7 ps | `make pnr UNIT=mel_prof PNR_CORES=4` |
 | mel_sched (256 contexts, 4 jobs) | 75,485 | +499.3 / +1,143.9 ps | +70.7 / +6.8 ps | `make pnr UNIT=mel_sched PNR_CORES=2` |
 | mel_ctx (256 contexts, 4 jobs) | 40,972 | +773.6 / +1,336.0 ps | +71.4 / +7.9 ps | `make pnr UNIT=mel_ctx PNR_CORES=2` |
-| mel_array (cells and trees as stand-ins, near and far path adder) | 106,935 | +1,349.4 / +1,897.0 ps | +64.5 / +4.1 ps | `make pnr UNIT=mel_array` |
+| mel_array (cells and trees as stand-ins, near and far path adder) | 108,340 | +1,374.2 / +1,873.9 ps | +65.6 / +4.2 ps | `make pnr UNIT=mel_array PNR_CORES=2` |
 | mel_fp_fma | 4,601 | +679.2 / +1,314.2 ps | +36.2 / +6.6 ps | `make pnr UNIT=mel_fp_fma` |
 | mel_fp_mul | 2,070 | +676.8 / +1,306.9 ps | +47.4 / +6.7 ps | `make pnr UNIT=mel_fp_mul` |
 | mel_array_cell | 8,612 | +656.8 / +1,279.4 ps | +47.6 / +7.6 ps | `make pnr UNIT=mel_array_cell` |
