@@ -227,7 +227,7 @@ register-to-register delay lines, which the 50 ps hold uncertainty asks for:
 | mel_norm_recip | 20,489 | +815.9 / +1,505.1 ps | +70.0 / +6.3 ps | `make pnr UNIT=mel_norm_recip` |
 | mel_norm_slice (near and far path adder) | 60,766 | +631.4 / +1,278.6 ps | +65.2 / +4.4 ps | `make pnr UNIT=mel_norm_slice` |
 | mel_fmap_lane | 17,673 | +717.7 / +1,362.3 ps | +48.0 / +5.8 ps | `make pnr UNIT=mel_fmap_lane` |
-| mel_fmap_fetch | 14,324 | +593.8 / +1,243.4 ps | +42.2 / +5.5 ps | `make pnr UNIT=mel_fmap_fetch` |
+| mel_fmap_fetch | 14,408 | +729.9 / +1,277.3 ps | +45.4 / +6.1 ps | `make pnr UNIT=mel_fmap_fetch PNR_CORES=2` |
 | mel_csr | 18,607 | +352.9 / +1,456.7 ps | +34.4 / +7.7 ps | `make pnr UNIT=mel_csr` |
 | mel_err | 5,248 | +919.2 / +1,433.0 ps | +58.9 / +7.7 ps | `make pnr UNIT=mel_err` |
 | mel_rd | 27,623 | +1,003.2 / +1,438.7 ps | +53.0 / +8.0 ps | `make pnr UNIT=mel_rd` |
