@@ -226,7 +226,7 @@ register-to-register delay lines, which the 50 ps hold uncertainty asks for:
 | mel_array_slice (near and far path adder) | 39,127 | +659.5 / +1,292.9 ps | +61.8 / +0.6 ps | `make pnr UNIT=mel_array_slice` |
 | mel_norm_recip | 20,489 | +815.9 / +1,505.1 ps | +70.0 / +6.3 ps | `make pnr UNIT=mel_norm_recip` |
 | mel_norm_slice (near and far path adder) | 60,766 | +631.4 / +1,278.6 ps | +65.2 / +4.4 ps | `make pnr UNIT=mel_norm_slice` |
-| mel_fmap_lane | 17,673 | +717.7 / +1,362.3 ps | +48.0 / +5.8 ps | `make pnr UNIT=mel_fmap_lane` |
+| mel_fmap_lane | 17,797 | +723.4 / +1,334.2 ps | +52.5 / +4.8 ps | `make pnr UNIT=mel_fmap_lane PNR_CORES=2` |
 | mel_fmap_fetch | 14,408 | +729.9 / +1,277.3 ps | +45.4 / +6.1 ps | `make pnr UNIT=mel_fmap_fetch PNR_CORES=2` |
 | mel_csr | 18,607 | +352.9 / +1,456.7 ps | +34.4 / +7.7 ps | `make pnr UNIT=mel_csr` |
 | mel_err | 5,248 | +919.2 / +1,433.0 ps | +58.9 / +7.7 ps | `make pnr UNIT=mel_err` |
