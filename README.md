@@ -219,7 +219,7 @@ register-to-register delay lines, which the 50 ps hold uncertainty asks for:
 | mel_sched (256 contexts, 4 jobs) | 75,697 | +395.2 / +1,103.0 ps | +66.5 / +6.4 ps | `make pnr UNIT=mel_sched` |
 | mel_ctx (256 contexts, 4 jobs) | 43,030 | +689.5 / +1,340.1 ps | +71.0 / +7.8 ps | `make pnr UNIT=mel_ctx` |
 | mel_array (cells and trees as stand-ins, near and far path adder) | 106,935 | +1,349.4 / +1,897.0 ps | +64.5 / +4.1 ps | `make pnr UNIT=mel_array` |
-| mel_fp_fma | 4,601 | +679.2 / +1,314.2 ps | +36.2 / +6.6 ps | `make pnr UNIT=mel_fp_fma` |
+| mel_fp_fma | 4,697 | +719.3 / +1,317.4 ps | +39.9 / +6.9 ps | `make pnr UNIT=mel_fp_fma PNR_CORES=2` |
 | mel_fp_mul | 2,070 | +676.8 / +1,306.9 ps | +47.4 / +6.7 ps | `make pnr UNIT=mel_fp_mul` |
 | mel_array_cell | 8,612 | +656.8 / +1,279.4 ps | +47.6 / +7.6 ps | `make pnr UNIT=mel_array_cell` |
 | mel_array_tree (near and far path adder) | 22,143 | +1,274.7 / +1,602.2 ps | +63.7 / +4.4 ps | `make pnr UNIT=mel_array_tree` |
