@@ -209,7 +209,7 @@ register-to-register delay lines, which the 50 ps hold uncertainty asks for:
 
 | Unit | Cells | Setup WC / BC | Hold WC / BC | Make target |
 |---|---|---|---|---|
-| mel_fp_add (near and far path adder) | 1,471 | +1,201.8 / +1,562.6 ps | +43.4 / +7.5 ps | `make pnr UNIT=mel_fp_add` |
+| mel_fp_add (near and far path adder) | 1,605 | +1,349.6 / +1,627.8 ps | +43.5 / +6.0 ps | `make pnr UNIT=mel_fp_add PNR_CORES=2` |
 | mel_norm (near and far path adder) | 424,038 | +518.4 / +1,297.5 ps | +48.2 / +1.4 ps | `make pnr UNIT=mel_norm` |
 | mel_fmap | 401,061 | +663.8 / +1,243.7 ps | +41.7 / +16.0 ps | `make pnr UNIT=mel_fmap PNR_CORES=4` |
 | mel_sched_copy | 11,700 | +537.4 / +1,462.0 ps | +69.8 / +6.6 ps | `make pnr UNIT=mel_sched_copy` |
