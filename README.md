@@ -215,7 +215,7 @@ register-to-register delay lines, which the 50 ps hold uncertainty asks for:
 
 | Unit | Cells | Setup WC / BC | Hold WC / BC | Make target |
 |---|---|---|---|---|
-| mel_fp_add (near and far path adder) | 1,471 | +1,201.8 / +1,562.6 ps | +43.4 / +7.5 ps | `make pnr UNIT=mel_fp_add` |
+| mel_fp_add (near and far path adder) | 1,605 | +1,349.6 / +1,627.8 ps | +43.5 / +6.0 ps | `make pnr UNIT=mel_fp_add PNR_CORES=2` |
 | mel_norm (near and far path adder) | 424,038 | +518.4 / +1,297.5 ps | +48.2 / +1.4 ps | `make pnr UNIT=mel_norm` |
 | mel_fmap | 401,061 | +663.8 / +1,243.7 ps | +41.7 / +16.0 ps | `make pnr UNIT=mel_fmap PNR_CORES=4` |
 | mel_sched_copy | 12,013 | +1,215.4 / +1,502.7 ps | +71.5 / +7.6 ps | `make pnr UNIT=mel_sched_copy PNR_CORES=2` |
@@ -225,15 +225,15 @@ register-to-register delay lines, which the 50 ps hold uncertainty asks for:
 | mel_sched (256 contexts, 4 jobs) | 75,485 | +499.3 / +1,143.9 ps | +70.7 / +6.8 ps | `make pnr UNIT=mel_sched PNR_CORES=2` |
 | mel_ctx (256 contexts, 4 jobs) | 40,972 | +773.6 / +1,336.0 ps | +71.4 / +7.9 ps | `make pnr UNIT=mel_ctx PNR_CORES=2` |
 | mel_array (cells and trees as stand-ins, near and far path adder) | 108,340 | +1,374.2 / +1,873.9 ps | +65.6 / +4.2 ps | `make pnr UNIT=mel_array PNR_CORES=2` |
-| mel_fp_fma | 4,601 | +679.2 / +1,314.2 ps | +36.2 / +6.6 ps | `make pnr UNIT=mel_fp_fma` |
+| mel_fp_fma | 4,697 | +719.3 / +1,317.4 ps | +39.9 / +6.9 ps | `make pnr UNIT=mel_fp_fma PNR_CORES=2` |
 | mel_fp_mul | 2,070 | +676.8 / +1,306.9 ps | +47.4 / +6.7 ps | `make pnr UNIT=mel_fp_mul` |
 | mel_array_cell | 8,612 | +656.8 / +1,279.4 ps | +47.6 / +7.6 ps | `make pnr UNIT=mel_array_cell` |
 | mel_array_tree (near and far path adder) | 23,006 | +1,303.0 / +1,606.3 ps | +64.9 / +5.1 ps | `make pnr UNIT=mel_array_tree PNR_CORES=2` |
 | mel_array_slice (near and far path adder) | 40,738 | +712.1 / +1,302.1 ps | +64.6 / +4.9 ps | `make pnr UNIT=mel_array_slice PNR_CORES=2` |
 | mel_norm_recip | 20,489 | +815.9 / +1,505.1 ps | +70.0 / +6.3 ps | `make pnr UNIT=mel_norm_recip` |
 | mel_norm_slice (near and far path adder) | 60,766 | +631.4 / +1,278.6 ps | +65.2 / +4.4 ps | `make pnr UNIT=mel_norm_slice` |
-| mel_fmap_lane | 17,673 | +717.7 / +1,362.3 ps | +48.0 / +5.8 ps | `make pnr UNIT=mel_fmap_lane` |
-| mel_fmap_fetch | 14,324 | +593.8 / +1,243.4 ps | +42.2 / +5.5 ps | `make pnr UNIT=mel_fmap_fetch` |
+| mel_fmap_lane | 17,797 | +723.4 / +1,334.2 ps | +52.5 / +4.8 ps | `make pnr UNIT=mel_fmap_lane PNR_CORES=2` |
+| mel_fmap_fetch | 14,408 | +729.9 / +1,277.3 ps | +45.4 / +6.1 ps | `make pnr UNIT=mel_fmap_fetch PNR_CORES=2` |
 | mel_csr | 18,151 | +875.5 / +1,500.2 ps | +40.4 / +7.8 ps | `make pnr UNIT=mel_csr PNR_CORES=2` |
 | mel_err | 5,248 | +919.2 / +1,433.0 ps | +58.9 / +7.7 ps | `make pnr UNIT=mel_err` |
 | mel_rd | 27,623 | +1,003.2 / +1,438.7 ps | +53.0 / +8.0 ps | `make pnr UNIT=mel_rd` |
