@@ -200,18 +200,18 @@ Layout of single units at 333 MHz, slack after extraction at the slow (WC)
 and fast (BC) corners. Every unit in the table below has all nets routed,
 no router DRC violation, and its routed netlist proved equal to its RTL.
 Cells are counted after timing repair, and every unit was laid out with the
-port timing of the virtual clock. mel_fmap, mel_sbuf, mel_prof and
-mel_rst_sync were laid out last, on the current flow, with four cores
-(`PNR_CORES=4`), and mel_sbuf, mel_prof and mel_rst_sync gave the same
-figures as in their layouts before. The units marked as on the near and far
-path adder were laid out again on that adder with the current flow. The
-other units were laid out earlier, and the layout settings have changed
-since only for mel_rst_sync, mel_array and mel_fmap, so their figures hold
-for the current flow. The units that hold mel_fp_fma, other than mel_fmap,
-were laid out before its select groups were last rewritten, and mel_fmap
-before the token group address of its fetch was split over two cycles. Most
-of the growth of mel_norm (321,824 cells in synthesis) is hold buffers on the
-register-to-register delay lines, which the 50 ps hold uncertainty asks for:
+port timing of the virtual clock. The rows whose make target names
+`PNR_CORES=2` were laid out on the final RTL, one unit at a time on a machine
+shared with other runs. mel_fp_mul, mel_err, mel_rd, mel_wr, mel_sched_pages,
+mel_sbuf, mel_prof and mel_rst_sync were laid out earlier, and their RTL
+and layout settings have not changed since. mel_fmap, mel_norm,
+mel_norm_recip, mel_norm_slice and mel_array_cell were laid out before the
+prefix nodes of the compound adder were kept, and mel_fmap also before the
+token group address of its fetch was split over two cycles; their layouts
+on the final RTL are listed in [doc/known_issues.rst](doc/known_issues.rst).
+Most of the growth of mel_norm (321,824 cells in synthesis) is hold buffers
+on the register-to-register delay lines, which the 50 ps hold uncertainty
+asks for:
 
 | Unit | Cells | Setup WC / BC | Hold WC / BC | Make target |
 |---|---|---|---|---|
@@ -272,9 +272,8 @@ own AXI memory model.
 
 This is not release 1.0. Every feature is in and tested at the top level,
 and lint, the elaboration check, the mutants, the proofs, coverage and the
-tests run in CI, and every performance and accuracy target is met. One
-figure holds the release back: mel_top misses 333 MHz in synthesis
-(-225.3 ps, `make gates`). Every unit of `make pnr` passed its last layout,
-but `make pnr` has not been run whole on the current RTL. The open points
-are listed in
-[doc/known_issues.rst](doc/known_issues.rst).
+tests run in CI. Every performance and accuracy target is met, and the
+whole design meets 333 MHz in synthesis (+14.9 ps, `make gates`). What holds
+the release back is layout: five units were not laid out again, or not
+proved equal, on the final RTL, so `make pnr` has not passed whole on it.
+The open points are listed in [doc/known_issues.rst](doc/known_issues.rst).
