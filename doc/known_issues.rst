@@ -74,7 +74,7 @@ not yet a release. No test is listed as a known failure.
    * - Layouts not repeated on the final RTL
      - The last changes (kept prefix nodes of the compound adder, the
        token group address of the fetch in two halves) reach mel_fmap,
-       mel_norm, mel_norm_recip, mel_norm_slice and mel_array_cell, whose
+       mel_norm, mel_norm_slice and mel_array_cell, whose
        README figures come from the RTL before them. mel_norm was laid out
        on the final RTL (``make pnr UNIT=mel_norm PNR_CORES=2``, 422,207
        cells, setup +438.4 / +1,261.6 ps and hold +40.2 / +1.2 ps at WC /

@@ -154,7 +154,7 @@ Performance and accuracy:
 | Prefill array busy, the same load at d = 64 | none, for information | 97.14% | `make targets` (target_prefill_d64) |
 | Decode R channel busy (64 contexts of 32 heads, one-token jobs) | at least 80% | 99.85% (W 98.99%, no WREADY backpressure) | `make targets` (target_decode) |
 | Throughput loss of the prefill contexts with commits every 2,000 cycles to a held slot and nine migrations during the load | at most 1% | 0.07%, every migration done before the load's last record | `make targets` (target_reconfig) |
-| Commit retirement after the old bank drains, under that load | within 32 cycles | at most 21 cycles (61 commits measured) | `make targets` (target_reconfig) |
+| Commit retirement after the old bank drains, under that load | within 32 cycles | at most 23 cycles (61 commits measured) | `make targets` (target_reconfig) |
 | Commit retirement with a second commit queued behind the held bank | within 32 cycles | at most 10 cycles | `make test` (top_commit_held_queued) |
 | Outputs within 1 BF16 ulp of a float64 recurrence over 2,048 tokens, decays in [0.9, 1) | at least 99.9% | 99.995% to 100% | `make test` (model_numpy) |
 
@@ -205,7 +205,7 @@ port timing of the virtual clock. The rows whose make target names
 shared with other runs. mel_fp_mul, mel_err, mel_rd, mel_wr, mel_sched_pages,
 mel_sbuf, mel_prof and mel_rst_sync were laid out earlier, and their RTL
 and layout settings have not changed since. mel_fmap, mel_norm,
-mel_norm_recip, mel_norm_slice and mel_array_cell were laid out before the
+mel_norm_slice and mel_array_cell were laid out before the
 prefix nodes of the compound adder were kept, and mel_fmap also before the
 token group address of its fetch was split over two cycles; their layouts
 on the final RTL are listed in [doc/known_issues.rst](doc/known_issues.rst).
@@ -230,7 +230,7 @@ asks for:
 | mel_array_cell | 8,612 | +656.8 / +1,279.4 ps | +47.6 / +7.6 ps | `make pnr UNIT=mel_array_cell` |
 | mel_array_tree (near and far path adder) | 23,006 | +1,303.0 / +1,606.3 ps | +64.9 / +5.1 ps | `make pnr UNIT=mel_array_tree PNR_CORES=2` |
 | mel_array_slice (near and far path adder) | 40,738 | +712.1 / +1,302.1 ps | +64.6 / +4.9 ps | `make pnr UNIT=mel_array_slice PNR_CORES=2` |
-| mel_norm_recip | 20,489 | +815.9 / +1,505.1 ps | +70.0 / +6.3 ps | `make pnr UNIT=mel_norm_recip` |
+| mel_norm_recip | 20,505 | +873.9 / +1,524.2 ps | +70.8 / +6.2 ps | `make pnr UNIT=mel_norm_recip PNR_CORES=2` |
 | mel_norm_slice (near and far path adder) | 60,766 | +631.4 / +1,278.6 ps | +65.2 / +4.4 ps | `make pnr UNIT=mel_norm_slice` |
 | mel_fmap_lane | 17,797 | +723.4 / +1,334.2 ps | +52.5 / +4.8 ps | `make pnr UNIT=mel_fmap_lane PNR_CORES=2` |
 | mel_fmap_fetch | 14,408 | +729.9 / +1,277.3 ps | +45.4 / +6.1 ps | `make pnr UNIT=mel_fmap_fetch PNR_CORES=2` |
@@ -274,6 +274,6 @@ This is not release 1.0. Every feature is in and tested at the top level,
 and lint, the elaboration check, the mutants, the proofs, coverage and the
 tests run in CI. Every performance and accuracy target is met, and the
 whole design meets 333 MHz in synthesis (+14.9 ps, `make gates`). What holds
-the release back is layout: five units were not laid out again, or not
+the release back is layout: four units were not laid out again, or not
 proved equal, on the final RTL, so `make pnr` has not passed whole on it.
 The open points are listed in [doc/known_issues.rst](doc/known_issues.rst).
