@@ -711,6 +711,11 @@ hierarchical blocks. Each unit build took under a minute. The whole of
 top-level build compiled, and ``build/coverage`` held 88 MB at its end,
 against 5.2 GB before the builds were pruned.
 
+On the final RTL, ``make coverage-ci`` in ``.ci/run`` on eight shared cores
+merged 117 tests in 547 s and reached 98.1% of lines (765 of 780) and 98.0%
+of branches (1,188 of 1,212), with every cover point hit and 14 functions
+excluded, the two new ones being the select-group functions of the adder.
+
 .. list-table::
    :header-rows: 1
    :widths: 40 30 30
