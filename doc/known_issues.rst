@@ -74,7 +74,7 @@ not yet a release. No test is listed as a known failure.
    * - Layouts not repeated on the final RTL
      - The last changes (kept prefix nodes of the compound adder, the
        token group address of the fetch in two halves) reach mel_fmap,
-       mel_norm, mel_norm_slice and mel_array_cell, whose
+       mel_norm and mel_array_cell, whose
        README figures come from the RTL before them. mel_norm was laid out
        on the final RTL (``make pnr UNIT=mel_norm PNR_CORES=2``, 422,207
        cells, setup +438.4 / +1,261.6 ps and hold +40.2 / +1.2 ps at WC /
@@ -82,8 +82,9 @@ not yet a release. No test is listed as a known failure.
        ended undecided when its time ran out on a loaded machine, which
        counts as a failure. mel_fmap on the final RTL was stopped by the
        memory limit of the machine in global routing once, and a second
-       run was stopped to free the machine. So ``make pnr`` has not passed
-       whole on the final RTL.
+       run was stopped to free the machine. mel_array_cell was not laid out
+       again for lack of time. So ``make pnr`` has not passed whole on the
+       final RTL.
    * - Parts not laid out
      - mel_top whole (3,318,144 cells in the last whole-design synthesis),
        which leaves its own logic between the units unplaced, mel_sbuf at

@@ -204,8 +204,8 @@ port timing of the virtual clock. The rows whose make target names
 `PNR_CORES=2` were laid out on the final RTL, one unit at a time on a machine
 shared with other runs. mel_fp_mul, mel_err, mel_rd, mel_wr, mel_sched_pages,
 mel_sbuf, mel_prof and mel_rst_sync were laid out earlier, and their RTL
-and layout settings have not changed since. mel_fmap, mel_norm,
-mel_norm_slice and mel_array_cell were laid out before the
+and layout settings have not changed since. mel_fmap, mel_norm and
+mel_array_cell were laid out before the
 prefix nodes of the compound adder were kept, and mel_fmap also before the
 token group address of its fetch was split over two cycles; their layouts
 on the final RTL are listed in [doc/known_issues.rst](doc/known_issues.rst).
@@ -231,7 +231,7 @@ asks for:
 | mel_array_tree (near and far path adder) | 23,006 | +1,303.0 / +1,606.3 ps | +64.9 / +5.1 ps | `make pnr UNIT=mel_array_tree PNR_CORES=2` |
 | mel_array_slice (near and far path adder) | 40,738 | +712.1 / +1,302.1 ps | +64.6 / +4.9 ps | `make pnr UNIT=mel_array_slice PNR_CORES=2` |
 | mel_norm_recip | 20,505 | +873.9 / +1,524.2 ps | +70.8 / +6.2 ps | `make pnr UNIT=mel_norm_recip PNR_CORES=2` |
-| mel_norm_slice (near and far path adder) | 60,766 | +631.4 / +1,278.6 ps | +65.2 / +4.4 ps | `make pnr UNIT=mel_norm_slice` |
+| mel_norm_slice (near and far path adder) | 62,296 | +734.1 / +1,322.8 ps | +62.4 / +2.8 ps | `make pnr UNIT=mel_norm_slice PNR_CORES=2` |
 | mel_fmap_lane | 17,797 | +723.4 / +1,334.2 ps | +52.5 / +4.8 ps | `make pnr UNIT=mel_fmap_lane PNR_CORES=2` |
 | mel_fmap_fetch | 14,408 | +729.9 / +1,277.3 ps | +45.4 / +6.1 ps | `make pnr UNIT=mel_fmap_fetch PNR_CORES=2` |
 | mel_csr | 18,151 | +875.5 / +1,500.2 ps | +40.4 / +7.8 ps | `make pnr UNIT=mel_csr PNR_CORES=2` |
@@ -274,6 +274,6 @@ This is not release 1.0. Every feature is in and tested at the top level,
 and lint, the elaboration check, the mutants, the proofs, coverage and the
 tests run in CI. Every performance and accuracy target is met, and the
 whole design meets 333 MHz in synthesis (+14.9 ps, `make gates`). What holds
-the release back is layout: four units were not laid out again, or not
+the release back is layout: three units were not laid out again, or not
 proved equal, on the final RTL, so `make pnr` has not passed whole on it.
 The open points are listed in [doc/known_issues.rst](doc/known_issues.rst).
