@@ -115,6 +115,10 @@ not yet a release. No test is listed as a known failure.
        ``make elab`` 19 s, ``make mutants`` 532 s, ``make formal`` 1,169 s,
        ``make coverage-ci`` 1,062 s and ``make test`` about 2,240 s, and
        ``build/`` never held more than 868 MB (sampled every 30 s).
+       On the final RTL, ``.ci/run`` on a clean clone with an empty home
+       folder passed on eight cores shared with layout runs in 56 minutes,
+       and its processes took 206 minutes of CPU time (239 tests in
+       ``make test``), which on two cores would be about 103 minutes.
        ``make test`` runs all 235 tests in the simulator and is the largest
        share. In ``make coverage-ci`` the top-level build (76 s of
        verilation, 886 s of compile) is the longest step.
