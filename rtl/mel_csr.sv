@@ -434,26 +434,28 @@ module mel_csr
       .CFG       (CFG),
       .rec_done_t(rec_done_t)
   ) u_cq (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .reg_addr      (access_addr),
-      .reg_rdata     (cq_rdata),
-      .reg_wr_valid  (write_go),
-      .reg_wr_data   (write_value),
-      .claim_valid   (claim_valid),
-      .claim_cq      (claim_cq),
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .reg_addr        (access_addr),
+      .reg_rdata       (cq_rdata),
+      .reg_wr_valid    (write_go),
+      .reg_wr_data     (write_value),
+      .reg_wr_head     (w_data[MEL_RING_W-1:0]),
+      .reg_wr_head_mask(byte_mask[MEL_RING_W-1:0]),
+      .claim_valid     (claim_valid),
+      .claim_cq        (claim_cq),
       /* verilator lint_off PINCONNECTEMPTY */  // fetch takes the registered credit
-      .credit_ok     (),
+      .credit_ok       (),
       /* verilator lint_on PINCONNECTEMPTY */
-      .credit_ready  (credit_ready),
-      .faulted       (cq_faulted),
-      .cq_slot       (cq_slot),
-      .cq_take_valid (cq_take_valid),
-      .cq_take       (cq_take),
-      .rec_done_valid(rec_done_valid),
-      .rec_done      (rec_done),
-      .fatal         (fatal),
-      .irq           (irq)
+      .credit_ready    (credit_ready),
+      .faulted         (cq_faulted),
+      .cq_slot         (cq_slot),
+      .cq_take_valid   (cq_take_valid),
+      .cq_take         (cq_take),
+      .rec_done_valid  (rec_done_valid),
+      .rec_done        (rec_done),
+      .fatal           (fatal),
+      .irq             (irq)
   );
 
   // register read

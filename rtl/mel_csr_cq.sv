@@ -13,6 +13,8 @@ module mel_csr_cq
     output logic         [MEL_AXIL_DATA_W-1:0] reg_rdata,
     input  logic                               reg_wr_valid,
     input  logic         [MEL_AXIL_DATA_W-1:0] reg_wr_data,
+    input  logic         [     MEL_RING_W-1:0] reg_wr_head,
+    input  logic         [     MEL_RING_W-1:0] reg_wr_head_mask,
     // credits for the fetch path
     input  logic                               claim_valid,
     input  logic         [                1:0] claim_cq,
@@ -20,7 +22,7 @@ module mel_csr_cq
     output logic         [     MEL_NUM_CQ-1:0] credit_ready,
     output logic         [     MEL_NUM_CQ-1:0] faulted,
     // record slots
-    output mel_cq_slot_t                       cq_slot       [MEL_NUM_CQ],
+    output mel_cq_slot_t                       cq_slot         [MEL_NUM_CQ],
     input  logic                               cq_take_valid,
     input  logic         [                1:0] cq_take,
     input  logic                               rec_done_valid,
@@ -124,16 +126,23 @@ module mel_csr_cq
   end
 
   // registered credit for the fetch path
-  index_t             head_next      [Rings];
-  index_t             pending_next   [Rings];
-  logic   [Rings-1:0] credit_next;
+  logic   [Rings-1:0] head_write;
+  logic   [Rings-1:0] size_write;
+  index_t             head_written   [Rings];
+  index_t             pending_written[Rings];
+  logic   [Rings-1:0] credit_written;
   logic   [Rings-1:0] credit_ready_q;
 
+  // The head that a write leaves is merged here from the ring's own head and the strobed write
+  // bytes. reg_wr_data carries the same value, but through the read of the whole register file,
+  // which in front of the ring arithmetic was the latest path of the unit.
   always_comb begin
     for (int n = 0; n < Rings; n++) begin
-      head_next[n] = (write_ring[n] && reg_offset == OffHead) ? reg_wr_data[IndexW-1:0] : head[n];
-      pending_next[n] = (tail[n] - head_next[n]) & mask[n];
-      credit_next[n] = size_t'(pending_next[n]) + size_t'(claims[n]) < size_t'(mask[n]);
+      head_write[n] = write_ring[n] && reg_offset == OffHead;
+      size_write[n] = write_ring[n] && reg_offset == OffSize;
+      head_written[n] = (head[n] & ~reg_wr_head_mask) | (reg_wr_head & reg_wr_head_mask);
+      pending_written[n] = (tail[n] - head_written[n]) & mask[n];
+      credit_written[n] = size_t'(pending_written[n]) + size_t'(claims[n]) < size_t'(mask[n]);
     end
   end
 
@@ -145,8 +154,8 @@ module mel_csr_cq
       credit_ready_q <= '0;
     end else begin
       for (int n = 0; n < Rings; n++) begin
-        credit_ready_q[n] <= credit_next[n] && !claim_hit[n]
-            && !(write_ring[n] && reg_offset == OffSize);
+        credit_ready_q[n] <= (head_write[n] ? credit_written[n] : credit_ok[n]) && !claim_hit[n]
+            && !size_write[n];
       end
     end
   end
@@ -234,7 +243,7 @@ module mel_csr_cq
         end
 
         // coalescing timer
-        if (write_ring[n] && reg_offset == OffHead) begin
+        if (head_write[n]) begin
           timer[n] <= '0;
         end else if (!nonempty[n]) begin
           timer[n] <= '0;
@@ -327,6 +336,11 @@ module mel_csr_cq
     assert property (@(posedge clk) disable iff (!rst_n)
         done_hit[n] && !rec_done.dropped |-> inflight[n] != '0)
     else $error("mel_csr_cq: ring %0d record done with nothing in flight", n);
+
+    a_head_merge :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        head_write[n] |-> reg_wr_data[IndexW-1:0] == head_written[n])
+    else $error("mel_csr_cq: ring %0d head merged as %03h", n, head_written[n]);
 
     a_used_bound :
     assert property (@(posedge clk) disable iff (!rst_n) used[n] <= size_t'(mask[n]))

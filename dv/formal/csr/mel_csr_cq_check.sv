@@ -15,6 +15,7 @@ module mel_csr_cq_check
     input logic claim_valid,
     input logic [1:0] claim_cq,
     input logic [MEL_NUM_CQ-1:0] credit_ok,
+    input logic [MEL_NUM_CQ-1:0] credit_ready,
     input logic [MEL_NUM_CQ-1:0] faulted,
     input mel_cq_slot_t cq_slot[MEL_NUM_CQ],
     input logic cq_take_valid,
@@ -111,6 +112,25 @@ module mel_csr_cq_check
     end
   end
 
+  // registered credit, from the head that the written value leaves
+  logic [Rings-1:0] credit_expect;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_expect <= '0;
+    end else begin
+      for (int n = 0; n < Rings; n++) begin
+        logic ring_hit;
+        logic [IndexW-1:0] head_after;
+        ring_hit = region_write && int'(write_ring) == n;
+        head_after = (ring_hit && write_offset == 5'h10) ? reg_wr_data[IndexW-1:0] : model_head[n];
+        credit_expect[n] <= 32'((model_tail[n] - head_after) & model_mask[n]) + 32'(credits[n])
+            < 32'(model_mask[n]) && !(claim_valid && int'(claim_cq) == n)
+            && !(ring_hit && write_offset == 5'h08);
+      end
+    end
+  end
+
   // properties at the ports
   logic slot_wrong;
   logic credit_wrong;
@@ -168,6 +188,9 @@ module mel_csr_cq_check
 
   a_credit_exact :
   assert property (@(posedge clk) !rst_n || !credit_wrong);
+
+  a_credit_ready :
+  assert property (@(posedge clk) !rst_n || credit_ready == credit_expect);
 
   a_tail_in_order :
   assert property (@(posedge clk) !rst_n || !tail_read ||

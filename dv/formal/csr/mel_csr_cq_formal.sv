@@ -9,7 +9,8 @@ module mel_csr_cq_formal
     input logic rst_n,
     input logic [MEL_AXIL_ADDR_W-1:0] reg_addr,
     input logic reg_wr_valid,
-    input logic [MEL_AXIL_DATA_W-1:0] reg_wr_data,
+    input logic [MEL_AXIL_DATA_W-1:0] reg_wr_bytes,
+    input logic [3:0] reg_wr_strb,
     input logic claim_valid,
     input logic [1:0] claim_cq,
     input logic cq_take_valid,
@@ -23,10 +24,19 @@ module mel_csr_cq_formal
   localparam int unsigned Rings = MEL_NUM_CQ;
 
   logic [MEL_AXIL_DATA_W-1:0] reg_rdata;
+  logic [MEL_AXIL_DATA_W-1:0] strb_mask;
+  logic [MEL_AXIL_DATA_W-1:0] reg_wr_data;
   logic [Rings-1:0] credit_ok;
+  logic [Rings-1:0] credit_ready;
   logic [Rings-1:0] faulted;
   mel_cq_slot_t cq_slot[Rings];
   logic [Rings-1:0] irq;
+
+  // written value merged with the register read, as the register file does
+  assign strb_mask = {
+    {8{reg_wr_strb[3]}}, {8{reg_wr_strb[2]}}, {8{reg_wr_strb[1]}}, {8{reg_wr_strb[0]}}
+  };
+  assign reg_wr_data = (reg_rdata & ~strb_mask) | (reg_wr_bytes & strb_mask);
 
   mel_csr_cq #(
       .CFG(Cfg)
@@ -37,9 +47,12 @@ module mel_csr_cq_formal
       .reg_rdata(reg_rdata),
       .reg_wr_valid(reg_wr_valid),
       .reg_wr_data(reg_wr_data),
+      .reg_wr_head(reg_wr_bytes[MEL_RING_W-1:0]),
+      .reg_wr_head_mask(strb_mask[MEL_RING_W-1:0]),
       .claim_valid(claim_valid),
       .claim_cq(claim_cq),
       .credit_ok(credit_ok),
+      .credit_ready(credit_ready),
       .faulted(faulted),
       .cq_slot(cq_slot),
       .cq_take_valid(cq_take_valid),
