@@ -472,6 +472,9 @@ module mel_host;
     int tokens = job.words[1][28:16];
     string tag = $sformatf("job %0d ctx %0d", job.tag, job.ctx);
     if (!job.skip_entry && compare_state) compare({tag, " table entry"}, entry, 64);
+
+    // a job over overlapped areas has its state and outputs checked by its test
+    if (job.data_undefined) return;
     for (int h = h0; h < h0 + heads && h < 32; h++) begin
       longint unsigned area = select[h] ? area_b : area_a;
       if (compare_state) begin
@@ -564,6 +567,7 @@ module mel_host;
     end
     for (int i = 0; i < 4; i++) begin
       bit [31:0] mask = (i == 1) ? RecordPositionMask : '1;
+      if (i == 1 && job.data_undefined) mask[8] = 1'b0;
       if ((record[i] & mask) != (expected[i] & mask))
         mismatch($sformatf("%s %0d record word %0d", job.is_cmd ? "cmd" : "job", job.tag, i),
                  cq_base[job.ring], expected[i], record[i]);

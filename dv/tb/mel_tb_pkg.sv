@@ -16,6 +16,7 @@ package mel_tb_pkg;
     int          expect_code;
     bit          skip_entry;
     bit          unchecked;
+    bit          data_undefined;
   } job_t;
 
   typedef struct {

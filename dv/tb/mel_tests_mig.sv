@@ -145,7 +145,7 @@ module mel_tests_mig;
       if (write ? !in_spans(line, guard_writes) : !in_spans(line, guard_reads)) begin
         guard_faults++;
         if (guard_faults <= 10)
-          host.fail($sformatf("%s of line %h is outside the spans the MIGRATE may %s",
+          host.fail($sformatf("%s of line %h is outside the spans the engine may %s",
                               write ? "write" : "read", line, write ? "write" : "read"));
       end
     end
@@ -723,6 +723,212 @@ module mel_tests_mig;
     tests.close();
   endtask
 
+  // ctx 0 with its areas overlapped
+  localparam longint unsigned OverlapShift = 4096;
+  localparam int OverlapHeads = 10;
+
+  bit undefined_line[longint unsigned];
+
+  function automatic span_t state_span(input longint unsigned area, input int head,
+                                       input int unsigned dim);
+    return '{area + head * HeadBytes, area + head * HeadBytes + dim * dim * 4};
+  endfunction
+
+  function automatic span_t norm_span(input longint unsigned area, input int head,
+                                      input int unsigned dim);
+    return '{area + NormOffset + head * 512, area + NormOffset + head * 512 + dim * 4};
+  endfunction
+
+  function automatic bit [511:0] model_entry(input int ctx);
+    bit [511:0] entry;
+    for (int w = 0; w < 16; w++)
+      entry[32*w+:32] = mel_model_mem_read32(host.table_base + 64 * ctx + 4 * w);
+    return entry;
+  endfunction
+
+  // every line of both areas of ctx 0 that holds a defined value, against the model
+  function automatic int unsigned compare_defined(input string what, output int unsigned skipped,
+                                                  output int unsigned differ);
+    bit [511:0] entry = model_entry(0);
+    int unsigned dim = entry[208] ? 128 : 64;
+    bit lines[longint unsigned];
+    int unsigned compared = 0;
+    skipped = 0;
+    differ = 0;
+    for (int h = 0; h < OverlapHeads; h++)
+      for (int b = 0; b < 2; b++) begin
+        span_t spans[2];
+        spans[0] = state_span(b ? entry[127:64] : entry[63:0], h, dim);
+        spans[1] = norm_span(b ? entry[127:64] : entry[63:0], h, dim);
+        foreach (spans[s])
+          for (longint unsigned line = spans[s].lo; line < spans[s].hi; line += 64) lines[line] = 1'b1;
+      end
+    foreach (lines[line]) begin
+      if (undefined_line.exists(line)) begin
+        skipped++;
+        for (int w = 0; w < 16; w++)
+          if (tb_top.mem.read32(line + 4 * w) != mel_model_mem_read32(line + 4 * w)) begin
+            differ++;
+            break;
+          end
+      end else begin
+        host.compare($sformatf("%s ctx 0 line", what), line, 64);
+        compared++;
+      end
+    end
+    return compared;
+  endfunction
+
+  // a job on ctx 0 between jobs of ctx 1 and 2, and what the specification leaves defined after it
+  task automatic overlap_job(input int h0, input int count, input int token_count);
+    bit [511:0] entry = model_entry(0);
+    int unsigned dim = entry[208] ? 128 : 64;
+    bit read_lines[longint unsigned];
+    bit shared_lines[longint unsigned];
+    bit next_undefined[longint unsigned];
+    bit written_once[longint unsigned];
+    int unsigned write_lines = 0;
+    int unsigned new_undefined = 0;
+    int unsigned compared;
+    int unsigned skipped;
+    int unsigned differ;
+    int unsigned lines_written = 0;
+    bit tainted_read = 1'b0;
+    span_t runs[$];
+    job_t job;
+    longint unsigned started = tb_top.cycle;
+
+    // spans the job may read and write
+    guard_reads.delete();
+    guard_writes.delete();
+    guard_written.delete();
+    for (int h = h0; h < h0 + count; h++) begin
+      longint unsigned source = entry[128+h] ? entry[127:64] : entry[63:0];
+      longint unsigned target = entry[128+h] ? entry[63:0] : entry[127:64];
+      guard_writes.push_back(state_span(target, h, dim));
+      guard_writes.push_back(norm_span(target, h, dim));
+      if (entry[160+h]) continue;
+      guard_reads.push_back(state_span(source, h, dim));
+      guard_reads.push_back(norm_span(source, h, dim));
+    end
+    foreach (guard_reads[i])
+      for (longint unsigned line = guard_reads[i].lo; line < guard_reads[i].hi; line += 64)
+        read_lines[line] = 1'b1;
+    foreach (guard_writes[i])
+      for (longint unsigned line = guard_writes[i].lo; line < guard_writes[i].hi; line += 64) begin
+        write_lines++;
+        if (read_lines.exists(line)) shared_lines[line] = 1'b1;
+      end
+
+    // each element is computed from the element at the same offset of the source, so a
+    // written line is defined unless its source line is shared or already undefined
+    next_undefined = undefined_line;
+    for (int h = h0; h < h0 + count; h++) begin
+      longint unsigned source = entry[128+h] ? entry[127:64] : entry[63:0];
+      longint unsigned target = entry[128+h] ? entry[63:0] : entry[127:64];
+      span_t from[2];
+      span_t to[2];
+      from[0] = state_span(source, h, dim);
+      from[1] = norm_span(source, h, dim);
+      to[0] = state_span(target, h, dim);
+      to[1] = norm_span(target, h, dim);
+      for (int s = 0; s < 2; s++)
+        for (longint unsigned offset = 0; offset < to[s].hi - to[s].lo; offset += 64) begin
+          longint unsigned line = to[s].lo + offset;
+          bit fresh = entry[160+h];
+          bit bad = !fresh && (shared_lines.exists(from[s].lo + offset) ||
+                               undefined_line.exists(from[s].lo + offset));
+          if (!fresh && undefined_line.exists(from[s].lo + offset)) tainted_read = 1'b1;
+          if (written_once.exists(line)) bad = 1'b1;
+          written_once[line] = 1'b1;
+          if (bad) begin
+            next_undefined[line] = 1'b1;
+            new_undefined++;
+          end else if (next_undefined.exists(line)) next_undefined.delete(line);
+        end
+    end
+
+    // the monitor takes a read and a write outstanding together only on shared lines
+    foreach (shared_lines[line])
+      if (runs.size() != 0 && runs[$].hi == line) runs[$].hi = line + 64;
+      else runs.push_back('{line, line + 64});
+    foreach (runs[i]) tb_top.mon.allow_shared(runs[i].lo, runs[i].hi);
+
+    job = host.make_job(0, 0, h0, count, token_count);
+    job.data_undefined = shared_lines.size() != 0 || tainted_read;
+    tests.run_job(1, 0, 0, 2, 1 + token_count, 1);
+    host.submit(job, 0);
+    tests.run_job(2, 0, 0, 3, 2, 0);
+    tests.run_job(1, 0, 1, 1, 1, 1);
+    host.wait_tag(job.tag, 1_000_000);
+    tb_top.mon.clear_shared();
+    guard_reads.delete();
+    guard_writes.delete();
+    undefined_line = next_undefined;
+
+    foreach (guard_written[line]) lines_written++;
+    if (lines_written != write_lines)
+      host.fail($sformatf("job %0d wrote %0d of the %0d lines of its target spans OKAY", job.tag,
+                          lines_written, write_lines));
+    if (!host.record_code.exists(job.tag) || host.record_code[job.tag] != CodeOk)
+      host.fail($sformatf("job %0d on overlapped areas has no record with OK", job.tag));
+    compared = compare_defined($sformatf("after job %0d", job.tag), skipped, differ);
+    $display(
+        "ab_overlap: job %0d heads %0d to %0d done in %0d cycles, %0d of %0d target lines shared, %0d written undefined, outputs %s, %0d lines compared, %0d undefined (%0d of them unlike the model)",
+        job.tag, h0, h0 + count - 1, tb_top.cycle - started, shared_lines.size(), write_lines,
+        new_undefined, job.data_undefined ? "undefined" : "checked", compared, skipped, differ);
+  endtask
+
+  // area B of ctx 0 starts 4 KiB into its area A, so each head's state overlaps its own (and at
+  // d = 128 the next head's) state in A, and the z block of head h is that of head h + 8 in A
+  task automatic test_ab_overlap();
+    longint unsigned area_a;
+    longint unsigned area_b;
+    bit [31:0] status;
+    tests.bring_up(2);
+    tb_top.mem.set_latency(60, 40);
+    host.profile_commit(0, param(), Eps);
+    host.ctx_create(0, OverlapHeads, tests.is128(), 0, unused_heads(OverlapHeads) | 32'h200);
+    host.ctx_create(1, 2, tests.is128(), 1, unused_heads(2));
+    host.ctx_create(2, 3, tests.is128(), 0, unused_heads(3));
+    area_a = host.contexts[0].area_a;
+    area_b = area_a + OverlapShift;
+    host.contexts[0].area_b = area_b;
+    host.put32(host.table_base + 8, area_b[31:0]);
+    host.put32(host.table_base + 12, area_b[63:32]);
+    undefined_line.delete();
+    guard_areas = '{'{area_a, area_a + AreaBytes}, '{area_b, area_b + AreaBytes}};
+    guard_on = 1'b1;
+
+    // heads 0 to 8 to B, fresh head 9 alone, then back to A in two parts, then all heads
+    overlap_job(0, 9, 2);
+    overlap_job(9, 1, 1);
+    overlap_job(0, 4, 1);
+    overlap_job(4, 6, 2);
+    overlap_job(0, OverlapHeads, 1);
+    host.wait_done(2_000_000);
+    guard_on = 1'b0;
+    $display("ab_overlap: %0d lines read and %0d written in the areas of ctx 0, %0d shared accesses",
+             guard_read_lines, guard_write_lines, tb_top.mon.shared_hits);
+    if (guard_read_lines == 0 || guard_write_lines == 0)
+      host.fail("no access to the areas of ctx 0 was seen");
+    host.reg_read(RegStatus, status);
+    if (status[1]) host.fail("the response watchdog fired");
+
+    // a RESET onto separate areas starts the context over
+    host.contexts[0].area_a = host.alloc(AreaBytes, 4096);
+    host.contexts[0].area_b = host.alloc(AreaBytes, 4096);
+    host.post_cmd(CmdReset, 0, 0, OverlapHeads, tests.is128(), 1);
+    host.wait_done();
+    tests.run_job(0, 0, 0, OverlapHeads, 2);
+    tests.run_job(1, 0, 0, 2, 1, 1);
+    host.wait_done();
+    check_ctx(0, "after the RESET and a job");
+    check_ctx(1, "at the end");
+    check_ctx(2, "at the end");
+    tests.close();
+  endtask
+
   initial if (selected("mig_read_error")) test_read_error();
   initial if (selected("mig_write_error")) test_write_error();
   initial if (selected("mig_reset_fill")) test_reset_fill();
@@ -732,5 +938,6 @@ module mel_tests_mig;
   initial if (selected("mig_behind_invalidate_all")) test_behind_invalidate_all();
   initial if (selected("mig_starve")) test_starve();
   initial if (selected("mig_overlap")) test_overlap();
+  initial if (selected("ab_overlap")) test_ab_overlap();
 
 endmodule
