@@ -140,11 +140,6 @@ not yet a release. No test is listed as a known failure.
    * - INVALIDATE takes a pin
      - INVALIDATE of one context pins its line while it runs, as the
        consistency protocol page states. The ALL form takes no pin.
-   * - Overlapping A and B areas of one context not tested
-     - The specification states what is read and written when software
-       overlaps the areas of a context. mig_overlap and mig_overlap_d128
-       cover a MIGRATE onto its source area at a shifted offset, but no
-       test overlaps the A and B areas of one context.
    * - Two single-port macro shapes never chosen
      - The least-area rule of mel_ram_1p never picks fakeram7_64x256 or
        fakeram7_256x256 for any shape, so their two instance branches are

@@ -142,6 +142,29 @@ does not fire. Errors are injected on the named transaction only.
        matches the model and names the new areas, and every span copied
        from bytes that the MIGRATE does not write matches the model. The
        other contexts and the job after the RESET match the model.
+   * - ab_overlap, ab_overlap_d128
+     - A 10-head context whose area B starts 4 KiB into its area A, so
+       that the state of each head in B overlaps its own state in A (and at
+       d = 128 the first 4 KiB of the next head's), and the z block of head
+       h in B is that of head h + 8 in A. Head 9 is FRESH. Five jobs run on
+       it one after another (heads 0 to 8, head 9 alone, heads 0 to 3,
+       heads 4 to 9, all heads), each between jobs of two other contexts on
+       both rings. The context is then reset onto separate areas and runs a
+       job.
+     - Every job completes with OK within the cycle limit, and the response
+       watchdog does not fire. The records, apart from NONFINITE, and the
+       table entries match the model. Every read that touches the
+       overlapped areas lies in the spans that the running job reads, every
+       such write lies in the spans it writes, and every line of those
+       spans is written OKAY. The AXI monitor accepts a read and a write
+       outstanding together only on the lines that the running job both
+       reads and writes. Each element of the new state and z is computed
+       from the same element of the old one, so a written line counts as
+       defined when its source line is neither written by the same job nor
+       undefined already. After each job every defined line of both areas
+       matches the model. Outputs are compared only for the job on the
+       FRESH head, which reads nothing and writes no line that it reads.
+       The other contexts and the job after the RESET match the model.
    * - desc_error_halt
      - Three jobs of one context on one ring, with DECERR on the first
        descriptor. The ring is then restarted and the jobs resubmitted.
