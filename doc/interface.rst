@@ -649,7 +649,14 @@ reads and writes may be read with its old or its new value, and a read and
 a write of that byte may be outstanding at once. Whatever the engine
 computes or copies from such a byte is undefined, and a byte written twice
 holds one of the values written, so the outputs and the NONFINITE flag of
-such a job are undefined too. The completion code, the selects and the rest
+such a job are undefined too. Each element of ``S`` and ``z`` that a job
+writes is computed from the same element of the head's source area alone,
+so it is defined unless the job both reads and writes that element or the
+element already holds an undefined value. A later job that reads an
+undefined element computes from whatever value it holds, so its results
+that depend on it, its outputs and NONFINITE flag among them, are undefined
+as well. Whether a job reads every line of its source area is not
+specified. The completion code, the selects and the rest
 of the table entry do not depend on the data, so they are as they would be
 for separate areas. The engine neither hangs nor breaks the AXI rules of
 section Ports, and other contexts are unaffected.
