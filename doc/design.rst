@@ -222,14 +222,20 @@ returns, the due copy takes the freed slot before any fill.
 
 mel_wr ranks completion records, then table entries, then spills, ``z``
 spills and outputs in round-robin order, then copy writes, with the same
-turn of one burst in eight for a waiting copy. Its AW issue waits for room
-in the track queue of the ID that the burst takes, not for write data. A due
-copy write can therefore be held only by a full queue on the next rotating
-ID, which table and bulk writes would take as well. Records take the ID of
-their ring, so they are issued past a held copy, and the copy takes the
-next rotating ID as soon as a response frees it. The copy engine queues a
-write only for a full buffer half, so a copy write never waits for data
-that is still being read from memory.
+turn of one burst in eight for a waiting copy. A burst is issued when the
+AW queue has room and the track queue of the ID that the burst takes has
+room. Write data is not a condition of issue. A due copy write can
+therefore be held only by a full AW queue, which holds every client, or by
+a full track queue on the next rotating ID, which table and bulk writes
+would take as well. Records take the ID of their ring, so they are issued
+past a held copy while its count stays at seven. As soon as both queues
+have room the copy is issued ahead of every other client, records included.
+
+W follows AW in order through a queue of four bursts. The copy engine queues
+a write only for a full buffer half and starts its drain at once, so the
+data of a copy burst never waits for memory. If it were late, bursts
+issued after the copy would wait for it on W, and AW issue would stop once
+the W queue is full.
 
 Token input fetch
 -----------------

@@ -72,9 +72,12 @@ described in the consistency protocol page.
        copy takes no page. It streams through its own two-half copy buffer
        and gets at least one burst in every eight on each AXI channel while
        it waits and can be issued. A copy held by the cap holds back only
-       fills, so token inputs still pass it.
+       fills, so token inputs still pass it. A copy write held by a full
+       write ID or AW queue holds back only the writes that the same queue
+       holds, so records still pass it.
      - target_reconfig in ``make targets``, top_migrate_starve,
-       migrate_load, rd_copy_1, rd_copy_cap, wr_copy_1, wr_copy_id
+       migrate_load, rd_copy_1, rd_copy_cap, wr_copy_1, wr_copy_id,
+       wr_copy_held
    * - R8
      - The write channel must carry about 79% in decode, so any gap between
        bursts loses the decode target.

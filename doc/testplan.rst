@@ -542,6 +542,18 @@ RAMs.
      - The record appears on AW within 64 cycles, no table or copy write
        appears before the response, and the first write after it other
        than a record is the copy.
+   * - wr_copy_held
+     - As wr_copy_id, with a spill, a z spill, an output and a table write
+       split and waiting beside the due copy, and eight records on the four
+       rings. Then AW is held while four records fill the AW queue and a
+       fifth waits, one write ID is freed and AW is released. Last, a copy
+       write is made due among 64 one-beat bulk and table writes, and its
+       write data is withheld until 64 cycles after its AW.
+     - The eight records appear on AW within 64 cycles and no other write
+       does. After the release the first write other than a record is the
+       copy, with at most the four queued records ahead of it. The copy
+       without data appears on AW, at least three bursts follow it, and the
+       next W beat belongs to the copy.
 
 Target runs
 -----------

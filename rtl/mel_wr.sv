@@ -610,6 +610,11 @@ module mel_wr
   assert property (@(posedge clk) disable iff (!rst_n) copy_due && issue_fire |-> issue_grant[MEL_WR_COPY]
       || (issue_grant[MEL_WR_REC] && !issue_want[MEL_WR_COPY]))
   else $error("mel_wr: burst issued past a copy that was due");
+
+  a_copy_held_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) copy_due && !issue_want[MEL_WR_COPY]
+      |-> issue_fire == |issue_want)
+  else $error("mel_wr: a due copy that could not issue held back another burst");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

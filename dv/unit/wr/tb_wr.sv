@@ -8,11 +8,13 @@ module tb_wr;
   localparam int WritePipeline = 4;
   localparam int CopyTurn = 8;
   localparam int AwQueue = 4;
+  localparam int WqDepth = 4;
   localparam int CopyBeatsHeld = 128;
   localparam int IdDepth = 4;
   localparam int FirstWriteId = 4;
   localparam int WriteIds = 12;
   localparam int CopyWait = 64;
+  localparam int RecordsPast = 8;
 
   typedef struct {
     int serial;
@@ -196,12 +198,15 @@ module tb_wr;
   bit kick_held = 1'b0;
   bit hold_b = 1'b0;
   int b_release[16];
+  bit aw_hold = 1'b0;
+  bit data_hold[Clients];
 
   // write ids in use, as the memory sees them
   int id_open[16];
   int id_full_cycle = -1000;
   int aw_cycle[$];
   int client_aw[Clients];
+  int aw_clients[$];
   int client_accepted[Clients];
   int next_write_id = FirstWriteId;
   int first_write_aw = -1;
@@ -351,7 +356,7 @@ module tb_wr;
       data_gap_pct = 0;
       max_latency = 40;
       client_rate_pct = '{100, 100, 100, 30, 30, 100};
-    end else if (mode == "copy_id") begin
+    end else if (mode == "copy_id" || mode == "copy_held") begin
       // directed requests first, then random traffic
       run_cycles = 15000;
       inject_errors = 1'b0;
@@ -429,7 +434,7 @@ module tb_wr;
           void'(data_queue[c].pop_front());
         end
         if (!(data_valid[c] && !s_data_ready[c])) begin
-          if (data_queue[c].size() != 0 && !chance(data_gap_pct)) begin
+          if (data_queue[c].size() != 0 && !data_hold[c] && !chance(data_gap_pct)) begin
             logic [63:0] addr;
             addr = data_queue[c][0];
             data[c].data  <= beat_data(addr);
@@ -484,6 +489,7 @@ module tb_wr;
         burst.serial = -1;
         burst.last = 1'b0;
         if (c < Clients) client_aw[c]++;
+        aw_clients.push_back(c);
         if (c != MEL_WR_REC) begin
           if (first_write_aw < 0) first_write_aw = c;
           next_write_id = (int'(s_aw.id) == FirstWriteId + WriteIds - 1) ? FirstWriteId : int'(s_aw.id) + 1;
@@ -541,7 +547,7 @@ module tb_wr;
       for (int i = FirstWriteId; i < 16; i++) begin
         if (id_open[i] >= IdDepth - 1) id_full_cycle = cycle;
       end
-      aw_ready <= !chance(aw_stall_pct);
+      aw_ready <= !aw_hold && !chance(aw_stall_pct);
     end
   end
 
@@ -701,49 +707,58 @@ module tb_wr;
     return 1'b1;
   endfunction
 
-  // every write id is full of spill bursts whose responses are held, a copy is due, and a
-  // record and a table write arrive: the record issues on its ring id past the copy, and the
-  // copy takes the first write id that frees, ahead of the table write
-  task automatic copy_id_sequence();
+  function automatic void push_directed(int c, int beats, int cq = -1);
+    directed_beats[c].push_back(beats);
+    directed_cq[c].push_back(cq);
+  endfunction
+
+  // spill bursts whose responses are held fill the four places of every write id
+  task automatic fill_write_ids();
     int spill_bursts;
-    int table_before;
-    int copy_before;
     int start;
     spill_bursts = WriteIds * IdDepth;
     hold_b = 1'b1;
-    for (int n = 0; n < spill_bursts / 16; n++) begin
-      directed_beats[MEL_WR_SPILL].push_back(16 * 64);
-      directed_cq[MEL_WR_SPILL].push_back(-1);
-    end
+    for (int n = 0; n < spill_bursts / 16; n++) push_directed(MEL_WR_SPILL, 16 * 64);
     start = cycle;
     while (client_aw[MEL_WR_SPILL] < spill_bursts && !waited_too_long(
         start, "spill bursts up to the id depth"
     ))
       @(posedge clk);
+  endtask
 
-    directed_beats[MEL_WR_COPY].push_back(64);
-    directed_cq[MEL_WR_COPY].push_back(-1);
+  // a copy is accepted and seven records pass it, which makes it due
+  task automatic make_copy_due();
+    int records;
+    int start;
+    push_directed(MEL_WR_COPY, 64);
     start = cycle;
     while (client_accepted[MEL_WR_COPY] < 1 && !waited_too_long(
         start, "copy accepted"
     ))
       @(posedge clk);
-    for (int n = 0; n < CopyTurn - 1; n++) begin
-      directed_beats[MEL_WR_REC].push_back(1);
-      directed_cq[MEL_WR_REC].push_back(n % 4);
-    end
+    records = client_aw[MEL_WR_REC] + CopyTurn - 1;
+    for (int n = 0; n < CopyTurn - 1; n++) push_directed(MEL_WR_REC, 1, n % 4);
     start = cycle;
-    while (client_aw[MEL_WR_REC] < CopyTurn - 1 && !waited_too_long(
+    while (client_aw[MEL_WR_REC] < records && !waited_too_long(
         start, "records before the copy turn"
     ))
       @(posedge clk);
+  endtask
+
+  // every write id is full of spill bursts whose responses are held, a copy is due, and a
+  // record and a table write arrive: the record issues on its ring id past the copy, and the
+  // copy takes the first write id that frees, ahead of the table write
+  task automatic copy_id_sequence();
+    int table_before;
+    int copy_before;
+    int start;
+    fill_write_ids();
+    make_copy_due();
 
     table_before = client_aw[MEL_WR_TABLE];
     copy_before  = client_aw[MEL_WR_COPY];
-    directed_beats[MEL_WR_REC].push_back(1);
-    directed_cq[MEL_WR_REC].push_back(3);
-    directed_beats[MEL_WR_TABLE].push_back(1);
-    directed_cq[MEL_WR_TABLE].push_back(-1);
+    push_directed(MEL_WR_REC, 1, 3);
+    push_directed(MEL_WR_TABLE, 1);
     start = cycle;
     while (client_aw[MEL_WR_REC] < CopyTurn && cycle - start < CopyWait) @(posedge clk);
     if (client_aw[MEL_WR_REC] < CopyTurn)
@@ -762,6 +777,129 @@ module tb_wr;
     client_rate_pct = '{3, 5, 10, 5, 10, 3};
   endtask
 
+  // a due copy held by a full write id and then by a full aw queue, with every other writer
+  // waiting beside it and records arriving, and last a due copy whose write data is held back
+  task automatic copy_held_sequence();
+    int start;
+    int target;
+    int issued[Clients];
+    int waiting[Clients];
+    int accepted;
+    int mark;
+    int records_ahead;
+    int copy_index;
+    int behind;
+    mel_wr_src_e others[4];
+    others = '{MEL_WR_SPILL, MEL_WR_ZSPILL, MEL_WR_OUT, MEL_WR_TABLE};
+
+    fill_write_ids();
+    make_copy_due();
+
+    // spill, z spill, output and table requests wait, split and ready, on the full write id
+    foreach (others[i]) begin
+      waiting[others[i]] = client_accepted[others[i]];
+      push_directed(others[i], 1);
+    end
+    start = cycle;
+    foreach (others[i]) begin
+      while (client_accepted[others[i]] == waiting[others[i]] &&
+             !waited_too_long(start, "bulk and table requests accepted")) @(posedge clk);
+    end
+    issued = client_aw;
+
+    // records on every ring pass the held copy
+    target = client_aw[MEL_WR_REC] + RecordsPast;
+    for (int n = 0; n < RecordsPast; n++) push_directed(MEL_WR_REC, 1, n % 4);
+    start = cycle;
+    while (client_aw[MEL_WR_REC] < target && cycle - start < CopyWait) @(posedge clk);
+    if (client_aw[MEL_WR_REC] < target)
+      fail($sformatf(
+           "%0d of %0d records issued in %0d cycles past a copy held by a full write id",
+           RecordsPast - (target - client_aw[MEL_WR_REC]),
+           RecordsPast,
+           CopyWait
+           ));
+    foreach (client_aw[c]) begin
+      if (c != MEL_WR_REC && client_aw[c] != issued[c])
+        fail($sformatf("client %0d issued on a full write id", c));
+    end
+
+    // with aw held, four records fill the aw queue and a fifth waits beside the copy
+    start = cycle;
+    while (id_open[0] + id_open[1] + id_open[2] + id_open[3] != 0 && !waited_too_long(
+        start, "record responses"
+    ))
+      @(posedge clk);
+    aw_hold  = 1'b1;
+    accepted = client_accepted[MEL_WR_REC] + AwQueue + 1;
+    for (int n = 0; n < AwQueue + 1; n++) push_directed(MEL_WR_REC, 1, n % 4);
+    start = cycle;
+    while (client_accepted[MEL_WR_REC] < accepted && !waited_too_long(
+        start, "records into the aw queue"
+    ))
+      @(posedge clk);
+    repeat (4) @(posedge clk);
+
+    // free one place of the next write id, then let aw go
+    b_release[next_write_id] = 1;
+    start = cycle;
+    while (b_release[next_write_id] != 0 && !waited_too_long(
+        start, "released response"
+    ))
+      @(posedge clk);
+    repeat (2) @(posedge clk);
+    mark = aw_clients.size();
+    aw_hold = 1'b0;
+    start = cycle;
+    while (client_aw[MEL_WR_COPY] == issued[MEL_WR_COPY] && cycle - start < CopyWait)
+      @(posedge clk);
+    records_ahead = 0;
+    copy_index = -1;
+    for (int i = mark; i < aw_clients.size() && copy_index < 0; i++) begin
+      if (aw_clients[i] == MEL_WR_COPY) begin
+        copy_index = i;
+      end else if (aw_clients[i] == MEL_WR_REC) begin
+        records_ahead++;
+      end else begin
+        fail($sformatf("client %0d took the freed write id before the due copy", aw_clients[i]));
+        break;
+      end
+    end
+    if (copy_index < 0) fail($sformatf("no copy on aw %0d cycles after its id freed", CopyWait));
+    if (records_ahead > AwQueue)
+      fail($sformatf("%0d records issued ahead of a due copy that could go", records_ahead));
+    hold_b = 1'b0;
+    start  = cycle;
+    foreach (others[i]) begin
+      while (client_aw[others[i]] == issued[others[i]] &&
+             !waited_too_long(start, "bulk and table bursts after the copy")) @(posedge clk);
+    end
+
+    // a due copy with no data still issues, and bursts behind it keep issuing
+    // until the w queue behind the copy is full
+    data_hold[MEL_WR_COPY] = 1'b1;
+    issued = client_aw;
+    push_directed(MEL_WR_COPY, 64);
+    for (int n = 0; n < 2 * CopyTurn; n++) begin
+      foreach (others[i]) push_directed(others[i], 1);
+    end
+    start = cycle;
+    while (client_aw[MEL_WR_COPY] == issued[MEL_WR_COPY] && !waited_too_long(
+        start, "copy aw with its data held"
+    ))
+      @(posedge clk);
+    repeat (CopyWait) @(posedge clk);
+    copy_index = -1;
+    foreach (aw_clients[i]) if (aw_clients[i] == MEL_WR_COPY) copy_index = i;
+    behind = aw_clients.size() - copy_index - 1;
+    if (behind < WqDepth - 1)
+      fail($sformatf("%0d bursts issued behind a copy waiting for its data", behind));
+    if (w_expect.size() == 0 || w_expect[0].client != MEL_WR_COPY || w_expect[0].beat != 0)
+      fail("the copy burst is not the next to take write data");
+    data_hold[MEL_WR_COPY] = 1'b0;
+    client_rate_pct = '{3, 5, 10, 5, 10, 3};
+  endtask
+
   // test sequence
   initial begin
     int reset_at;
@@ -770,6 +908,7 @@ module tb_wr;
     quiesce_at = do_quiesce ? run_cycles / 5 : -1;
     wait (rst_n);
     if (mode == "copy_id") copy_id_sequence();
+    if (mode == "copy_held") copy_held_sequence();
     while (cycle < run_cycles) begin
       @(posedge clk);
       if (cycle == quiesce_at || cycle == quiesce_at + 3 * run_cycles / 5) begin
