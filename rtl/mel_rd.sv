@@ -6,7 +6,10 @@ module mel_rd
     parameter type rd_beat_t = mel_rd_beat_t,
     parameter type rd_done_t = mel_rd_done_t,
     parameter type axi_a_t = mel_axi_a_t,
-    parameter type axi_r_t = mel_axi_r_t
+    parameter type axi_r_t = mel_axi_r_t,
+    parameter int unsigned ENTRIES = MEL_MAX_RD_BURSTS,
+    parameter int unsigned FILL_CAP = 8,
+    parameter int unsigned COPY_TURN = 7
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
@@ -36,12 +39,14 @@ module mel_rd
 );
 
   localparam int unsigned Clients = MEL_RD_CLIENTS;
-  localparam int unsigned Bursts = MEL_MAX_RD_BURSTS;
-  localparam int unsigned Requests = MEL_MAX_RD_BURSTS;
+  localparam int unsigned Bursts = ENTRIES;
+  localparam int unsigned Requests = ENTRIES;
   localparam int unsigned Ids = MEL_AXI_IDS;
   localparam int unsigned Pages = CFG.num_pages;
-  localparam logic [3:0] FillCap = 4'd8;
-  localparam logic [2:0] CopyTurn = 3'd7;
+  localparam int unsigned CapW = $clog2(FILL_CAP + 1);
+  localparam int unsigned TurnW = $clog2(COPY_TURN + 1);
+  localparam logic [CapW-1:0] FillCap = CapW'(FILL_CAP);
+  localparam logic [TurnW-1:0] CopyTurn = TurnW'(COPY_TURN);
   localparam int unsigned ArDepth = 2;
   localparam int unsigned BurstW = $clog2(Bursts);
   localparam int unsigned RequestW = $clog2(Requests);
@@ -197,8 +202,8 @@ module mel_rd
   logic issue_fire;
   logic issue_room;
   logic ar_push_ready;
-  logic [3:0] capped_inflight;
-  logic [2:0] copy_passed;
+  logic [CapW-1:0] capped_inflight;
+  logic [TurnW-1:0] copy_passed;
   logic copy_due;
   logic capped_full;
   logic ctrl_rr;
@@ -228,7 +233,7 @@ module mel_rd
   end
 
   // burst issue priority: token, then descriptor and context, then fill, then copy
-  // a copy that seven bursts have passed is due and goes first, and while the cap holds it
+  // a copy that COPY_TURN bursts have passed is due and goes first, and while the cap holds it
   // back only fills wait with it, so that it takes the first capped slot to free
   assign issue_room  = live && !stop && ar_push_ready && burst_available;
   assign copy_due    = active[MEL_RDC_COPY] && copy_passed == CopyTurn;
@@ -465,8 +470,8 @@ module mel_rd
       capped_inflight <= '0;
     end else begin
       bursts_inflight <= bursts_inflight + count_t'(issue_fire) - count_t'(r_pop);
-      capped_inflight <= capped_inflight + 4'(burst_entry.capped && issue_fire)
-          - 4'(r_pop && r_entry.capped);
+      capped_inflight <= capped_inflight + CapW'(burst_entry.capped && issue_fire)
+          - CapW'(r_pop && r_entry.capped);
     end
   end
 
