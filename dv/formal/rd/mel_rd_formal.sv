@@ -6,7 +6,10 @@ module mel_rd_formal
 #(
     parameter int unsigned PAGES = 4,
     parameter int unsigned MAX_BEATS = 3,
-    parameter logic [MEL_RD_CLIENTS-1:0] CLIENTS_ON = 5'b11111
+    parameter logic [MEL_RD_CLIENTS-1:0] CLIENTS_ON = 5'b11111,
+    parameter int unsigned ENTRIES = MEL_MAX_RD_BURSTS,
+    parameter int unsigned FILL_CAP = 8,
+    parameter int unsigned COPY_TURN = 7
 ) (
     input logic clk,
     input logic rst_n,
@@ -60,7 +63,10 @@ module mel_rd_formal
   logic r_ready;
 
   mel_rd #(
-      .CFG(Cfg)
+      .CFG(Cfg),
+      .ENTRIES(ENTRIES),
+      .FILL_CAP(FILL_CAP),
+      .COPY_TURN(COPY_TURN)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -100,7 +106,10 @@ module mel_rd_formal
   logic copy_turn_kept;
 
   mel_rd_track #(
-      .ID_DEPTH(4)
+      .ID_DEPTH(4),
+      .ENTRIES(ENTRIES),
+      .FILL_CAP(FILL_CAP),
+      .COPY_TURN(COPY_TURN)
   ) track (
       .clk(clk),
       .rst_n(rst_n),
@@ -235,7 +244,7 @@ module mel_rd_formal
   assert property (@(posedge clk) !rst_n || !burst_reused);
 
   a_capped :
-  assert property (@(posedge clk) !rst_n || capped_open <= 5'd8);
+  assert property (@(posedge clk) !rst_n || capped_open <= 5'(FILL_CAP));
 
   a_copy_turn :
   assert property (@(posedge clk) !rst_n || copy_turn_kept);
@@ -270,7 +279,7 @@ module mel_rd_formal
 
   if (CLIENTS_ON[MEL_RDC_FILL]) begin : g_fill_covers
     c_cap_held :
-    cover property (@(posedge clk) rst_n && capped_open == 5'd8 && dut.active[MEL_RDC_FILL] &&
+    cover property (@(posedge clk) rst_n && capped_open == 5'(FILL_CAP) && dut.active[MEL_RDC_FILL] &&
                     !dut.issue_grant[MEL_RDC_FILL]);
   end
 

@@ -1,7 +1,11 @@
 /* verilator lint_off UNUSEDSIGNAL */  // a monitor takes whole port structs and uses a few fields
 module mel_rd_sva
   import mel_pkg::*;
-(
+#(
+    parameter int unsigned ENTRIES   = MEL_MAX_RD_BURSTS,
+    parameter int unsigned FILL_CAP  = 8,
+    parameter int unsigned COPY_TURN = 7
+) (
     input logic clk,
     input logic rst_n,
     input logic [MEL_RD_CLIENTS-1:0] req_valid,
@@ -19,9 +23,9 @@ module mel_rd_sva
     input mel_rd_done_t done,
     input logic [MEL_RD_CLIENTS-1:0] issue_grant,
     input logic request_alloc,
-    input logic [$clog2(MEL_MAX_RD_BURSTS)-1:0] request_alloc_idx,
+    input logic [$clog2(ENTRIES)-1:0] request_alloc_idx,
     input logic burst_alloc,
-    input logic [$clog2(MEL_MAX_RD_BURSTS)-1:0] burst_alloc_idx
+    input logic [$clog2(ENTRIES)-1:0] burst_alloc_idx
 );
 
   // the client of each burst in the AR queue, in issue order
@@ -63,7 +67,10 @@ module mel_rd_sva
   logic copy_turn_kept;
 
   mel_rd_track #(
-      .ID_DEPTH(MEL_MAX_RD_BURSTS)
+      .ID_DEPTH (ENTRIES),
+      .ENTRIES  (ENTRIES),
+      .FILL_CAP (FILL_CAP),
+      .COPY_TURN(COPY_TURN)
   ) track (
       .clk(clk),
       .rst_n(rst_n),
@@ -115,7 +122,7 @@ module mel_rd_sva
   else $error("mel_rd_sva: more bursts on id %0d than the monitor holds", ar.id);
 
   a_capped :
-  assert property (@(posedge clk) disable iff (!rst_n) capped_open <= 5'd8)
+  assert property (@(posedge clk) disable iff (!rst_n) capped_open <= 5'(FILL_CAP))
   else $error("mel_rd_sva: %0d fill and copy bursts in flight", capped_open);
 
   a_copy_turn :
@@ -159,4 +166,8 @@ module mel_rd_sva
 
 endmodule
 
-bind mel_rd mel_rd_sva u_rd_sva (.*);
+bind mel_rd mel_rd_sva #(
+    .ENTRIES  (ENTRIES),
+    .FILL_CAP (FILL_CAP),
+    .COPY_TURN(COPY_TURN)
+) u_rd_sva (.*);

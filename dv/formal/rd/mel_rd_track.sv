@@ -2,7 +2,10 @@
 module mel_rd_track
   import mel_pkg::*;
 #(
-    parameter int unsigned ID_DEPTH = 4
+    parameter int unsigned ID_DEPTH  = 4,
+    parameter int unsigned ENTRIES   = MEL_MAX_RD_BURSTS,
+    parameter int unsigned FILL_CAP  = 8,
+    parameter int unsigned COPY_TURN = 7
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,9 +27,9 @@ module mel_rd_track
     // burst issue and entry allocation inside the engine
     input logic [MEL_RD_CLIENTS-1:0] issue_grant,
     input logic request_alloc,
-    input logic [$clog2(MEL_MAX_RD_BURSTS)-1:0] request_alloc_idx,
+    input logic [$clog2(ENTRIES)-1:0] request_alloc_idx,
     input logic burst_alloc,
-    input logic [$clog2(MEL_MAX_RD_BURSTS)-1:0] burst_alloc_idx,
+    input logic [$clog2(ENTRIES)-1:0] burst_alloc_idx,
 
     output logic [MEL_AXI_IDS-1:0] id_open,
     output logic [MEL_AXI_IDS-1:0] id_full,
@@ -45,7 +48,9 @@ module mel_rd_track
 );
 
   localparam int unsigned Clients = MEL_RD_CLIENTS;
-  localparam int unsigned Entries = MEL_MAX_RD_BURSTS;
+  localparam int unsigned Entries = ENTRIES;
+  localparam int unsigned CapW = $clog2(FILL_CAP + 1) + 1;
+  localparam int unsigned TurnW = $clog2(COPY_TURN + 1);
   localparam int unsigned EntryW = $clog2(Entries);
   localparam int unsigned Ids = MEL_AXI_IDS;
   localparam int unsigned ClientDepth = 4;
@@ -280,16 +285,16 @@ module mel_rd_track
       done.err == request_err[done_tag];
   assign request_reused = request_alloc && request_open[request_alloc_idx];
   assign burst_reused = burst_alloc && burst_open[burst_alloc_idx];
-  // copy turn: once seven bursts have passed a waiting copy, the copy goes next, and only
+  // copy turn: once COPY_TURN bursts have passed a waiting copy, the copy goes next, and only
   // uncapped bursts may pass it while the cap is full
   logic copy_waiting;
-  logic [2:0] copy_passed;
-  logic [3:0] capped_issued;
+  logic [TurnW-1:0] copy_passed;
+  logic [CapW-1:0] capped_issued;
   logic capped_back;
   logic issue_any;
 
   assign issue_any = issue_grant != '0;
-  assign copy_due  = copy_waiting && copy_passed == 3'd7;
+  assign copy_due  = copy_waiting && copy_passed == TurnW'(COPY_TURN);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -306,13 +311,13 @@ module mel_rd_track
         copy_passed <= copy_passed + 1'b1;
       end
       capped_back <= r_take && r.last && id_queue[r.id][0].capped;
-      capped_issued <= capped_issued + 4'(issue_grant[MEL_RDC_FILL] || issue_grant[MEL_RDC_COPY]) -
-          4'(capped_back);
+      capped_issued <= capped_issued +
+          CapW'(issue_grant[MEL_RDC_FILL] || issue_grant[MEL_RDC_COPY]) - CapW'(capped_back);
     end
   end
 
   assign copy_turn_kept = !(copy_due && issue_any) || issue_grant[MEL_RDC_COPY] ||
-      (capped_issued >= 4'd8 && !issue_grant[MEL_RDC_FILL]);
+      (capped_issued >= CapW'(FILL_CAP) && !issue_grant[MEL_RDC_FILL]);
 
   assign r_head_len = id_queue[r.id][0].len;
   assign r_head_count = head_count[r.id];
