@@ -380,6 +380,12 @@ complement of the plain sum, so no increment follows the add. The result
 sign is the product's sign, inverted when the sum is negative. An exact zero
 sum is +0 unless both terms are -0.
 
+The product sum reduces the six partial products to two words in three
+levels of 3:2 compressors and adds them in a 48-bit Brent-Kung tree.
+mel_fp_mul sums its product in the same way. The compressor outputs and the
+tree's nodes carry the ``keep`` attribute, because synthesis built the plain
+sum as a ripple chain of full adders.
+
 Every select that fans out over a word (the shift count, the subtract flag,
 the sign of the sum and the leading-zero count) is driven by register copies
 of at most 25 loads each. The copies carry the ``keep`` attribute, because
