@@ -386,9 +386,9 @@ complement of the plain sum, so no increment follows the add. The result
 sign is the product's sign, inverted when the sum is negative. An exact zero
 sum is +0 unless both terms are -0.
 
-The product sum reduces the six partial products to two words in three
-levels of 3:2 compressors and adds them in a 48-bit Brent-Kung tree.
-mel_fp_mul sums its product in the same way. The compressor outputs and the
+The product sum (``mel_fp_product_sum``, shared with mel_fp_mul) reduces
+the six partial products to two words in three levels of 3:2 compressors
+and adds them in a 48-bit Brent-Kung tree. The compressor outputs and the
 tree's nodes carry the ``keep`` attribute, because synthesis built the plain
 sum as a ripple chain of full adders.
 

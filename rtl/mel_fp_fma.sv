@@ -144,53 +144,18 @@ module mel_fp_fma (
   end
 
   // stage 2: product sum beside the addend shift
-  typedef logic [ProductWidth-1:0] product_t;
-
   if (SliceCount != 6) begin : g_slice_check
     $error("mel_fp_fma sums %0d partial products in a tree built for 6", SliceCount);
   end
 
-  function automatic product_t majority(product_t first, product_t second, product_t third);
-    return ((first & second) | (first & third) | (second & third)) << 1;
-  endfunction
+  logic [ProductWidth-1:0] product;
 
-  product_t partial_term[SliceCount];
-  product_t product;
-
-  for (genvar i = 0; i < SliceCount; i++) begin : g_partial_term
-    assign partial_term[i] = product_t'(s1_partial[i]) << (i * SliceWidth);
-  end
-
-  // three levels of 3:2 compressors and a kept prefix adder, as in mel_fp_mul
-  (* keep *) product_t level1_sum[2];
-  (* keep *) product_t level1_carry[2];
-  (* keep *) product_t level2_sum;
-  (* keep *) product_t level2_carry;
-  (* keep *) product_t level3_sum;
-  (* keep *) product_t level3_carry;
-
-  for (genvar group = 0; group < 2; group++) begin : g_level1
-    assign level1_sum[group] =
-        partial_term[3*group] ^ partial_term[3*group+1] ^ partial_term[3*group+2];
-    assign level1_carry[group] = majority(
-        partial_term[3*group], partial_term[3*group+1], partial_term[3*group+2]
-    );
-  end
-
-  assign level2_sum   = level1_sum[0] ^ level1_carry[0] ^ level1_sum[1];
-  assign level2_carry = majority(level1_sum[0], level1_carry[0], level1_sum[1]);
-  assign level3_sum   = level2_sum ^ level2_carry ^ level1_carry[1];
-  assign level3_carry = majority(level2_sum, level2_carry, level1_carry[1]);
-
-  mel_fp_compound_add #(
-      .WIDTH(ProductWidth)
-  ) u_product_add (
-      .a(level3_sum),
-      .b(level3_carry),
-      .sum(product),
-      /* verilator lint_off PINCONNECTEMPTY */  // no rounding increment here
-      .sum_plus_one()
-      /* verilator lint_on PINCONNECTEMPTY */
+  mel_fp_product_sum #(
+      .SLICE_WIDTH  (SliceWidth),
+      .PARTIAL_WIDTH(PartialWidth)
+  ) u_product_sum (
+      .partial(s1_partial),
+      .product(product)
   );
 
   logic [ProductWidth-1:0] kept_product;
