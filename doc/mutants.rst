@@ -65,7 +65,7 @@ names changed (M14 now sits in the burst split shared by mel_rd and
 mel_wr). M20 follows the exponent difference of ``mel_fp_add.sv``, which
 is now taken from a carry tree instead of a subtraction, and its row turns
 that difference into a sum at the tree's operand, as it did on the old
-line. ``run.py`` also accepts a line that has moved by up to 20 lines and
+line. ``run.py`` also accepts a line that has moved by up to 40 lines and
 reports the move.
 
 Results

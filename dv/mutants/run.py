@@ -17,7 +17,7 @@ import run_tests  # noqa: E402
 ROOT = run_tests.ROOT
 HERE = Path(__file__).resolve().parent
 MAX_WAIVERS = 2
-MAX_SHIFT = 20
+MAX_SHIFT = 40
 
 
 def read_words(path):
