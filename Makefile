@@ -7,6 +7,9 @@ include tools/pnr.mk
 
 # the macro build is checked with the macro models, which live with the testbench
 BUILDS := rtl/mel.f rtl/mel_p4.f rtl/mel_p16.f rtl/mel_c256.f rtl/mel_j4.f rtl/mel_j32.f dv/models/asap7/mel_asap7_sim.f
+# Verilator lints the shipped builds, the default one and the macro build that synthesis reads.
+# The test builds differ only in their sizes, and slang and the elaboration check cover them.
+SHIPPED_BUILDS := rtl/mel.f dv/models/asap7/mel_asap7_sim.f
 TOP := mel_top
 BUILD_NAMES := $(basename $(notdir $(BUILDS)))
 LINT_BUILDS := $(addprefix lint-,$(BUILD_NAMES))
@@ -44,8 +47,8 @@ lint: $(LINT_BUILDS)
 $(LINT_BUILDS): lint-%:
 	@echo "lint $(call build_list,$*)"
 	@mkdir -p build/lint
-	@verilator --lint-only -Wall --top-module $(TOP) -Mdir build/lint/$* dv/verilator.vlt -f $(call build_list,$*)
 	@slang -q -Werror --top $(TOP) -f $(call build_list,$*)
+	@$(if $(filter $(SHIPPED_BUILDS),$(call build_list,$*)),verilator --lint-only -Wall --top-module $(TOP) -Mdir build/lint/$* dv/verilator.vlt -f $(call build_list,$*),true)
 
 test:
 	$(RUNNER) --tests '$(TESTS)'
