@@ -1,5 +1,7 @@
 # simulator
-SIM_RUN := poppy sim --threads 1 -f {filelist} {c_files} --top {top} --seed {seed} {extra} {plusargs}
+# One build thread a run, because the runners start one run a core. Left to itself the simulator
+# starts as many build threads as the machine has cores in every run.
+SIM_RUN := poppy sim --threads 1 --build-threads 1 -f {filelist} {c_files} --top {top} --seed {seed} {extra} {plusargs}
 SIM_BUILD := poppy sim --lint-only -f {filelist} {c_files} --top {top} {extra}
 SIM_RANDOM_INIT := --two-state=random:{seed} --two-state-module {module}
 SIM_GATE_RUN := poppy sim --threads 1 -nospecify -f {filelist} {c_files} --top {top} --seed {seed} {extra} {plusargs}
