@@ -106,22 +106,41 @@ not yet a release. No test is listed as a known failure.
        a sum registered per ring at the fetch, and the two failing tests
        rerun in Verilator pass, but the full run was not repeated.
    * - CI time on a two-core machine
-     - The last ``.ci/run`` on a clean clone, held to two cores with an
-       empty home folder on a machine that other jobs shared, passed in
-       97 minutes of wall time, within the 120 minutes that CI allows but
-       above the 90 minutes aimed at. Its processes took 163 minutes of CPU
-       time (293 before the lint, coverage and ordering changes), 1.69 cores
-       on average out of its two. ``make lint`` took 780 s,
-       ``make elab`` 19 s, ``make mutants`` 532 s, ``make formal`` 1,169 s,
-       ``make coverage-ci`` 1,062 s and ``make test`` about 2,240 s, and
-       ``build/`` never held more than 868 MB (sampled every 30 s).
-       On the final RTL, ``.ci/run`` on a clean clone with an empty home
-       folder passed on eight cores shared with layout runs in 56 minutes,
-       and its processes took 206 minutes of CPU time (239 tests in
-       ``make test``), which on two cores would be about 103 minutes.
-       ``make test`` runs all 235 tests in the simulator and is the largest
-       share. In ``make coverage-ci`` the top-level build (76 s of
-       verilation, 886 s of compile) is the longest step.
+     - The last ``.ci/run`` that passed, on a clean clone held to two cores
+       with an empty home folder, took 97 minutes of wall time and 163
+       minutes of CPU time (``make lint`` 780 s, ``make elab`` 19 s,
+       ``make mutants`` 532 s, ``make formal`` 1,169 s, ``make
+       coverage-ci`` 1,062 s and ``make test`` about 2,240 s of wall
+       time). On eight cores shared with layout runs it took 56 minutes and
+       206 minutes of CPU time. CI aims at 60 minutes on two cores and 30 on
+       eight, and neither has been shown since.
+
+       ``make lint`` now runs Verilator on the two shipped builds only. The
+       Verilator run of ``make lint-mel`` took 142 s of CPU time and its
+       slang run under 1 s, so lint drops about 700 s of CPU time. Each
+       simulator run now starts one build thread instead of one per core,
+       which saved CPU time on eight shared cores and changed nothing on
+       two.
+
+       Measured alone on two cores of a machine at a load of 17 to 36,
+       ``make formal`` took 2,671 s of wall time and 1,550 s of CPU time.
+       It kept 0.58 cores busy on average, because mel_sched (1,501 s),
+       mel_rd_fill_copy (1,053 s), mel_ctx (712 s) and mel_rd (579 s) run
+       alone at its end. ``make coverage-ci`` took 1,770 s and 2,172 s of
+       CPU time, and its top-level build took 115 s to verilate and 1,078
+       s to compile. The 49 longest tests of ``make test`` took 1,987 s of
+       CPU time, top_migrate_starve 328 s of it. With the other steps and
+       tests at their earlier share, CI needs about 150 minutes of CPU
+       time, so two cores need about 75 minutes even when neither idles.
+
+       Two clean-clone runs on eight cores ran ``make test`` beside the
+       other steps, and the proofs in a lane of their own in the second.
+       The machine then ran at a load of 47 to 72, and tests ran past their
+       wall-time limits (four stress tests at 600 s in the first run,
+       fourteen top-level tests at 300 s in the second), so both were
+       stopped unfinished and ``.ci/run`` still runs one step at a time. A
+       two-core run at a load of 55 had finished five tests and one proof
+       after 21 minutes and was stopped too.
    * - Formal proofs bounded
      - The context cache is proved to 12 cycles, the write engine to 11 and
        its copy client to 10, mel_rd to 9 with every client and to 11 with

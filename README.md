@@ -81,7 +81,8 @@ in [doc/interface.rst](doc/interface.rst). The units are described in
 `make test` runs the unit and top-level tests. CI runs `.ci/run`, which calls
 `make lint`, `make elab`, `make mutants`, `make formal`, `make coverage-ci`
 (line and branch coverage of the unit tests and two top-level tests) and
-then `make test`. Other targets are `make targets` (the performance
+then `make test`. `make lint` runs Verilator with `-Wall` on the default
+build and the macro build, and slang on every build. Other targets are `make targets` (the performance
 measurements, about ten minutes), `make model` (the protocol models),
 `make formal-deep` (the longer bounded proofs), `make
 coverage` (every test, over an hour), `make synth`,
