@@ -16,6 +16,7 @@ FILELIST ?= rtl/mel_asap7.f
 JOBS ?= $(shell nproc)
 TESTS ?=
 UNIT ?=
+PROOFS ?=
 PYTHON ?= python3
 PNR_UNITS ?= mel_rst_sync mel_fp_fma mel_fp_mul mel_fp_add mel_array_cell mel_array_tree mel_array_slice mel_array mel_norm_recip mel_norm_slice mel_norm mel_csr mel_err mel_wr mel_rd mel_ctx mel_sched_jobs mel_sched_pages mel_sched_copy mel_sched mel_prof mel_fmap_lane mel_fmap_fetch mel_fmap mel_sbuf
 PNR_FILELIST ?= $(firstword $(wildcard rtl/mel_asap7.f) rtl/mel.f)
@@ -95,11 +96,11 @@ coverage-ci:
 	$(PYTHON) dv/coverage/coverage.py --jobs $(JOBS) --compile-jobs $(JOBS) --tests '^(?!formal_)' --top-tests '$(COVERAGE_CI_TOP)'
 
 formal:
-	$(PYTHON) dv/formal/run_formal.py --jobs $(JOBS)
+	$(PYTHON) dv/formal/run_formal.py --jobs $(JOBS) --only '$(PROOFS)'
 
 # the long runs, outside CI
 formal-deep:
-	$(PYTHON) dv/formal/run_formal.py --jobs $(JOBS) --deep --timeout 10800
+	$(PYTHON) dv/formal/run_formal.py --jobs $(JOBS) --deep --timeout 10800 --only '$(PROOFS)'
 
 pnr: $(PNR_TARGETS)
 
