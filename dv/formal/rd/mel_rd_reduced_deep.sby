@@ -1,0 +1,28 @@
+[tasks]
+bmc
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 12
+cover: mode cover
+cover: depth 12
+cover: vcd off
+
+[engines]
+bmc: abc bmc3
+cover: smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS -G ENTRIES=4 -G FILL_CAP=2 -G COPY_TURN=2 -G CLIENTS_ON=5'b10101 -G MAX_BEATS=1 --top mel_rd_formal mel_pkg.sv mel_fifo.sv mel_burst_split.sv mel_rd.sv mel_rd_track.sv mel_rd_formal.sv
+prep -top mel_rd_formal
+cover: memory_map
+cover: opt -fast
+
+[files]
+../../../rtl/mel_pkg.sv
+../../../rtl/mel_fifo.sv
+../../../rtl/mel_burst_split.sv
+../../../rtl/mel_rd.sv
+mel_rd_track.sv
+mel_rd_formal.sv
