@@ -128,11 +128,17 @@ not yet a release. No test is listed as a known failure.
        the FILL and COPY clients, and mel_sched to 13 with four jobs and to
        16 with two (20 in ``make formal-deep``). Entry reuse, the first page
        setup, a shared context and a MIGRATE copy read lie within these
-       depths. The cap of eight FILL and COPY bursts (reached at step 13), a
-       due copy (step 14) and a page set up again after its release (step
-       21) lie beyond every proof, so they are checked only by their
-       assertions in simulation. A MIGRATE that moves state takes several
-       hundred cycles and is left to the unit tests.
+       depths. A reduced build of mel_rd, with four entries, a cap of two
+       and a copy turn of two, is proved to 13 cycles for the cap, the copy
+       turn and entry reuse, and to 12 for every property in ``make
+       formal-deep``. It reaches the cap and a due copy at step 7 with all
+       five clients, and a due copy at step 11 with three. In the shipped
+       build the cap of eight FILL and COPY bursts (reached at step 13) and
+       a due copy (step 14) lie beyond every proof, as does a page set up
+       again after its release (step 21), so they are checked only by their
+       assertions in simulation. No mel_rd proof is unbounded. A MIGRATE
+       that moves state takes several hundred cycles and is left to the unit
+       tests.
    * - One migration at a time
      - The copy engine serves one MIGRATE at a time through its two buffer
        halves. Several heads of that migration are in flight at once, and
