@@ -1,29 +1,26 @@
 [tasks]
-bmc
-pages small
+prove
+prove_small small
 cover small
 
 [options]
-bmc: mode bmc
-bmc: depth 13
-pages: mode bmc
-pages: depth 16
+prove: mode prove
+prove: depth 3
 cover: mode cover
-cover: depth 17
+cover: depth 24
 cover: vcd off
 
 [engines]
-bmc: abc bmc3
-pages: smtbmc yices
-cover: smtbmc yices
+smtbmc yices
 
 [script]
-~small: read_slang -D SYNTHESIS --top mel_sched_formal mel_pkg.sv mel_fifo.sv mel_ram_1r1w.sv mel_sched_rr.sv mel_sched_admit.sv mel_sched_start.sv mel_sched_disp.sv mel_sched_retire.sv mel_sched_copy.sv mel_sched_jobs.sv mel_sched_pages.sv mel_sched.sv mel_sched_track.sv mel_sched_formal.sv
-small: read_slang -D SYNTHESIS -G JOBS=2 -G PAGES=2 --top mel_sched_formal mel_pkg.sv mel_fifo.sv mel_ram_1r1w.sv mel_sched_rr.sv mel_sched_admit.sv mel_sched_start.sv mel_sched_disp.sv mel_sched_retire.sv mel_sched_copy.sv mel_sched_jobs.sv mel_sched_pages.sv mel_sched.sv mel_sched_track.sv mel_sched_formal.sv
+~small: read_slang -D SYNTHESIS --top mel_sched_formal mel_pkg.sv mel_fifo.sv mel_ram_1r1w.sv mel_sched_rr.sv mel_sched_admit.sv mel_sched_start.sv mel_sched_disp.sv mel_sched_retire.sv mel_sched_copy.sv mel_sched_jobs.sv mel_sched_pages.sv mel_sched.sv mel_sched_track.sv mel_sched_inv.sv mel_sched_formal.sv
+small: read_slang -D SYNTHESIS -G JOBS=2 -G PAGES=2 --top mel_sched_formal mel_pkg.sv mel_fifo.sv mel_ram_1r1w.sv mel_sched_rr.sv mel_sched_admit.sv mel_sched_start.sv mel_sched_disp.sv mel_sched_retire.sv mel_sched_copy.sv mel_sched_jobs.sv mel_sched_pages.sv mel_sched.sv mel_sched_track.sv mel_sched_inv.sv mel_sched_formal.sv
 prep -top mel_sched_formal
-cover: chformal -cover -remove mel_sched_formal/c_two_pages mel_sched_formal/c_page_reused
-small: memory_map
-small: opt -fast
+cover: chformal -assert -remove
+cover: chformal -cover -remove mel_sched_formal/c_context_handoff
+memory_map
+opt -fast
 
 [files]
 ../../../rtl/mel_pkg.sv
@@ -39,4 +36,5 @@ small: opt -fast
 ../../../rtl/mel_sched_pages.sv
 ../../../rtl/mel_sched.sv
 mel_sched_track.sv
+mel_sched_inv.sv
 mel_sched_formal.sv

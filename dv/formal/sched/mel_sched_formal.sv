@@ -4,8 +4,9 @@
 module mel_sched_formal
   import mel_pkg::*;
 #(
-    parameter int unsigned JOBS  = 4,
-    parameter int unsigned PAGES = 4
+    parameter int unsigned JOBS    = 4,
+    parameter int unsigned PAGES   = 4,
+    parameter int unsigned NUM_CTX = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -51,7 +52,7 @@ module mel_sched_formal
     input mel_rec_done_t rec_done
 );
 
-  localparam mel_cfg_t Cfg = '{num_ctx: 8, num_pages: PAGES, num_jobs: JOBS};
+  localparam mel_cfg_t Cfg = '{num_ctx: NUM_CTX, num_pages: PAGES, num_jobs: JOBS};
   localparam int unsigned JobIndexW = (JOBS > 1) ? $clog2(JOBS) : 1;
   localparam int unsigned PageIndexW = (PAGES > 1) ? $clog2(PAGES) : 1;
 
@@ -225,9 +226,21 @@ module mel_sched_formal
   logic update_after_copy;
   logic record_after_copy;
   logic context_shared;
+  logic context_waits;
+  logic context_handoff;
   logic page_reused;
   logic [JOBS-1:0] entry_live;
   logic [PAGES-1:0] page_held;
+  logic [JOBS-1:0] entry_admitted;
+  logic [JOBS-1:0] entry_recorded;
+  logic [JOBS-1:0] entry_pinned;
+  logic [MEL_CTX_W-1:0] entry_ctx[JOBS];
+  logic [JOBS-1:0] entry_older[JOBS];
+  logic [JOBS-1:0] lookup_passed;
+  logic [MEL_JOB_W-1:0] page_owner[PAGES];
+  logic [PAGES-1:0] spilled_sbuf;
+  logic [PAGES-1:0] spilled_norm;
+  logic [MEL_JOB_W-1:0] copy_job[2];
 
   mel_sched_track #(
       .JOBS (JOBS),
@@ -304,9 +317,142 @@ module mel_sched_formal
       .update_after_copy(update_after_copy),
       .record_after_copy(record_after_copy),
       .context_shared(context_shared),
+      .context_waits(context_waits),
+      .context_handoff(context_handoff),
       .page_reused(page_reused),
       .entry_live(entry_live),
-      .page_held(page_held)
+      .page_held(page_held),
+      .entry_admitted(entry_admitted),
+      .entry_recorded(entry_recorded),
+      .entry_pinned(entry_pinned),
+      .entry_ctx(entry_ctx),
+      .entry_older(entry_older),
+      .lookup_passed(lookup_passed),
+      .page_owner(page_owner),
+      .spilled_sbuf(spilled_sbuf),
+      .spilled_norm(spilled_norm),
+      .copy_job(copy_job)
+  );
+
+  // unit state for the lemmas
+  logic [3:0] job_state[JOBS];
+  logic [JOBS-1:0] job_cmd;
+  logic [15:0] job_key[JOBS];
+  logic [JOBS-1:0] job_blockers[JOBS];
+  logic [JobIndexW-1:0] order_slot[JOBS];
+  mel_ctx_lookup_t lookup_slot[2];
+  logic [2:0] page_state[PAGES];
+  logic [MEL_JOB_W-1:0] page_job[PAGES];
+  logic [PAGES-1:0] page_sdone;
+  logic [PAGES-1:0] page_ndone;
+  logic [PAGES-1:0] page_abort_sent;
+  logic [2:0] half_state[2];
+
+  always_comb begin
+    for (int job = 0; job < JOBS; job++) begin
+      job_state[job] = 4'(dut.u_jobs.state_q[job]);
+      job_cmd[job] = dut.u_jobs.alloc_q[job].is_cmd;
+      job_key[job] = dut.u_jobs.key_q[job];
+      job_blockers[job] = dut.u_jobs.blockers_q[job];
+      order_slot[job] = dut.u_jobs.u_admit.u_order.g_ring.storage[job];
+    end
+    for (int slot = 0; slot < 2; slot++) begin
+      lookup_slot[slot] = dut.u_jobs.u_admit.u_lookup.g_ring.storage[slot];
+      half_state[slot] = 3'(dut.u_copy.half_q[slot]);
+    end
+    for (int page = 0; page < PAGES; page++) begin
+      page_state[page] = 3'(dut.u_pages.state_q[page]);
+      page_job[page] = dut.u_pages.job_q[page];
+      page_sdone[page] = dut.u_pages.sdone_q[page];
+      page_ndone[page] = dut.u_pages.ndone_q[page];
+      page_abort_sent[page] = dut.u_pages.abort_sent_q[page];
+    end
+  end
+
+  logic inv_encoding;
+  logic inv_entries;
+  logic inv_records;
+  logic inv_order;
+  logic inv_lookups;
+  logic inv_keys;
+  logic inv_dispatch;
+  logic inv_pages;
+  logic inv_copy;
+
+  mel_sched_inv #(
+      .JOBS(JOBS),
+      .PAGES(PAGES),
+      .NUM_CTX(Cfg.num_ctx)
+  ) inv (
+      .entry_live(entry_live),
+      .entry_admitted(entry_admitted),
+      .entry_recorded(entry_recorded),
+      .entry_pinned(entry_pinned),
+      .entry_ctx(entry_ctx),
+      .entry_older(entry_older),
+      .lookup_passed(lookup_passed),
+      .lookup_open(lookup_open),
+      .update_open(update_open),
+      .record_open(record_open),
+      .page_held(page_held),
+      .page_owner(page_owner),
+      .spilled_sbuf(spilled_sbuf),
+      .spilled_norm(spilled_norm),
+      .sbuf_spill_open(sbuf_spill_open),
+      .norm_spill_open(norm_spill_open),
+      .copy_open(copy_open),
+      .copy_job(copy_job),
+      .job_state(job_state),
+      .job_cmd(job_cmd),
+      .key_valid(dut.u_jobs.key_valid_q),
+      .key_global(dut.u_jobs.key_global_q),
+      .key(job_key),
+      .blockers(job_blockers),
+      .pinned(dut.u_jobs.pinned_q),
+      .held(dut.u_jobs.u_admit.held_q),
+      .held_idx(dut.u_jobs.u_admit.held_idx_q),
+      .held_cmd(dut.u_jobs.u_admit.held_cmd_q),
+      .held_global(dut.u_jobs.u_admit.held_global_q),
+      .held_code(dut.u_jobs.u_admit.held_code_q),
+      .held_ctx(dut.u_jobs.u_admit.held_ctx_q),
+      .order_count(dut.u_jobs.u_admit.u_order.count),
+      .order_rd_ptr(dut.u_jobs.u_admit.u_order.g_ring.rd_ptr),
+      .order_wr_ptr(dut.u_jobs.u_admit.u_order.g_ring.wr_ptr),
+      .order_slot(order_slot),
+      .lookup_count(dut.u_jobs.u_admit.u_lookup.count),
+      .lookup_rd_ptr(dut.u_jobs.u_admit.u_lookup.g_ring.rd_ptr),
+      .lookup_wr_ptr(dut.u_jobs.u_admit.u_lookup.g_ring.wr_ptr),
+      .lookup_slot(lookup_slot),
+      .disp_high(dut.u_jobs.u_disp.high_q),
+      .disp_out_valid(dut.u_jobs.u_disp.out_valid_q),
+      .disp_out_job(dut.u_jobs.u_disp.out_job_q),
+      .disp_task_job(dut.u_jobs.disp_task.job),
+      .ctxu_valid(ctxu_valid),
+      .ctxu_job(ctxu.job),
+      .rec_valid(rec_valid),
+      .rec_job(rec.job),
+      .page_state(page_state),
+      .page_job(page_job),
+      .page_sdone(page_sdone),
+      .page_ndone(page_ndone),
+      .page_abort_sent(page_abort_sent),
+      .copy_owner_valid(dut.u_copy.owner_valid_q),
+      .copy_head_valid(dut.u_copy.head_valid_q),
+      .copy_todo(dut.u_copy.todo_q != '0),
+      .copy_owner(dut.u_copy.owner_q),
+      .half_state(half_state),
+      .copy_rd_valid(copy_rd_req_valid),
+      .copy_rd_job(copy_rd_req.job),
+      .copy_rd_half(copy_rd_req.dst_idx),
+      .inv_encoding(inv_encoding),
+      .inv_entries(inv_entries),
+      .inv_records(inv_records),
+      .inv_order(inv_order),
+      .inv_lookups(inv_lookups),
+      .inv_keys(inv_keys),
+      .inv_dispatch(inv_dispatch),
+      .inv_pages(inv_pages),
+      .inv_copy(inv_copy)
   );
 
   // the read engine shows a page busy while a fill of it is open
@@ -444,6 +590,34 @@ module mel_sched_formal
   a_record_after_copy :
   assert property (@(posedge clk) !rst_n || !(rec_valid && rec_ready) || record_after_copy);
 
+  // lemmas for the induction step
+  l_encoding :
+  assert property (@(posedge clk) !rst_n || inv_encoding);
+
+  l_entries :
+  assert property (@(posedge clk) !rst_n || inv_entries);
+
+  l_records :
+  assert property (@(posedge clk) !rst_n || inv_records);
+
+  l_order :
+  assert property (@(posedge clk) !rst_n || inv_order);
+
+  l_lookups :
+  assert property (@(posedge clk) !rst_n || inv_lookups);
+
+  l_keys :
+  assert property (@(posedge clk) !rst_n || inv_keys);
+
+  l_dispatch :
+  assert property (@(posedge clk) !rst_n || inv_dispatch);
+
+  l_pages :
+  assert property (@(posedge clk) !rst_n || inv_pages);
+
+  l_copy :
+  assert property (@(posedge clk) !rst_n || inv_copy);
+
   // reachability
   c_two_pages :
   cover property (@(posedge clk) rst_n && page_setup_valid && page_held != '0);
@@ -459,6 +633,16 @@ module mel_sched_formal
 
   c_context_shared :
   cover property (@(posedge clk) rst_n && page_setup_valid && context_shared);
+
+  c_context_waits :
+  cover property (@(posedge clk) rst_n && page_setup_valid && context_waits);
+
+  c_context_handoff :
+  cover property (@(posedge clk) rst_n && page_setup_valid && context_handoff);
+
+  c_entry_reused :
+  cover property (@(posedge clk) rst_n && alloc_valid && alloc_ready &&
+                  entry_recorded[alloc_idx[JobIndexW-1:0]]);
 
   c_migrate_read :
   cover property (@(posedge clk) rst_n && copy_rd_req_valid && copy_rd_req_ready);

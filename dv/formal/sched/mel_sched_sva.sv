@@ -2,8 +2,9 @@
 module mel_sched_sva
   import mel_pkg::*;
 #(
-    parameter int unsigned JOBS  = 4,
-    parameter int unsigned PAGES = 4
+    parameter int unsigned JOBS    = 4,
+    parameter int unsigned PAGES   = 4,
+    parameter int unsigned NUM_CTX = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -78,9 +79,21 @@ module mel_sched_sva
   logic update_after_copy;
   logic record_after_copy;
   logic context_shared;
+  logic context_waits;
+  logic context_handoff;
   logic page_reused;
   logic [JOBS-1:0] entry_live;
   logic [PAGES-1:0] page_held;
+  logic [JOBS-1:0] entry_admitted;
+  logic [JOBS-1:0] entry_recorded;
+  logic [JOBS-1:0] entry_pinned;
+  logic [MEL_CTX_W-1:0] entry_ctx[JOBS];
+  logic [JOBS-1:0] entry_older[JOBS];
+  logic [JOBS-1:0] lookup_passed;
+  logic [MEL_JOB_W-1:0] page_owner[PAGES];
+  logic [PAGES-1:0] spilled_sbuf;
+  logic [PAGES-1:0] spilled_norm;
+  logic [MEL_JOB_W-1:0] copy_job[2];
 
   mel_sched_track #(
       .JOBS (JOBS),
@@ -157,10 +170,146 @@ module mel_sched_sva
       .update_after_copy(update_after_copy),
       .record_after_copy(record_after_copy),
       .context_shared(context_shared),
+      .context_waits(context_waits),
+      .context_handoff(context_handoff),
       .page_reused(page_reused),
       .entry_live(entry_live),
-      .page_held(page_held)
+      .page_held(page_held),
+      .entry_admitted(entry_admitted),
+      .entry_recorded(entry_recorded),
+      .entry_pinned(entry_pinned),
+      .entry_ctx(entry_ctx),
+      .entry_older(entry_older),
+      .lookup_passed(lookup_passed),
+      .page_owner(page_owner),
+      .spilled_sbuf(spilled_sbuf),
+      .spilled_norm(spilled_norm),
+      .copy_job(copy_job)
   );
+
+  localparam int unsigned JobIndexW = (JOBS > 1) ? $clog2(JOBS) : 1;
+
+  // unit state for the lemmas
+  logic [3:0] job_state[JOBS];
+  logic [JOBS-1:0] job_cmd;
+  logic [15:0] job_key[JOBS];
+  logic [JOBS-1:0] job_blockers[JOBS];
+  logic [JobIndexW-1:0] order_slot[JOBS];
+  mel_ctx_lookup_t lookup_slot[2];
+  logic [2:0] page_state[PAGES];
+  logic [MEL_JOB_W-1:0] page_job[PAGES];
+  logic [PAGES-1:0] page_sdone;
+  logic [PAGES-1:0] page_ndone;
+  logic [PAGES-1:0] page_abort_sent;
+  logic [2:0] half_state[2];
+
+  always_comb begin
+    for (int job = 0; job < JOBS; job++) begin
+      job_state[job] = 4'(u_jobs.state_q[job]);
+      job_cmd[job] = u_jobs.alloc_q[job].is_cmd;
+      job_key[job] = u_jobs.key_q[job];
+      job_blockers[job] = u_jobs.blockers_q[job];
+      order_slot[job] = u_jobs.u_admit.u_order.g_ring.storage[job];
+    end
+    for (int slot = 0; slot < 2; slot++) begin
+      lookup_slot[slot] = u_jobs.u_admit.u_lookup.g_ring.storage[slot];
+      half_state[slot] = 3'(u_copy.half_q[slot]);
+    end
+    for (int page = 0; page < PAGES; page++) begin
+      page_state[page] = 3'(u_pages.state_q[page]);
+      page_job[page] = u_pages.job_q[page];
+      page_sdone[page] = u_pages.sdone_q[page];
+      page_ndone[page] = u_pages.ndone_q[page];
+      page_abort_sent[page] = u_pages.abort_sent_q[page];
+    end
+  end
+
+  logic inv_encoding;
+  logic inv_entries;
+  logic inv_records;
+  logic inv_order;
+  logic inv_lookups;
+  logic inv_keys;
+  logic inv_dispatch;
+  logic inv_pages;
+  logic inv_copy;
+
+  mel_sched_inv #(
+      .JOBS(JOBS),
+      .PAGES(PAGES),
+      .NUM_CTX(NUM_CTX)
+  ) inv (
+      .entry_live(entry_live),
+      .entry_admitted(entry_admitted),
+      .entry_recorded(entry_recorded),
+      .entry_pinned(entry_pinned),
+      .entry_ctx(entry_ctx),
+      .entry_older(entry_older),
+      .lookup_passed(lookup_passed),
+      .lookup_open(lookup_open),
+      .update_open(update_open),
+      .record_open(record_open),
+      .page_held(page_held),
+      .page_owner(page_owner),
+      .spilled_sbuf(spilled_sbuf),
+      .spilled_norm(spilled_norm),
+      .sbuf_spill_open(sbuf_spill_open),
+      .norm_spill_open(norm_spill_open),
+      .copy_open(copy_open),
+      .copy_job(copy_job),
+      .job_state(job_state),
+      .job_cmd(job_cmd),
+      .key_valid(u_jobs.key_valid_q),
+      .key_global(u_jobs.key_global_q),
+      .key(job_key),
+      .blockers(job_blockers),
+      .pinned(u_jobs.pinned_q),
+      .held(u_jobs.u_admit.held_q),
+      .held_idx(u_jobs.u_admit.held_idx_q),
+      .held_cmd(u_jobs.u_admit.held_cmd_q),
+      .held_global(u_jobs.u_admit.held_global_q),
+      .held_code(u_jobs.u_admit.held_code_q),
+      .held_ctx(u_jobs.u_admit.held_ctx_q),
+      .order_count(u_jobs.u_admit.u_order.count),
+      .order_rd_ptr(u_jobs.u_admit.u_order.g_ring.rd_ptr),
+      .order_wr_ptr(u_jobs.u_admit.u_order.g_ring.wr_ptr),
+      .order_slot(order_slot),
+      .lookup_count(u_jobs.u_admit.u_lookup.count),
+      .lookup_rd_ptr(u_jobs.u_admit.u_lookup.g_ring.rd_ptr),
+      .lookup_wr_ptr(u_jobs.u_admit.u_lookup.g_ring.wr_ptr),
+      .lookup_slot(lookup_slot),
+      .disp_high(u_jobs.u_disp.high_q),
+      .disp_out_valid(u_jobs.u_disp.out_valid_q),
+      .disp_out_job(u_jobs.u_disp.out_job_q),
+      .disp_task_job(u_jobs.disp_task.job),
+      .ctxu_valid(ctxu_valid),
+      .ctxu_job(ctxu.job),
+      .rec_valid(rec_valid),
+      .rec_job(rec.job),
+      .page_state(page_state),
+      .page_job(page_job),
+      .page_sdone(page_sdone),
+      .page_ndone(page_ndone),
+      .page_abort_sent(page_abort_sent),
+      .copy_owner_valid(u_copy.owner_valid_q),
+      .copy_head_valid(u_copy.head_valid_q),
+      .copy_todo(u_copy.todo_q != '0),
+      .copy_owner(u_copy.owner_q),
+      .half_state(half_state),
+      .copy_rd_valid(copy_rd_req_valid),
+      .copy_rd_job(copy_rd_req.job),
+      .copy_rd_half(copy_rd_req.dst_idx),
+      .inv_encoding(inv_encoding),
+      .inv_entries(inv_entries),
+      .inv_records(inv_records),
+      .inv_order(inv_order),
+      .inv_lookups(inv_lookups),
+      .inv_keys(inv_keys),
+      .inv_dispatch(inv_dispatch),
+      .inv_pages(inv_pages),
+      .inv_copy(inv_copy)
+  );
+
 
   /* verilator lint_off SYNCASYNCNET */  // rst_n also gates the assertions, which is no logic
 
@@ -210,13 +359,51 @@ module mel_sched_sva
                    record_after_copy)
   else $error("mel_sched_sva: record of entry %0d with a copy read open", rec.job);
 
+  // lemmas of the induction proof
+  a_lemma_encoding :
+  assert property (@(posedge clk) disable iff (!rst_n) inv_encoding)
+  else $error("mel_sched_sva: state encoding or queue pointers out of range");
+
+  a_lemma_entries :
+  assert property (@(posedge clk) disable iff (!rst_n) inv_entries)
+  else $error("mel_sched_sva: entry states disagree with the fetch order model");
+
+  a_lemma_records :
+  assert property (@(posedge clk) disable iff (!rst_n) inv_records)
+  else $error("mel_sched_sva: record or table update disagrees with its entry");
+
+  a_lemma_order :
+  assert property (@(posedge clk) disable iff (!rst_n) inv_order)
+  else $error("mel_sched_sva: fetch order queue disagrees with the entries");
+
+  a_lemma_lookups :
+  assert property (@(posedge clk) disable iff (!rst_n) inv_lookups)
+  else $error("mel_sched_sva: lookup queue disagrees with the entries");
+
+  a_lemma_keys :
+  assert property (@(posedge clk) disable iff (!rst_n) inv_keys)
+  else $error("mel_sched_sva: context keys or blockers disagree with the entries");
+
+  a_lemma_dispatch :
+  assert property (@(posedge clk) disable iff (!rst_n) inv_dispatch)
+  else $error("mel_sched_sva: head task of an entry that is not running");
+
+  a_lemma_pages :
+  assert property (@(posedge clk) disable iff (!rst_n) inv_pages)
+  else $error("mel_sched_sva: page states disagree with the page holders");
+
+  a_lemma_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) inv_copy)
+  else $error("mel_sched_sva: copy engine disagrees with its owner");
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
 
 bind mel_sched mel_sched_sva #(
-    .JOBS (CFG.num_jobs),
-    .PAGES(CFG.num_pages)
+    .JOBS   (CFG.num_jobs),
+    .PAGES  (CFG.num_pages),
+    .NUM_CTX(CFG.num_ctx)
 ) u_sched_sva (
     .*,
     .admit_valid(u_jobs.adm_fire),

@@ -84,16 +84,28 @@ module mel_sched_track
     output logic update_after_copy,
     output logic record_after_copy,
     output logic context_shared,
+    output logic context_waits,
+    output logic context_handoff,
     output logic page_reused,
     output logic [JOBS-1:0] entry_live,
-    output logic [PAGES-1:0] page_held
+    output logic [PAGES-1:0] page_held,
+
+    // state of the model, for the lemmas
+    output logic [JOBS-1:0] entry_admitted,
+    output logic [JOBS-1:0] entry_recorded,
+    output logic [JOBS-1:0] entry_pinned,
+    output logic [MEL_CTX_W-1:0] entry_ctx[JOBS],
+    output logic [JOBS-1:0] entry_older[JOBS],
+    output logic [JOBS-1:0] lookup_passed,
+    output logic [MEL_JOB_W-1:0] page_owner[PAGES],
+    output logic [PAGES-1:0] spilled_sbuf,
+    output logic [PAGES-1:0] spilled_norm,
+    output logic [MEL_JOB_W-1:0] copy_job[2]
 );
 
   localparam int unsigned JobIndexW = (JOBS > 1) ? $clog2(JOBS) : 1;
   localparam int unsigned PageIndexW = (PAGES > 1) ? $clog2(PAGES) : 1;
-  localparam int unsigned SeqW = 8;
 
-  typedef logic [SeqW-1:0] seq_t;
   typedef logic [JobIndexW-1:0] job_idx_t;
   typedef logic [PageIndexW-1:0] page_idx_t;
 
@@ -102,6 +114,8 @@ module mel_sched_track
   logic update_fire;
   logic fill_fire;
   logic record_fire;
+  job_idx_t lookup_idx;
+  job_idx_t grant_idx;
 
   assign alloc_fire  = alloc_valid && alloc_ready;
   assign lookup_fire = ctx_lookup_valid && ctx_lookup_ready;
@@ -110,31 +124,22 @@ module mel_sched_track
   assign record_fire = rec_valid && rec_ready;
 
   // entries in fetch order
-  seq_t alloc_count;
-  seq_t entry_seq[JOBS];
-  logic [JOBS-1:0] entry_admitted;
-  logic [JOBS-1:0] entry_recorded;
-  logic [JOBS-1:0] entry_pinned;
-  logic [MEL_CTX_W-1:0] entry_ctx[JOBS];
-  logic lookup_seen;
-  seq_t lookup_seq;
-
+  // Order is kept as a matrix rather than as sequence numbers, which would wrap while an old
+  // entry stays live. A lookup marks itself and every older live entry as passed.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      alloc_count <= '0;
       entry_live <= '0;
       entry_admitted <= '0;
       entry_recorded <= '0;
       entry_pinned <= '0;
+      lookup_passed <= '0;
       desc_open <= '0;
       desc_beat_seen <= '0;
       lookup_open <= '0;
       update_open <= '0;
       record_open <= '0;
-      lookup_seen <= 1'b0;
-      lookup_seq <= '0;
       for (int job = 0; job < JOBS; job++) begin
-        entry_seq[job] <= '0;
+        entry_older[job] <= '0;
         entry_ctx[job] <= '0;
       end
     end else begin
@@ -144,11 +149,21 @@ module mel_sched_track
           entry_admitted[job] <= 1'b0;
           entry_recorded[job] <= 1'b0;
           entry_pinned[job] <= 1'b0;
-          entry_seq[job] <= alloc_count;
+          lookup_passed[job] <= 1'b0;
+          entry_older[job] <= '0;
           desc_open[job] <= !alloc.is_cmd;
           desc_beat_seen[job] <= 1'b0;
-        end else if (rec_done_valid && int'(rec_done.job) == job) begin
-          entry_live[job] <= 1'b0;
+        end else begin
+          if (rec_done_valid && int'(rec_done.job) == job) begin
+            entry_live[job] <= 1'b0;
+          end
+          if (alloc_fire) begin
+            entry_older[job][job_idx_t'(alloc_idx)] <= entry_live[job];
+          end
+          if (lookup_fire && (int'(ctx_lookup.job) == job ||
+                              (entry_live[job] && entry_older[job][lookup_idx]))) begin
+            lookup_passed[job] <= 1'b1;
+          end
         end
 
         if (rd_beat_valid && rd_beat.dst == MEL_RD_DESC && int'(rd_beat.dst_idx) == job) begin
@@ -183,19 +198,11 @@ module mel_sched_track
           entry_recorded[job] <= 1'b1;
         end
       end
-      alloc_count <= alloc_count + seq_t'(alloc_fire);
-      if (lookup_fire) begin
-        lookup_seen <= 1'b1;
-        lookup_seq  <= entry_seq[job_idx_t'(ctx_lookup.job)];
-      end
     end
   end
 
   // page holders, from setup to the abort strobe or both spill responses
-  job_idx_t page_owner[PAGES];
   logic [1:0] fill_count[PAGES];
-  logic [PAGES-1:0] spilled_sbuf;
-  logic [PAGES-1:0] spilled_norm;
   logic [3:0] pass_count[PAGES];
   logic [3:0] norm_count[PAGES];
 
@@ -223,7 +230,7 @@ module mel_sched_track
 
         if (page_setup_valid && int'(page_setup.page) == page) begin
           page_held[page] <= 1'b1;
-          page_owner[page] <= job_idx_t'(grant_job);
+          page_owner[page] <= grant_job;
           spilled_sbuf[page] <= 1'b0;
           spilled_norm[page] <= 1'b0;
         end else begin
@@ -284,7 +291,6 @@ module mel_sched_track
   // copy reads open, per half of the copy buffer
   logic copy_fire;
   logic copy_back;
-  logic [MEL_JOB_W-1:0] copy_job[2];
 
   assign copy_fire = copy_rd_req_valid && copy_rd_req_ready;
   assign copy_back = rd_done_valid && rd_done.dst == MEL_RD_COPY;
@@ -321,46 +327,68 @@ module mel_sched_track
     end
   end
 
+  // entries that saw an older entry of their context take a page
+  logic [JOBS-1:0] waiting_now;
+  logic [JOBS-1:0] entry_waited;
+
+  always_comb begin
+    for (int job = 0; job < JOBS; job++) begin
+      waiting_now[job] = entry_live[job] && entry_pinned[job] && entry_older[grant_idx][job] &&
+          entry_ctx[job] == entry_ctx[grant_idx];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_waited <= '0;
+    end else begin
+      for (int job = 0; job < JOBS; job++) begin
+        if (alloc_fire && int'(alloc_idx) == job) begin
+          entry_waited[job] <= 1'b0;
+        end else if (page_setup_valid && waiting_now[job]) begin
+          entry_waited[job] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // facts for this cycle
   job_idx_t admit_idx;
-  job_idx_t grant_idx;
-  job_idx_t lookup_idx;
 
-  assign admit_idx  = job_idx_t'(admit_job);
-  assign grant_idx  = job_idx_t'(grant_job);
+  assign admit_idx = job_idx_t'(admit_job);
+  assign grant_idx = job_idx_t'(grant_job);
   assign lookup_idx = job_idx_t'(ctx_lookup.job);
 
   always_comb begin
     admit_in_order = entry_live[admit_idx] && !entry_admitted[admit_idx];
     for (int job = 0; job < JOBS; job++) begin
-      automatic seq_t behind = entry_seq[admit_idx] - entry_seq[job];
-      if (entry_live[job] && !entry_admitted[job] && behind != '0 && !behind[SeqW-1]) begin
+      if (entry_live[job] && !entry_admitted[job] && entry_older[job][admit_idx]) begin
         admit_in_order = 1'b0;
       end
     end
 
-    begin
-      automatic seq_t ahead = entry_seq[lookup_idx] - lookup_seq;
-      lookup_in_order = !lookup_seen || (ahead != '0 && !ahead[SeqW-1]);
-    end
+    lookup_in_order = !lookup_passed[lookup_idx];
 
     page_free = !page_held[page_idx_t'(page_setup.page)];
     grant_looked_up = entry_pinned[grant_idx];
     context_alone = 1'b1;
     for (int page = 0; page < PAGES; page++) begin
-      if (page_held[page] && page_owner[page] != grant_idx &&
-          entry_ctx[page_owner[page]] == entry_ctx[grant_idx]) begin
+      if (page_held[page] && job_idx_t'(page_owner[page]) != grant_idx &&
+          entry_ctx[job_idx_t'(page_owner[page])] == entry_ctx[grant_idx]) begin
         context_alone = 1'b0;
       end
     end
 
     context_shared = 1'b0;
+    context_waits  = 1'b0;
     for (int job = 0; job < JOBS; job++) begin
       if (entry_live[job] && entry_pinned[job] && job_idx_t'(job) != grant_idx &&
           entry_ctx[job] == entry_ctx[grant_idx]) begin
         context_shared = 1'b1;
+        context_waits  = context_waits || waiting_now[job];
       end
     end
+    context_handoff = entry_waited[grant_idx];
     page_reused = page_released[page_idx_t'(page_setup.page)];
 
     update_after_copy = 1'b1;
