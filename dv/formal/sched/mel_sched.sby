@@ -1,11 +1,11 @@
 [tasks]
-prove
-prove_small small
+prove induction
+prove_small small induction
 cover small
 
 [options]
-prove: mode prove
-prove: depth 3
+induction: mode prove
+induction: depth 3
 cover: mode cover
 cover: depth 24
 cover: vcd off
@@ -17,7 +17,6 @@ smtbmc yices
 ~small: read_slang -D SYNTHESIS --top mel_sched_formal mel_pkg.sv mel_fifo.sv mel_ram_1r1w.sv mel_sched_rr.sv mel_sched_admit.sv mel_sched_start.sv mel_sched_disp.sv mel_sched_retire.sv mel_sched_copy.sv mel_sched_jobs.sv mel_sched_pages.sv mel_sched.sv mel_sched_track.sv mel_sched_inv.sv mel_sched_formal.sv
 small: read_slang -D SYNTHESIS -G JOBS=2 -G PAGES=2 --top mel_sched_formal mel_pkg.sv mel_fifo.sv mel_ram_1r1w.sv mel_sched_rr.sv mel_sched_admit.sv mel_sched_start.sv mel_sched_disp.sv mel_sched_retire.sv mel_sched_copy.sv mel_sched_jobs.sv mel_sched_pages.sv mel_sched.sv mel_sched_track.sv mel_sched_inv.sv mel_sched_formal.sv
 prep -top mel_sched_formal
-cover: chformal -assert -remove
 cover: chformal -cover -remove mel_sched_formal/c_context_handoff
 memory_map
 opt -fast

@@ -6,7 +6,8 @@ module mel_sched_formal
 #(
     parameter int unsigned JOBS    = 4,
     parameter int unsigned PAGES   = 4,
-    parameter int unsigned NUM_CTX = 8
+    parameter int unsigned NUM_CTX = 8,
+    parameter bit ONE_CONTEXT = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -558,6 +559,48 @@ module mel_sched_formal
       if (rec_done_valid) begin
         assume (int'(rec_done.job) < JOBS && record_open[rec_done.job[JobIndexW-1:0]]);
       end
+    end
+  end
+
+  // A cover run may steer the environment to valid one-head jobs of context 0 that take
+  // cleared pages, with every neighbour ready and answering as soon as it may, so that a
+  // deep trace is found in fewer solver calls.
+  mel_desc_t landed_desc;
+
+  assign landed_desc = mel_desc_t'(rd_beat.data);
+
+  always_comb begin
+    if (ONE_CONTEXT && rst_n) begin
+      assume (!alloc.is_cmd && sq_halted == '0 && job_failed_in == '0 && job_wr_busy_in == '0);
+      assume (ctx_lookup_ready && ctxu_ready && fill_req_ready && task_ready && rec_ready);
+      assume (opnd_ready == '1 && page_hold == '0 && array_pass_ready && norm_pass_ready);
+      assume (sbuf_spill_ready && norm_spill_ready);
+      assume (rd_beat_valid == |(desc_open & ~desc_beat_seen));
+      assume (rd_done_valid == |(desc_open & desc_beat_seen));
+      assume (ctx_lookup_rsp_valid == |lookup_open && ctxu_rsp_valid == |update_open);
+      assume (pass_done_valid == |pass_open && norm_done_valid == |norm_open);
+      assume (sbuf_spill_done_valid == |sbuf_spill_open);
+      assume (norm_spill_done_valid == |norm_spill_open);
+      assume (rec_done_valid == |record_open);
+      if (rd_beat_valid) begin
+        assume (landed_desc.ctx == '0 && landed_desc.slot == '0 && landed_desc.head0 == '0 &&
+                landed_desc.head_count == 6'd1 && landed_desc.tokens == 13'd1);
+        assume (landed_desc.rsvd0 == '0 && landed_desc.rsvd1a == '0 &&
+                landed_desc.rsvd1b == '0 && landed_desc.rsvd1c == '0 && landed_desc.rsvd3 == '0);
+        assume (landed_desc.q_addr[5:0] == '0 && landed_desc.k_addr[5:0] == '0 &&
+                landed_desc.v_addr[5:0] == '0 && landed_desc.g_addr[5:0] == '0 &&
+                landed_desc.o_addr[5:0] == '0 && landed_desc.head_stride[5:0] == '0 &&
+                landed_desc.token_stride[5:0] == '0);
+        assume (!rd_beat.err);
+      end
+      if (rd_done_valid) begin
+        assume (!rd_done.err);
+      end
+      assume (prof_acq.committed && !prof_acq.params.dim128);
+      assume (!ctx_lookup_rsp.err && !ctxu_rsp.err);
+      assume (ctx_read_valid && ctx_read_fields.state == MEL_CTX_ACTIVE &&
+              ctx_read_fields.head_count == 6'd1 && !ctx_read_fields.dim128 &&
+              ctx_read_fields.fresh[0]);
     end
   end
 

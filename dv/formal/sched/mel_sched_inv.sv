@@ -154,7 +154,8 @@ module mel_sched_inv
       if (entry_live[job] && entry_admitted[job] != (job_state[job] != EDesc)) begin
         inv_entries = 1'b0;
       end
-      if (job_state[job] == ERun && !pinned[job] || job_state[job] inside {EDesc, ELookup} && pinned[job]) begin
+      if (job_state[job] == ERun && !pinned[job] ||
+          job_state[job] inside {EDesc, ELookup} && pinned[job]) begin
         inv_entries = 1'b0;
       end
       if (update_open[job] && job_state[job] != EUpwait) begin
@@ -215,7 +216,8 @@ module mel_sched_inv
     inv_order = int'(order_count) + int'(held) == desc_count &&
         order_wr_ptr == order_index(int'(order_count));
     if (held) begin
-      if (job_state[held_idx] != EDesc || held_cmd != job_cmd[held_idx] || held_global && !held_cmd) begin
+      if (job_state[held_idx] != EDesc || held_cmd != job_cmd[held_idx] ||
+          held_global && !held_cmd) begin
         inv_order = 1'b0;
       end
       if (held_code == MEL_ERR_OK && !held_global && 32'(held_ctx) >= NUM_CTX) begin
@@ -224,7 +226,8 @@ module mel_sched_inv
     end
     for (int position = 0; position < JOBS; position++) begin
       if (position < int'(order_count)) begin
-        if (job_state[order_at(position)] != EDesc || (held && order_at(position) == held_idx)) begin
+        if (job_state[order_at(position)] != EDesc ||
+            (held && order_at(position) == held_idx)) begin
           inv_order = 1'b0;
         end
         if (held && !entry_older[held_idx][order_at(position)]) begin
