@@ -125,14 +125,17 @@ not yet a release. No test is listed as a known failure.
    * - Formal proofs bounded
      - The context cache is proved to 12 cycles, the write engine to 11 and
        its copy client to 10, mel_rd to 9 with every client and to 11 with
-       the FILL and COPY clients, and mel_sched to 13 with four jobs and to
-       16 with two (20 in ``make formal-deep``). Entry reuse, the first page
-       setup, a shared context and a MIGRATE copy read lie within these
-       depths. The cap of eight FILL and COPY bursts (reached at step 13), a
-       due copy (step 14) and a page set up again after its release (step
-       21) lie beyond every proof, so they are checked only by their
-       assertions in simulation. A MIGRATE that moves state takes several
-       hundred cycles and is left to the unit tests.
+       the FILL and COPY clients. Entry reuse lies within these depths. The
+       cap of eight FILL and COPY bursts (reached at step 13) and a due copy
+       (step 14) lie beyond every proof, so they are checked only by their
+       assertions in simulation. mel_sched is proved without a bound,
+       by induction in builds of four jobs and of two, so its page setup,
+       page reuse, waiting entries of one context and MIGRATE lie within
+       the proof. No scheduler cover reaches a MIGRATE that moves state,
+       which takes several hundred cycles, so that case is shown by the unit
+       tests. No trace yet shows an entry taking a page after waiting for an
+       older entry of its context, because the deep cover run for it has not
+       been finished.
    * - One migration at a time
      - The copy engine serves one MIGRATE at a time through its two buffer
        halves. Several heads of that migration are in flight at once, and
