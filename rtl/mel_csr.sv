@@ -204,7 +204,9 @@ module mel_csr
   logic [31:0] perf_w;
   logic        perf_clear;
 
-  assign perf_clear = write_go && aw_addr == AddrPerfCtrl && write_value[0];
+  // PERF_CTRL reads 0, so the clear is taken from the write bytes and not from the
+  // read-modify-write, whose register read would sit in front of the counters
+  assign perf_clear = write_go && aw_addr == AddrPerfCtrl && w_data[0] && w_strb[0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -536,6 +538,11 @@ module mel_csr
   a_one_write :
   assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid |-> !s_axil_awready)
   else $error("mel_csr: address accepted while a write response waits");
+
+  a_perf_clear_bytes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_go && aw_addr == AddrPerfCtrl |-> perf_clear == write_value[0])
+  else $error("mel_csr: counter clear differs from the written value");
 
   a_cmd_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_post && !write_error |-> cmd_push_ready)
