@@ -12,19 +12,26 @@ not yet a release. No test is listed as a known failure.
    * - Item
      - Reason
    * - Thin margin in the whole design
-     - ``make gates`` on the final RTL meets 333 MHz with +14.9 ps of worst
-       setup slack with the buffer trees in place and +10.5 ps in
-       synthesis's own layout estimate. Runs of whole-design synthesis on
-       nearly the same RTL have moved single endpoints by tens of
-       picoseconds, so a layout of mel_top could miss by that much. The
-       latest endpoints are the credit flags of the mel_csr completion
-       rings, behind the decode of a register write and the read of the
-       register it writes, and in the estimate the first partial products
-       of the multiplier of the array cells, whose adders synthesis builds
-       as carry chains. Neither was mended. The run before gave -263.4 ps,
-       led by the rotating victim pick of the mel_ctx cache lines and by
-       one FMA whose prefix adder synthesis had rebuilt as a carry chain;
-       the pick is now a find-first-set tree and the prefix nodes are kept.
+     - The last ``make gates`` that finished meets 333 MHz with +14.9 ps
+       of worst setup slack with the buffer trees in place and +10.5 ps in
+       synthesis's own layout estimate, on the RTL before the changes
+       below. Its latest endpoints were the credit flags of the mel_csr
+       completion rings, behind the read-modify-write of the register
+       file, and in the estimate the sum of the partial products in the
+       multipliers of the array cells, which synthesis built as a ripple
+       chain. Both were mended. The completion credit and the work flags
+       of the submission rings now merge the strobed write bytes with the
+       ring's own registers, the counter clear takes the write bytes, and
+       mel_fp_mul and mel_fp_fma sum their partial products in a
+       compressor tree and a kept prefix adder. In ``make synth-unit``
+       mel_csr went from +460.6 to +972.1 ps (estimate +305.4 to
+       +773.9 ps) and mel_array_cell from +141.9 to +212.7 ps (estimate
+       +239.6 to +344.2 ps), and neither path is the latest of its unit
+       now. Three runs of ``make gates`` on the mended RTL did not finish
+       in the time of this round: two were stopped when the shared machine
+       ran out of memory (at 10.4 and 16.3 GB resident), so the
+       whole-design figures of the mended RTL, and the aim of 100 ps in
+       both, are not measured.
    * - Larger FMA
      - The rebuilt mel_fp_fma takes 570.6 um2 (4,012 cells) in
        ``make synth-unit`` against 466.1 um2 (3,324 cells) before, and
@@ -32,7 +39,11 @@ not yet a release. No test is listed as a known failure.
        of the growth (693 against 528), chiefly the complement of the sum
        (75 bits) beside the sum and the kept select copies, and the prefix
        tree and the wide shifters most of the rest. Over the 256 array
-       cells it adds about 26,000 um2.
+       cells it adds about 26,000 um2. The compressor tree and kept prefix
+       adder of the product sum then took mel_fp_fma to 608.6 um2 (4,476
+       cells), mel_fp_mul to 288.1 um2 (2,188 cells) against 259.8 um2
+       (1,815 cells), and mel_array_cell to 1,183.0 um2, which adds about
+       23,000 um2 more over the array cells.
    * - Larger adder
      - The mel_fp_add of near and far paths takes 164.2 um2 (1,329 cells)
        in ``make synth-unit`` against 129.1 um2 (984 cells) before, and

@@ -181,20 +181,20 @@ step of `make gates`, which runs the recipe of `make synth`:
 | mel_err within mel_top | 0 ps or more | +886.6 ps | 0 | +1,574.5 ps | 3,795 | `make gates` |
 | mel_prof within mel_top | 0 ps or more | +1,104.9 ps | 0 | +14.9 ps or more | 8,782 | `make gates` |
 | mel_sbuf within mel_top | 0 ps or more | +1,200.2 ps | 0 | +14.9 ps or more | 149,045 | `make gates` |
-| mel_fp_mul, mel_fp_add, mel_fp_fma alone | 0 ps or more | +243.6, +1,095.6, +240.2 ps | 0 | +1,176.5 ps (mel_fp_add), +370.6 ps (mel_fp_fma) | 1,467 (mel_fp_add), 4,128 (mel_fp_fma) | `make synth-unit TOP=...` |
-| mel_array_cell alone | 0 ps or more | +141.9 ps | 0 | +239.6 ps | 7,588 | `make synth-unit TOP=mel_array_cell` |
+| mel_fp_mul, mel_fp_add, mel_fp_fma alone | 0 ps or more | +267.9, +1,095.6, +235.1 ps | 0 | +355.5 ps (mel_fp_mul), +1,176.5 ps (mel_fp_add), +332.5 ps (mel_fp_fma) | 2,188 (mel_fp_mul), 1,467 (mel_fp_add), 4,476 (mel_fp_fma) | `make synth-unit TOP=...` |
+| mel_array_cell alone | 0 ps or more | +212.7 ps | 0 | +344.2 ps | 8,798 | `make synth-unit TOP=mel_array_cell` |
+| mel_csr alone | 0 ps or more | +972.1 ps | 0 | +773.9 ps | 13,826 | `make synth-unit TOP=mel_csr` |
 
-The mel_top rows come from the final RTL, on which every unit meets the
-clock in both figures. The margin is thin: the latest endpoints of mel_csr
-(its credit flags, behind the register write decode) and of the array cells
-(the first partial products of the multiplier, in the estimate) have 10 to
-15 ps, and two runs of synthesis on nearly the same RTL have differed by
-tens of picoseconds at one endpoint. The unit rows below mel_top come from
-`make synth-unit`, whose ports carry the constraints' 600 ps input and output
-delays.
+The mel_top rows come from the RTL before the changes that took the
+register read out of the mel_csr credit and work flags and summed the
+multipliers' partial products in a compressor tree. Their latest endpoints
+were those two paths, with 10 to 15 ps, and no whole-design run on the
+current RTL has finished (see [doc/known_issues.rst](doc/known_issues.rst)).
+The unit rows below mel_top come from `make synth-unit` on the current RTL,
+whose ports carry the constraints' 600 ps input and output delays.
 
-The synthesized mel_top passes the reset check from unknown state (47 s)
-and decode_d128_h1 (378 s) in `make gates`.
+The synthesized mel_top of that RTL passed the reset check from unknown
+state (47 s) and decode_d128_h1 (378 s) in `make gates`.
 
 Layout of single units at 333 MHz, slack after extraction at the slow (WC)
 and fast (BC) corners. Every unit in the table below has all nets routed,
