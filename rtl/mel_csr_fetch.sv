@@ -168,22 +168,8 @@ module mel_csr_fetch
   assign run    = enable && !quiesce && !offer_valid;
   assign cmd_go = run && cmd_valid && credit_ready[cmd.cq] && !cq_faulted[cmd.cq];
 
-  // The written size, tail and head are merged here from the ring's own registers and the
-  // strobed write bytes. reg_wr_data carries the same values, but through the read of the whole
-  // register file, which in front of the work compare was the latest path of the unit.
-  logic   [3:0] size_written[Rings];
-  index_t       tail_written[Rings];
-  index_t       head_written[Rings];
-
-  always_comb begin
-    for (int n = 0; n < Rings; n++) begin
-      size_written[n] = (size_log2[n] & ~reg_wr_low_mask[3:0])
-          | (reg_wr_low[3:0] & reg_wr_low_mask[3:0]);
-      tail_written[n] = (tail[n] & ~reg_wr_low_mask) | (reg_wr_low & reg_wr_low_mask);
-      head_written[n] = (head[n] & ~reg_wr_low_mask) | (reg_wr_low & reg_wr_low_mask);
-    end
-  end
-
+  // The written size, tail and head are merged from the ring's own registers and the strobed
+  // write bytes, to keep the register file's read-modify-write out of the work compare.
   always_comb begin
     for (int n = 0; n < Rings; n++) begin
       mask[n] = ring_mask(size_log2[n]);
@@ -191,13 +177,14 @@ module mel_csr_fetch
       tail_next[n] = tail[n];
       head_next[n] = head[n];
       if (write_ring[n] && reg_offset == OffSize) begin
-        mask_next[n] = ring_mask(size_written[n]);
+        mask_next[n] = ring_mask((size_log2[n] & ~reg_wr_low_mask[3:0]) |
+                                 (reg_wr_low[3:0] & reg_wr_low_mask[3:0]));
       end
       if (write_ring[n] && reg_offset == OffTail) begin
-        tail_next[n] = tail_written[n];
+        tail_next[n] = (tail[n] & ~reg_wr_low_mask) | (reg_wr_low & reg_wr_low_mask);
       end
       if (write_ring[n] && reg_offset == OffHead && (!ring_enable[n] || halted[n])) begin
-        head_next[n] = head_written[n] & mask[n];
+        head_next[n] = ((head[n] & ~reg_wr_low_mask) | (reg_wr_low & reg_wr_low_mask)) & mask[n];
       end
       addr_written[n] = write_ring[n] &&
           (reg_offset == OffBaseLo || reg_offset == OffBaseHi || reg_offset == OffHead);
@@ -455,20 +442,29 @@ module mel_csr_fetch
         entry_done[n] && !sq_fetch[n] |-> entries[n] != '0)
     else $error("mel_csr_fetch: ring %0d entry done with none counted", n);
 
+    logic   [3:0] size_written;
+    index_t       tail_written;
+    index_t       head_written;
+
+    assign size_written = (size_log2[n] & ~reg_wr_low_mask[3:0])
+        | (reg_wr_low[3:0] & reg_wr_low_mask[3:0]);
+    assign tail_written = (tail[n] & ~reg_wr_low_mask) | (reg_wr_low & reg_wr_low_mask);
+    assign head_written = (head[n] & ~reg_wr_low_mask) | (reg_wr_low & reg_wr_low_mask);
+
     a_size_merge :
     assert property (@(posedge clk) disable iff (!rst_n)
-        write_ring[n] |-> reg_wr_data[3:0] == size_written[n] || reg_offset != OffSize)
-    else $error("mel_csr_fetch: ring %0d size merged as %0d", n, size_written[n]);
+        write_ring[n] && reg_offset == OffSize |-> reg_wr_data[3:0] == size_written)
+    else $error("mel_csr_fetch: ring %0d size merged as %0d", n, size_written);
 
     a_tail_merge :
     assert property (@(posedge clk) disable iff (!rst_n)
-        write_ring[n] |-> reg_wr_data[IndexW-1:0] == tail_written[n] || reg_offset != OffTail)
-    else $error("mel_csr_fetch: ring %0d tail merged as %03h", n, tail_written[n]);
+        write_ring[n] && reg_offset == OffTail |-> reg_wr_data[IndexW-1:0] == tail_written)
+    else $error("mel_csr_fetch: ring %0d tail merged as %03h", n, tail_written);
 
     a_head_merge :
     assert property (@(posedge clk) disable iff (!rst_n)
-        write_ring[n] |-> reg_wr_data[IndexW-1:0] == head_written[n] || reg_offset != OffHead)
-    else $error("mel_csr_fetch: ring %0d head merged as %03h", n, head_written[n]);
+        write_ring[n] && reg_offset == OffHead |-> reg_wr_data[IndexW-1:0] == head_written)
+    else $error("mel_csr_fetch: ring %0d head merged as %03h", n, head_written);
 
     a_fetch_has_work :
     assert property (@(posedge clk) disable iff (!rst_n)
