@@ -11,27 +11,25 @@ not yet a release. No test is listed as a known failure.
 
    * - Item
      - Reason
-   * - Thin margin in the whole design
-     - The last ``make gates`` that finished meets 333 MHz with +14.9 ps
-       of worst setup slack with the buffer trees in place and +10.5 ps in
-       synthesis's own layout estimate, on the RTL before the changes
-       below. Its latest endpoints were the credit flags of the mel_csr
-       completion rings, behind the read-modify-write of the register
-       file, and in the estimate the sum of the partial products in the
-       multipliers of the array cells, which synthesis built as a ripple
-       chain. Both were mended. The completion credit and the work flags
-       of the submission rings now merge the strobed write bytes with the
-       ring's own registers, the counter clear takes the write bytes, and
-       mel_fp_mul and mel_fp_fma sum their partial products in a
-       compressor tree and a kept prefix adder. In ``make synth-unit``
-       mel_csr went from +460.6 to +972.1 ps (estimate +305.4 to
-       +773.9 ps) and mel_array_cell from +141.9 to +212.7 ps (estimate
-       +239.6 to +344.2 ps), and neither path is the latest of its unit
-       now. Three runs of ``make gates`` on the mended RTL did not finish
-       in the time of this round: two were stopped when the shared machine
-       ran out of memory (at 10.4 and 16.3 GB resident), so the
-       whole-design figures of the mended RTL, and the aim of 100 ps in
-       both, are not measured.
+   * - Whole design misses the clock
+     - ``make gates`` misses 333 MHz by 72.9 ps (total negative slack
+       -349.8 ps over nine endpoints) with the buffer trees in place, and
+       synthesis's layout estimate meets it by 0.1 ps, against the aim of
+       100 ps in both. The nine failing endpoints are pin counts of the
+       mel_ctx cache lines (``u_ctx/u_lines.line_pins[8][5]`` and others
+       of lines 8, 22, 26 and 30), all from ``u_ctx/u_lines.held[12]``.
+       The same mel_ctx RTL had +220.5 ps in the run before, so synthesis
+       built this path differently in the larger design. The estimate's
+       latest paths run from the operand broadcast registers into the
+       first stage of the multipliers: ``u_array/cell_v[405]`` to
+       ``u_kv.s1_partial[5][27]`` of cell (2, 12) at +0.1 ps and
+       ``u_norm/scale_recip[20]`` to ``g_scale[12].u_scale.s1_partial``
+       at +6.6 ps, where one register drives a row or column of
+       multipliers and the 24 by 4 partial product follows. mel_fmap has
+       +51.2 ps. Neither was mended in this round. The mel_csr credit
+       flags and the sum of the partial products, the latest endpoints of
+       the run before (+14.9 ps and +10.5 ps), were mended and have
+       +703.0 ps and no path among the estimate's latest.
    * - Larger FMA
      - The rebuilt mel_fp_fma takes 570.6 um2 (4,012 cells) in
        ``make synth-unit`` against 466.1 um2 (3,324 cells) before, and

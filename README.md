@@ -169,32 +169,37 @@ step of `make gates`, which runs the recipe of `make synth`:
 
 | Design | Target | Worst slack | Total negative slack | Estimate | Cells | Make target |
 |---|---|---|---|---|---|---|
-| mel_top (default build, macro mapping) | 0 ps or more | +14.9 ps | 0 | +10.5 ps | 3,318,144 | `make gates` |
-| mel_csr within mel_top | 0 ps or more | +14.9 ps | 0 | +825.1 ps | 13,877 | `make gates` |
-| mel_sched within mel_top | 0 ps or more | +127.6 ps | 0 | +14.9 ps or more | 108,754 | `make gates` |
-| mel_fmap within mel_top | 0 ps or more | +161.2 ps | 0 | +14.9 ps or more | 258,884 | `make gates` |
-| mel_array within mel_top | 0 ps or more | +178.8 ps | 0 | +10.5 ps | 2,339,478 | `make gates` |
-| mel_ctx within mel_top | 0 ps or more | +220.5 ps | 0 | +14.9 ps or more | 76,066 | `make gates` |
-| mel_norm within mel_top | 0 ps or more | +283.7 ps | 0 | +14.9 ps or more | 325,389 | `make gates` |
-| mel_rd within mel_top | 0 ps or more | +346.8 ps | 0 | +14.9 ps or more | 18,973 | `make gates` |
-| mel_wr within mel_top | 0 ps or more | +440.2 ps | 0 | +14.9 ps or more | 13,707 | `make gates` |
-| mel_err within mel_top | 0 ps or more | +886.6 ps | 0 | +1,574.5 ps | 3,795 | `make gates` |
-| mel_prof within mel_top | 0 ps or more | +1,104.9 ps | 0 | +14.9 ps or more | 8,782 | `make gates` |
-| mel_sbuf within mel_top | 0 ps or more | +1,200.2 ps | 0 | +14.9 ps or more | 149,045 | `make gates` |
+| mel_top (default build, macro mapping) | 0 ps or more | -72.9 ps | -349.8 ps | +0.1 ps | 3,657,200 | `make gates` |
+| mel_ctx within mel_top | 0 ps or more | -72.9 ps | -349.8 ps | +16.9 ps or more | 75,923 | `make gates` |
+| mel_fmap within mel_top | 0 ps or more | +51.2 ps | 0 | +16.9 ps or more | 276,068 | `make gates` |
+| mel_sched within mel_top | 0 ps or more | +142.9 ps | 0 | +16.9 ps or more | 109,876 | `make gates` |
+| mel_array within mel_top | 0 ps or more | +191.6 ps | 0 | +0.1 ps | 2,639,459 | `make gates` |
+| mel_norm within mel_top | 0 ps or more | +281.0 ps | 0 | +6.6 ps | 346,715 | `make gates` |
+| mel_rd within mel_top | 0 ps or more | +420.2 ps | 0 | +16.9 ps or more | 17,882 | `make gates` |
+| mel_wr within mel_top | 0 ps or more | +455.9 ps | 0 | +697.2 ps | 14,030 | `make gates` |
+| mel_csr within mel_top | 0 ps or more | +703.0 ps | 0 | +16.9 ps or more | 13,953 | `make gates` |
+| mel_err within mel_top | 0 ps or more | +967.6 ps | 0 | +1,716.5 ps | 3,615 | `make gates` |
+| mel_sbuf within mel_top | 0 ps or more | +1,145.9 ps | 0 | +16.9 ps or more | 149,375 | `make gates` |
+| mel_prof within mel_top | 0 ps or more | +1,214.7 ps | 0 | +16.9 ps or more | 8,911 | `make gates` |
 | mel_fp_mul, mel_fp_add, mel_fp_fma alone | 0 ps or more | +267.9, +1,095.6, +235.1 ps | 0 | +355.5 ps (mel_fp_mul), +1,176.5 ps (mel_fp_add), +332.5 ps (mel_fp_fma) | 2,188 (mel_fp_mul), 1,467 (mel_fp_add), 4,476 (mel_fp_fma) | `make synth-unit TOP=...` |
 | mel_array_cell alone | 0 ps or more | +212.7 ps | 0 | +344.2 ps | 8,798 | `make synth-unit TOP=mel_array_cell` |
 | mel_csr alone | 0 ps or more | +972.1 ps | 0 | +773.9 ps | 13,826 | `make synth-unit TOP=mel_csr` |
 
-The mel_top rows come from the RTL before the changes that took the
-register read out of the mel_csr credit and work flags and summed the
-multipliers' partial products in a compressor tree. Their latest endpoints
-were those two paths, with 10 to 15 ps, and no whole-design run on the
-current RTL has finished (see [doc/known_issues.rst](doc/known_issues.rst)).
-The unit rows below mel_top come from `make synth-unit` on the current RTL,
-whose ports carry the constraints' 600 ps input and output delays.
+The mel_top rows come from the RTL after the register read was taken out
+of the mel_csr credit and work flags and the multipliers' partial products
+were summed in a compressor tree, before the counter clear was taken from
+the write bytes. mel_csr, whose credit flags had
++14.9 ps before, now has +703.0 ps. The design misses the clock by 72.9 ps
+at the pin counts of the mel_ctx cache lines, which had +220.5 ps in the run
+before with the same mel_ctx RTL, and the layout estimate leaves 0.1 ps on
+the first partial products of the array cells and the output scaling of
+mel_norm, behind the registers that broadcast one operand to many
+multipliers (see [doc/known_issues.rst](doc/known_issues.rst)). The unit rows
+below mel_top come from `make synth-unit` on the current RTL, whose ports
+carry the constraints' 600 ps input and output delays.
 
-The synthesized mel_top of that RTL passed the reset check from unknown
-state (47 s) and decode_d128_h1 (378 s) in `make gates`.
+The synthesized mel_top passes the reset check from unknown state (74 s)
+and decode_d128_h1 (375 s) in `make gates`.
 
 Layout of single units at 333 MHz, slack after extraction at the slow (WC)
 and fast (BC) corners. Every unit in the table below has all nets routed,
