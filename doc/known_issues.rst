@@ -18,8 +18,11 @@ not yet a release. No test is listed as a known failure.
        100 ps in both. The nine failing endpoints are pin counts of the
        mel_ctx cache lines (``u_ctx/u_lines.line_pins[8][5]`` and others
        of lines 8, 22, 26 and 30), all from ``u_ctx/u_lines.held[12]``.
-       The same mel_ctx RTL had +220.5 ps in the run before, so synthesis
-       built this path differently in the larger design. The estimate's
+       The path crosses two unbuffered nets of over 100 loads (the held
+       flag and a select behind the line match) and ends in a carry chain
+       of full adders in the pin count update. The same mel_ctx RTL had
+       +220.5 ps in the run before, so synthesis built this path
+       differently in the larger design. The estimate's
        latest paths run from the operand broadcast registers into the
        first stage of the multipliers: ``u_array/cell_v[405]`` to
        ``u_kv.s1_partial[5][27]`` of cell (2, 12) at +0.1 ps and
