@@ -189,8 +189,8 @@ step of `make gates`, which runs the recipe of `make synth`:
 The mel_top rows come from the RTL after the register read was taken out
 of the mel_csr credit and work flags and the multipliers' partial products
 were summed in a compressor tree, before the counter clear was taken from
-the write bytes. mel_csr, whose credit flags had
-+14.9 ps before, now has +703.0 ps. The design misses the clock by 72.9 ps
+the write bytes. mel_csr, whose credit flags had +14.9 ps before, now
+has +703.0 ps. The design misses the clock by 72.9 ps
 at the pin counts of the mel_ctx cache lines, which had +220.5 ps in the run
 before with the same mel_ctx RTL, and the layout estimate leaves 0.1 ps on
 the first partial products of the array cells and the output scaling of
