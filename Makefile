@@ -85,8 +85,9 @@ synth-unit:
 	@test -n "$(filter-out mel_top,$(TOP))" || { echo "synth-unit needs TOP=unit"; exit 1; }
 	$(call SYNTH,$(TOP),$(FILELIST),build/synth/$(TOP))
 
+# RESUME=1 keeps the tests that passed in the last run on the same binary
 coverage:
-	$(PYTHON) dv/coverage/coverage.py --jobs $(JOBS) --tests '$(TESTS)'
+	$(PYTHON) dv/coverage/coverage.py --jobs $(JOBS) --tests '$(TESTS)' $(if $(RESUME),--resume)
 
 # Every unit test and two short top-level tests of the default build, which build mel_top. The
 # formal twins of the unit tests, and eight more top-level tests that ran here before, hit no

@@ -234,17 +234,28 @@ def plusargs_of(test):
     return [word for word in test.plusargs if word.partition("=")[0] not in names] + replaced
 
 
-def run_one(test, binary, scale):
+def passed_before(command, log_path, data, binary):
+    # the log of the last run starts with its command, and its data must be newer than the binary
+    if not log_path.exists() or not data.exists() or data.stat().st_mtime < binary.stat().st_mtime:
+        return False
+    text = log_path.read_text(errors="replace")
+    return (text.partition("\n")[0] == "# " + shlex.join(command)
+            and run_tests.PASS_MARK in text and run_tests.FAIL_MARK not in text)
+
+
+def run_one(test, binary, scale, resume):
     workdir = OUT / "run" / test.name
     run_tests.prepare_workdir(workdir, ROOT)
     data = workdir / "coverage.dat"
-    if data.exists():
-        data.unlink()
     # every run starts from zero, see RANDOM_INIT
     command = shlex.split(RUN.format(binary=binary, seed=test.seed, data=data,
                                      random_init=RANDOM_INIT if test.random_init else "",
                                      plusargs=" ".join(plusargs_of(test))))
     log_path = workdir / "sim.log"
+    if resume and passed_before(command, log_path, data, binary):
+        return test, "pass", data, 0.0, True
+    if data.exists():
+        data.unlink()
     code, seconds = run(command, workdir, log_path, test.timeout_s * scale)
     text = log_path.read_text(errors="replace")
     if code is None:
@@ -253,7 +264,7 @@ def run_one(test, binary, scale):
         status = "fail"
     else:
         status = "pass"
-    return test, status, data if data.exists() else None, seconds
+    return test, status, data if data.exists() else None, seconds, False
 
 
 def read_points(path):
@@ -347,6 +358,8 @@ def main():
     parser.add_argument("--kinds", default="unit,top", help="test kinds to include")
     parser.add_argument("--top-tests", default="",
                         help="regular expression on the names of the top-level tests, for a shorter run")
+    parser.add_argument("--resume", action="store_true",
+                        help="keep the data of tests that passed in an earlier run with the same binary and command")
     args = parser.parse_args()
     signal.signal(signal.SIGTERM, abort)
     signal.signal(signal.SIGINT, abort)
@@ -387,6 +400,7 @@ def main():
     problems = []
     data_files = []
     compiled = set()
+    reused_count = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         running = {}
         while ready or running:
@@ -396,7 +410,7 @@ def main():
                 if what == "build":
                     future = pool.submit(build, item, compile_jobs, args.build_timeout)
                 else:
-                    future = pool.submit(run_one, item[0], binaries[item[1]], args.timeout_scale)
+                    future = pool.submit(run_one, item[0], binaries[item[1]], args.timeout_scale, args.resume)
                 running[future] = (what, item)
             done, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
             for future in done:
@@ -410,10 +424,10 @@ def main():
                     binaries[item] = OUT / "build" / build_name(item) / "sim"
                     ready += [((-1, -test.timeout_s), "run", (test, item)) for test in groups[item]]
                     continue
-                test, status, data, seconds = future.result()
-                note = ""
+                test, status, data, seconds, reused = future.result()
+                note = "  (passed in an earlier run)" if reused else ""
                 if test.name in known:
-                    note = (f"  (known: {known[test.name]})" if status != "pass"
+                    note += (f"  (known: {known[test.name]})" if status != "pass"
                             else "  (listed as a known failure, can be removed)")
                 if test.name in SHORTER:
                     note += "  (shortened: " + " ".join(SHORTER[test.name]) + ")"
@@ -421,6 +435,7 @@ def main():
                 # only passing tests count, so a test that fails half way adds nothing
                 if status == "pass" and data:
                     data_files.append(data)
+                    reused_count += reused
                     compiled |= sources_read(binaries[item[1]])
                 elif status == "pass":
                     problems.append((test.name, "wrote no coverage data"))
@@ -489,6 +504,8 @@ def main():
             unhit.append(name)
     lines.append(f"tests merged: {len(data_files)}, exclusions: {len(rules) + len(cover_waived)}, "
                  f"wall time {time.monotonic() - wall_start:.0f} s")
+    if reused_count:
+        lines.append(f"tests that passed in an earlier run and were not run again: {reused_count}")
     for test in tests:
         if test.name in SHORTER:
             lines.append(f"run shorter than in make test: {test.name} " + " ".join(SHORTER[test.name]))
