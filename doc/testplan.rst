@@ -600,6 +600,12 @@ are unchanged. The run-time library of Verilator is compiled by the first
 build of a run and linked into the others, and a build without the array
 compiles as one file, which needs no precompiled header.
 
+``make coverage RESUME=1`` continues a run that was stopped. A test is not run
+again when its log from the last run starts with the same command and shows a
+pass, and its data is newer than its binary. Its data is merged as before, and
+the summary gives the number of tests taken over. A test that failed, timed
+out or was cut off shows no pass and runs again.
+
 top_migrate_starve is the one test that runs shorter here than in ``make
 test``. Its prefill load takes 128 tokens a job instead of 512 (``SHORTER``
 in ``dv/coverage/coverage.py``), because at full length it ran past an hour
