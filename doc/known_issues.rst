@@ -92,19 +92,19 @@ not yet a release. No test is listed as a known failure.
        alone and in the slice, its own logic with stand-ins for them).
    * - Full coverage run outside CI
      - CI runs ``make coverage-ci``, the unit tests and two short
-       top-level tests of the default build (98.0% of lines, 97.9% of
-       branches). The full ``make coverage``
-       builds all seven top-level configurations and runs every test, and
-       top_migrate_starve runs there at 128 tokens a job instead of 512,
-       because at full length it ran past an hour in Verilator. No full run
-       has finished, so no full figure exists. The last one was stopped
-       after 65 tests, of which 26 top-level tests of several
-       configurations had failed at the descriptor address check of
-       mel_csr_fetch: Verilator kept one ``$past`` register for the check of
-       every ring and loaded it from ring 0 alone, while the simulator of
-       ``make test`` passed the same tests. The check now compares against
-       a sum registered per ring at the fetch, and the two failing tests
-       rerun in Verilator pass, but the full run was not repeated.
+       top-level tests of the default build. The full ``make coverage``
+       has not yet run every test. On the RTL before the last timing
+       changes it was stopped and continued with ``RESUME=1`` four times
+       over about 2.5 hours on a shared machine, and by then 210 of its 233
+       tests had passed and none had failed (figures in the test plan). The
+       23 top-level tests of four builds were not run, because those builds
+       were never made: c256, j4 and j32 (decode, prefill, cmd_sequence,
+       state_write_error, reset_traffic and stress of each) and the macro
+       build (decode_d128_h4, prefill_d128_t64, prefill_d64_t512,
+       norm_on_off and feature_maps, each with the suffix _asap7).
+       top_long_2048 timed out twice at 1,080 s, three times its limit,
+       while the load on the eight cores was 30 to 70, and passed in 919 s
+       once the load fell to about 12 and its limit was raised tenfold.
    * - CI time on a two-core machine
      - The last ``.ci/run`` on a clean clone, held to two cores with an
        empty home folder on a machine that other jobs shared, passed in

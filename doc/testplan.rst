@@ -757,19 +757,27 @@ excluded, the two new ones being the select-group functions of the adder.
      - 34 of 37
      - 55 of 56
 
-The full ``make coverage`` was run in two parts, the unit tests with the
-top-level tests of the default build, and the top-level tests of the six other
-configurations (35 tests). Every test passed except top_migrate_starve, which had run for
-57 minutes without finishing when the run was stopped (290 s in ``make
-test``).
+The full ``make coverage`` on the RTL before the last timing changes, with
+``JOBS`` = 3 on a machine shared with layout and synthesis runs, ran in five
+parts of 74, 20, 18, 18 and 22 minutes, each continued from the last with
+``RESUME=1``, and a last call that ran no test merged the data of the 210
+tests that had passed. These were all 131 unit tests with a build of their
+own and the 79 top-level tests of the default, p4 and p16 builds, with
+top_migrate_starve at 128 tokens a job instead of 512. They reached 98.5% of
+lines (768 of 780) and 98.2% of branches (1,190 of 1,212), and every cover
+point was hit. The unit tests alone reached 98.1% and 98.0%, the same as
+``make coverage-ci``. The top-level tests of the c256, j4, j32 and macro
+builds (23 tests) were not run, because those four builds were not made.
+The last four parts took at least 126 minutes of CPU time (a stopped part
+counts only the steps that ended), and the first part, which built the three
+top-level configurations and ran 20 of their tests, was not timed. The whole of ``build/`` held at most 2.2 GB, sampled every
+30 s, while the three top-level builds compiled.
 
-A later full run, with ``JOBS`` = 3 and top_migrate_starve shortened, had not
-finished after two hours, so it gives no figure either. Verilating and
-compiling the seven top-level configurations took about 100 minutes on a
-shared machine (about 2 minutes of verilation and 8 to 16 minutes of compile
-each). In the 30 minutes after that, the eight stress tests and
-top_slverr_last_state_write_32 passed, and top_migrate_starve at 128 tokens
-was still running after 30 minutes. No unit test had run yet.
+top_long_2048 timed out at 1,080 s in the first two parts, while the load
+average was 30 to 70 on eight cores and each Verilator model got about a
+third of a core. The test ran with ``--timeout-scale 10`` in the fifth part,
+when the load had fallen to about 12, and passed in 919 s. Its output and
+state match the model bit for bit, so the time-outs came from the load.
 
 Formal proofs
 -------------
