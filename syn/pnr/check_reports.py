@@ -9,6 +9,9 @@ from pathlib import Path
 CORNERS = ("WC", "BC")
 SLACK_LINE = re.compile(r"^(WC|BC) (setup|hold)_(wns|tns)_ps (-?\d+\.\d+|-?inf)$", re.IGNORECASE)
 COUNT_LINE = re.compile(r"^(cells|nets_routed|nets_unrouted) (\d+)$")
+LIMITS = ("max_slew", "max_capacitance", "max_fanout")
+LIMIT_LINE = re.compile(r"^(WC|BC|all) (max_slew|max_capacitance|max_fanout)_violations (\d+)$")
+FANOUT_LIMIT_LINE = re.compile(r"^max_fanout_limit (none|\d+(?:\.\d+)?(?:e[+-]?\d+)?)$")
 DRC_LINE = re.compile(r"^\s*violation type: ")
 DRC_DETAIL = re.compile(r"^\s+(srcs|bbox|congestion|comment)\b")
 
@@ -18,11 +21,18 @@ def read_corners(path, errors):
     for number, line in enumerate(path.read_text().splitlines(), 1):
         slack = SLACK_LINE.match(line)
         count = COUNT_LINE.match(line)
+        limit = LIMIT_LINE.match(line)
+        fanout_limit = FANOUT_LIMIT_LINE.match(line)
         if slack:
             corner, check, kind, value = slack.groups()
             figures[(corner.upper(), check, kind)] = float(value)
         elif count:
             figures[count.group(1)] = int(count.group(2))
+        elif limit:
+            scope, kind, value = limit.groups()
+            figures[(scope, kind)] = int(value)
+        elif fanout_limit:
+            figures["max_fanout_limit"] = fanout_limit.group(1)
         else:
             errors.append(f"{path}:{number}: unparsed line: {line!r}")
     for corner in CORNERS:
@@ -30,7 +40,11 @@ def read_corners(path, errors):
             for kind in ("wns", "tns"):
                 if (corner, check, kind) not in figures:
                     errors.append(f"{path}: no {check} {kind} at {corner}")
-    for key in ("cells", "nets_routed", "nets_unrouted"):
+    for scope in CORNERS + ("all",):
+        for kind in LIMITS:
+            if (scope, kind) not in figures:
+                errors.append(f"{path}: no {kind} violation count for {scope}")
+    for key in ("cells", "nets_routed", "nets_unrouted", "max_fanout_limit"):
         if key not in figures:
             errors.append(f"{path}: no {key}")
     return figures
@@ -68,6 +82,17 @@ def check_unit(folder):
         errors.append(f"{unit}: {figures['nets_unrouted']} unrouted nets")
     if figures["drc"]:
         errors.append(f"{unit}: {figures['drc']} router DRC violations")
+    for kind in LIMITS:
+        counts = [figures.get((corner, kind)) for corner in CORNERS]
+        total = figures.get(("all", kind))
+        if None in counts or total is None:
+            continue
+        for corner, count in zip(CORNERS, counts):
+            if count:
+                errors.append(f"{unit}: {count} {kind} violations at {corner}")
+        # the per-corner counts are read from report text, so they must agree with the timer's own
+        if total < max(counts) or (total > 0) != (sum(counts) > 0):
+            errors.append(f"{unit}: {kind} counts by corner {counts} disagree with {total} over all corners")
     for corner in CORNERS:
         for check in ("setup", "hold"):
             wns = figures.get((corner, check, "wns"))
@@ -84,7 +109,9 @@ def row(unit, figures):
     columns = [unit, str(figures["cells"])]
     for corner in CORNERS:
         columns += [slack(corner, "setup", "wns"), slack(corner, "setup", "tns"), slack(corner, "hold", "wns")]
-    columns += [str(figures["drc"]), str(figures["nets_routed"]), str(figures["nets_unrouted"])]
+    for corner in CORNERS:
+        columns.append("/".join(str(figures[(corner, kind)]) for kind in LIMITS))
+    columns += [figures["max_fanout_limit"], str(figures["drc"]), str(figures["nets_routed"]), str(figures["nets_unrouted"])]
     return " ".join(f"{column:>10}" for column in columns)
 
 
@@ -93,7 +120,8 @@ def main():
     parser.add_argument("folders", nargs="+", type=Path, help="unit folders under build/pnr")
     args = parser.parse_args()
 
-    header = ["unit", "cells", "wc_wns", "wc_tns", "wc_hold", "bc_wns", "bc_tns", "bc_hold", "drc", "routed", "unrouted"]
+    header = ["unit", "cells", "wc_wns", "wc_tns", "wc_hold", "bc_wns", "bc_tns", "bc_hold",
+              "wc_s/c/f", "bc_s/c/f", "fo_limit", "drc", "routed", "unrouted"]
     print(" ".join(f"{column:>10}" for column in header))
     failed = False
     for folder in args.folders:

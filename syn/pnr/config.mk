@@ -63,6 +63,10 @@ else
 export HOLD_SLACK_MARGIN = 5
 endif
 
+# Hold repair on the global routes comes after the flow's last design repair, so the hook
+# repairs slew and capacitance once more and mends any hold that this takes back.
+export POST_GLOBAL_ROUTE_TCL = $(PNR_DIR)/grt_repair.tcl
+
 # per-corner figures and the routing check for the report check
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)/corner_report.tcl
 

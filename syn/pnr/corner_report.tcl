@@ -10,6 +10,50 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Limit violations by corner, counted from the violator report, which is also kept whole.
+# The counts over all corners come from the timer's own counters and must agree with them.
+set limits [open $::env(REPORTS_DIR)/6_limits.rpt w]
+foreach corner $::env(CORNERS) {
+  sta::redirect_string_begin
+  report_check_types -scenes $corner -max_slew -max_capacitance -max_fanout -violators \
+    -no_line_splits
+  set text [sta::redirect_string_end]
+  puts $limits "corner $corner"
+  puts $limits $text
+
+  set kind ""
+  array set violations {max_slew 0 max_capacitance 0 max_fanout 0}
+  foreach line [split $text "\n"] {
+    switch -regexp -- $line {
+      {^max slew$} { set kind max_slew }
+      {^max capacitance$} { set kind max_capacitance }
+      {^max fanout$} { set kind max_fanout }
+      {\(VIOLATED\)$} {
+        if {$kind eq ""} {
+          error "limit violation outside a section: $line"
+        }
+        incr violations($kind)
+      }
+    }
+  }
+  foreach kind {max_slew max_capacitance max_fanout} {
+    puts $report [format "%s %s_violations %d" $corner $kind $violations($kind)]
+  }
+}
+close $limits
+puts $report [format "all max_slew_violations %d" [sta::max_slew_violation_count]]
+puts $report [format "all max_capacitance_violations %d" [sta::max_capacitance_violation_count]]
+puts $report [format "all max_fanout_violations %d" [sta::max_fanout_violation_count]]
+
+# Neither the libraries nor the constraints may set a fanout limit, and the timer then gives a
+# limit of about 1e30, which is written as none.
+set fanout_limit [sta::max_fanout_check_limit]
+if {$fanout_limit > 1e29} {
+  puts $report "max_fanout_limit none"
+} else {
+  puts $report [format "max_fanout_limit %g" $fanout_limit]
+}
+
 # cells and routing
 set block [ord::get_db_block]
 set cells 0
