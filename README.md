@@ -97,10 +97,13 @@ of OpenROAD-flow-scripts at 333 MHz, and timed after extraction at the slow
 ([syn/pnr/config.mk](syn/pnr/config.mk)) and one constraint file
 ([syn/pnr/constraint.sdc](syn/pnr/constraint.sdc)) serve every unit. `make pnr`
 lays out the units of `PNR_UNITS` in turn, and `make pnr UNIT=mel_fp_fma` lays
-out one, in `build/pnr/<unit>/`. A unit fails on a missing report, an
-unrouted net, a router DRC violation or negative setup or hold slack at either
-corner ([syn/pnr/check_reports.py](syn/pnr/check_reports.py)), and when its
-routed netlist is not proved equal to its RTL.
+out one, in `build/pnr/<unit>/`. A unit fails on a missing report or count, an
+unrouted net, a router DRC violation, negative setup or hold slack, or any
+violation of a slew, capacitance or fanout limit at either corner
+([syn/pnr/check_reports.py](syn/pnr/check_reports.py)), and when its
+routed netlist is not proved equal to its RTL. Hold repair after global
+routing is followed by one more repair of slew and capacitance, and of hold
+where that takes it below the margin ([syn/pnr/grt_repair.tcl](syn/pnr/grt_repair.tcl)).
 
 Ports are timed from a virtual clock whose latency stands for the insertion
 delay of the mel_top clock tree, as the constraint file states, so that a port
@@ -200,11 +203,16 @@ Layout of single units at 333 MHz, slack after extraction at the slow (WC)
 and fast (BC) corners. Every unit in the table below has all nets routed,
 no router DRC violation, and its routed netlist proved equal to its RTL.
 Cells are counted after timing repair, and every unit was laid out with the
-port timing of the virtual clock. The rows whose make target names
-`PNR_CORES=2` were laid out on the final RTL, one unit at a time on a machine
-shared with other runs. mel_fp_mul, mel_err, mel_rd, mel_wr, mel_sched_pages,
-mel_sbuf, mel_prof and mel_rst_sync were laid out earlier, and their RTL
-and layout settings have not changed since. mel_fmap, mel_norm and
+port timing of the virtual clock. The rows that give violation counts were
+laid out again with the design repair after hold repair and under the check
+of the slew, capacitance and fanout limits, on the RTL of the final commit of
+`rtl/`, with `PNR_CORES=2` and two layouts at a time on a machine shared with
+other runs. No fanout limit is set by the libraries or the constraints, so
+that count is zero wherever it is given. The rows marked "not counted" come
+from earlier layouts, whose slew and capacitance were not checked. Of these,
+the rows whose make target names `PNR_CORES=2` were laid out on the final RTL,
+and mel_fp_mul, mel_rd, mel_wr and mel_sbuf were laid out earlier, and their
+RTL has not changed since. mel_fmap, mel_norm and
 mel_array_cell were laid out before the
 prefix nodes of the compound adder were kept, and mel_fmap also before the
 token group address of its fetch was split over two cycles; their layouts
@@ -213,33 +221,33 @@ Most of the growth of mel_norm (321,824 cells in synthesis) is hold buffers
 on the register-to-register delay lines, which the 50 ps hold uncertainty
 asks for:
 
-| Unit | Cells | Setup WC / BC | Hold WC / BC | Make target |
-|---|---|---|---|---|
-| mel_fp_add (near and far path adder) | 1,605 | +1,349.6 / +1,627.8 ps | +43.5 / +6.0 ps | `make pnr UNIT=mel_fp_add PNR_CORES=2` |
-| mel_norm (near and far path adder) | 424,038 | +518.4 / +1,297.5 ps | +48.2 / +1.4 ps | `make pnr UNIT=mel_norm` |
-| mel_fmap | 401,061 | +663.8 / +1,243.7 ps | +41.7 / +16.0 ps | `make pnr UNIT=mel_fmap PNR_CORES=4` |
-| mel_sched_copy | 12,013 | +1,215.4 / +1,502.7 ps | +71.5 / +7.6 ps | `make pnr UNIT=mel_sched_copy PNR_CORES=2` |
-| mel_sbuf (2 pages) | 102,078 | +1,116.5 / +1,484.6 ps | +66.5 / +4.4 ps | `make pnr UNIT=mel_sbuf PNR_CORES=4` |
-| mel_rst_sync | 28 | +2,295.2 / +2,579.3 ps | +83.7 / +11.1 ps | `make pnr UNIT=mel_rst_sync PNR_CORES=4` |
-| mel_prof | 14,086 | +854.4 / +1,317.2 ps | +73.9 / +8.7 ps | `make pnr UNIT=mel_prof PNR_CORES=4` |
-| mel_sched (256 contexts, 4 jobs) | 75,485 | +499.3 / +1,143.9 ps | +70.7 / +6.8 ps | `make pnr UNIT=mel_sched PNR_CORES=2` |
-| mel_ctx (256 contexts, 4 jobs) | 40,972 | +773.6 / +1,336.0 ps | +71.4 / +7.9 ps | `make pnr UNIT=mel_ctx PNR_CORES=2` |
-| mel_array (cells and trees as stand-ins, near and far path adder) | 108,340 | +1,374.2 / +1,873.9 ps | +65.6 / +4.2 ps | `make pnr UNIT=mel_array PNR_CORES=2` |
-| mel_fp_fma | 4,697 | +719.3 / +1,317.4 ps | +39.9 / +6.9 ps | `make pnr UNIT=mel_fp_fma PNR_CORES=2` |
-| mel_fp_mul | 2,070 | +676.8 / +1,306.9 ps | +47.4 / +6.7 ps | `make pnr UNIT=mel_fp_mul` |
-| mel_array_cell | 8,612 | +656.8 / +1,279.4 ps | +47.6 / +7.6 ps | `make pnr UNIT=mel_array_cell` |
-| mel_array_tree (near and far path adder) | 23,006 | +1,303.0 / +1,606.3 ps | +64.9 / +5.1 ps | `make pnr UNIT=mel_array_tree PNR_CORES=2` |
-| mel_array_slice (near and far path adder) | 40,738 | +712.1 / +1,302.1 ps | +64.6 / +4.9 ps | `make pnr UNIT=mel_array_slice PNR_CORES=2` |
-| mel_norm_recip | 20,505 | +873.9 / +1,524.2 ps | +70.8 / +6.2 ps | `make pnr UNIT=mel_norm_recip PNR_CORES=2` |
-| mel_norm_slice (near and far path adder) | 62,296 | +734.1 / +1,322.8 ps | +62.4 / +2.8 ps | `make pnr UNIT=mel_norm_slice PNR_CORES=2` |
-| mel_fmap_lane | 17,797 | +723.4 / +1,334.2 ps | +52.5 / +4.8 ps | `make pnr UNIT=mel_fmap_lane PNR_CORES=2` |
-| mel_fmap_fetch | 14,408 | +729.9 / +1,277.3 ps | +45.4 / +6.1 ps | `make pnr UNIT=mel_fmap_fetch PNR_CORES=2` |
-| mel_csr | 18,151 | +875.5 / +1,500.2 ps | +40.4 / +7.8 ps | `make pnr UNIT=mel_csr PNR_CORES=2` |
-| mel_err | 5,248 | +919.2 / +1,433.0 ps | +58.9 / +7.7 ps | `make pnr UNIT=mel_err` |
-| mel_rd | 27,623 | +1,003.2 / +1,438.7 ps | +53.0 / +8.0 ps | `make pnr UNIT=mel_rd` |
-| mel_wr | 22,839 | +735.1 / +1,462.3 ps | +42.5 / +7.9 ps | `make pnr UNIT=mel_wr` |
-| mel_sched_jobs (256 contexts, 4 jobs) | 35,936 | +537.2 / +1,431.5 ps | +51.7 / +5.4 ps | `make pnr UNIT=mel_sched_jobs PNR_CORES=2` |
-| mel_sched_pages | 31,811 | +484.5 / +1,143.9 ps | +66.1 / +5.6 ps | `make pnr UNIT=mel_sched_pages` |
+| Unit | Cells | Setup WC / BC | Hold WC / BC | Slew, capacitance and fanout violations WC / BC | Make target |
+|---|---|---|---|---|---|
+| mel_fp_add (near and far path adder) | 1,605 | +1,349.6 / +1,627.8 ps | +43.5 / +6.0 ps | not counted | `make pnr UNIT=mel_fp_add PNR_CORES=2` |
+| mel_norm (near and far path adder) | 424,038 | +518.4 / +1,297.5 ps | +48.2 / +1.4 ps | not counted | `make pnr UNIT=mel_norm` |
+| mel_fmap | 401,061 | +663.8 / +1,243.7 ps | +41.7 / +16.0 ps | not counted | `make pnr UNIT=mel_fmap PNR_CORES=4` |
+| mel_sched_copy | 12,013 | +1,215.4 / +1,502.7 ps | +71.5 / +7.6 ps | 0 | `make pnr UNIT=mel_sched_copy PNR_CORES=2` |
+| mel_sbuf (2 pages) | 102,078 | +1,116.5 / +1,484.6 ps | +66.5 / +4.4 ps | not counted | `make pnr UNIT=mel_sbuf PNR_CORES=4` |
+| mel_rst_sync | 28 | +2,295.2 / +2,579.3 ps | +83.7 / +11.1 ps | 0 | `make pnr UNIT=mel_rst_sync PNR_CORES=2` |
+| mel_prof | 14,090 | +855.3 / +1,317.9 ps | +73.9 / +8.7 ps | 0 | `make pnr UNIT=mel_prof PNR_CORES=2` |
+| mel_sched (256 contexts, 4 jobs) | 75,485 | +499.3 / +1,143.9 ps | +70.7 / +6.8 ps | not counted | `make pnr UNIT=mel_sched PNR_CORES=2` |
+| mel_ctx (256 contexts, 4 jobs) | 40,972 | +773.6 / +1,336.0 ps | +71.4 / +7.9 ps | not counted | `make pnr UNIT=mel_ctx PNR_CORES=2` |
+| mel_array (cells and trees as stand-ins, near and far path adder) | 108,340 | +1,374.2 / +1,873.9 ps | +65.6 / +4.2 ps | not counted | `make pnr UNIT=mel_array PNR_CORES=2` |
+| mel_fp_fma | 4,697 | +719.3 / +1,317.4 ps | +39.9 / +6.9 ps | not counted | `make pnr UNIT=mel_fp_fma PNR_CORES=2` |
+| mel_fp_mul | 2,070 | +676.8 / +1,306.9 ps | +47.4 / +6.7 ps | not counted | `make pnr UNIT=mel_fp_mul` |
+| mel_array_cell | 8,612 | +656.8 / +1,279.4 ps | +47.6 / +7.6 ps | not counted | `make pnr UNIT=mel_array_cell` |
+| mel_array_tree (near and far path adder) | 23,006 | +1,303.0 / +1,606.3 ps | +64.9 / +5.1 ps | not counted | `make pnr UNIT=mel_array_tree PNR_CORES=2` |
+| mel_array_slice (near and far path adder) | 40,738 | +712.1 / +1,302.1 ps | +64.6 / +4.9 ps | not counted | `make pnr UNIT=mel_array_slice PNR_CORES=2` |
+| mel_norm_recip | 20,505 | +873.9 / +1,524.2 ps | +70.8 / +6.2 ps | not counted | `make pnr UNIT=mel_norm_recip PNR_CORES=2` |
+| mel_norm_slice (near and far path adder) | 62,296 | +734.1 / +1,322.8 ps | +62.4 / +2.8 ps | not counted | `make pnr UNIT=mel_norm_slice PNR_CORES=2` |
+| mel_fmap_lane | 17,797 | +723.4 / +1,334.2 ps | +52.5 / +4.8 ps | not counted | `make pnr UNIT=mel_fmap_lane PNR_CORES=2` |
+| mel_fmap_fetch | 14,408 | +729.9 / +1,277.3 ps | +45.4 / +6.1 ps | not counted | `make pnr UNIT=mel_fmap_fetch PNR_CORES=2` |
+| mel_csr | 18,151 | +875.5 / +1,500.2 ps | +40.4 / +7.8 ps | not counted | `make pnr UNIT=mel_csr PNR_CORES=2` |
+| mel_err | 5,248 | +919.2 / +1,433.0 ps | +58.9 / +7.7 ps | 0 | `make pnr UNIT=mel_err PNR_CORES=2` |
+| mel_rd | 27,623 | +1,003.2 / +1,438.7 ps | +53.0 / +8.0 ps | not counted | `make pnr UNIT=mel_rd` |
+| mel_wr | 22,839 | +735.1 / +1,462.3 ps | +42.5 / +7.9 ps | not counted | `make pnr UNIT=mel_wr` |
+| mel_sched_jobs (256 contexts, 4 jobs) | 35,936 | +537.2 / +1,431.5 ps | +51.7 / +5.4 ps | not counted | `make pnr UNIT=mel_sched_jobs PNR_CORES=2` |
+| mel_sched_pages | 31,811 | +484.5 / +1,143.9 ps | +66.1 / +5.6 ps | 0 | `make pnr UNIT=mel_sched_pages PNR_CORES=2` |
 
 mel_fmap is laid out at 25% utilization, with the clock skew limit of mel_ctx
 and mel_sbuf, and takes its wire estimates from the platform's extraction
