@@ -230,7 +230,7 @@ asks for:
 | mel_sbuf (2 pages) | 102,078 | +1,116.5 / +1,484.6 ps | +66.5 / +4.4 ps | not counted | `make pnr UNIT=mel_sbuf PNR_CORES=4` |
 | mel_rst_sync | 28 | +2,295.2 / +2,579.3 ps | +83.7 / +11.1 ps | 0 | `make pnr UNIT=mel_rst_sync PNR_CORES=2` |
 | mel_prof | 14,090 | +855.3 / +1,317.9 ps | +73.9 / +8.7 ps | 0 | `make pnr UNIT=mel_prof PNR_CORES=2` |
-| mel_sched (256 contexts, 4 jobs) | 75,485 | +499.3 / +1,143.9 ps | +70.7 / +6.8 ps | not counted | `make pnr UNIT=mel_sched PNR_CORES=2` |
+| mel_sched (256 contexts, 4 jobs) | 75,485 | +499.3 / +1,143.9 ps | +70.7 / +6.8 ps | 0 | `make pnr UNIT=mel_sched PNR_CORES=2` |
 | mel_ctx (256 contexts, 4 jobs) | 40,972 | +773.6 / +1,336.0 ps | +71.4 / +7.9 ps | not counted | `make pnr UNIT=mel_ctx PNR_CORES=2` |
 | mel_array (cells and trees as stand-ins, near and far path adder) | 108,340 | +1,374.2 / +1,873.9 ps | +65.6 / +4.2 ps | not counted | `make pnr UNIT=mel_array PNR_CORES=2` |
 | mel_fp_fma | 4,697 | +719.3 / +1,317.4 ps | +39.9 / +6.9 ps | not counted | `make pnr UNIT=mel_fp_fma PNR_CORES=2` |
