@@ -223,11 +223,11 @@ asks for:
 
 | Unit | Cells | Setup WC / BC | Hold WC / BC | Slew, capacitance and fanout violations WC / BC | Make target |
 |---|---|---|---|---|---|
-| mel_fp_add (near and far path adder) | 1,605 | +1,349.6 / +1,627.8 ps | +43.5 / +6.0 ps | not counted | `make pnr UNIT=mel_fp_add PNR_CORES=2` |
+| mel_fp_add (near and far path adder) | 1,605 | +1,349.6 / +1,627.8 ps | +43.5 / +6.0 ps | 0 | `make pnr UNIT=mel_fp_add PNR_CORES=2` |
 | mel_norm (near and far path adder) | 424,038 | +518.4 / +1,297.5 ps | +48.2 / +1.4 ps | not counted | `make pnr UNIT=mel_norm` |
 | mel_fmap | 401,061 | +663.8 / +1,243.7 ps | +41.7 / +16.0 ps | not counted | `make pnr UNIT=mel_fmap PNR_CORES=4` |
 | mel_sched_copy | 12,013 | +1,215.4 / +1,502.7 ps | +71.5 / +7.6 ps | 0 | `make pnr UNIT=mel_sched_copy PNR_CORES=2` |
-| mel_sbuf (2 pages) | 102,078 | +1,116.5 / +1,484.6 ps | +66.5 / +4.4 ps | not counted | `make pnr UNIT=mel_sbuf PNR_CORES=4` |
+| mel_sbuf (2 pages) | 102,078 | +1,112.3 / +1,486.8 ps | +66.5 / +4.4 ps | 0 | `make pnr UNIT=mel_sbuf PNR_CORES=2` |
 | mel_rst_sync | 28 | +2,295.2 / +2,579.3 ps | +83.7 / +11.1 ps | 0 | `make pnr UNIT=mel_rst_sync PNR_CORES=2` |
 | mel_prof | 14,090 | +855.3 / +1,317.9 ps | +73.9 / +8.7 ps | 0 | `make pnr UNIT=mel_prof PNR_CORES=2` |
 | mel_sched (256 contexts, 4 jobs) | 75,485 | +499.3 / +1,143.9 ps | +70.7 / +6.8 ps | 0 | `make pnr UNIT=mel_sched PNR_CORES=2` |
@@ -245,7 +245,7 @@ asks for:
 | mel_csr | 18,151 | +875.5 / +1,500.2 ps | +40.4 / +7.8 ps | not counted | `make pnr UNIT=mel_csr PNR_CORES=2` |
 | mel_err | 5,248 | +919.2 / +1,433.0 ps | +58.9 / +7.7 ps | 0 | `make pnr UNIT=mel_err PNR_CORES=2` |
 | mel_rd | 27,623 | +1,003.2 / +1,438.7 ps | +53.0 / +8.0 ps | not counted | `make pnr UNIT=mel_rd` |
-| mel_wr | 22,839 | +735.1 / +1,462.3 ps | +42.5 / +7.9 ps | not counted | `make pnr UNIT=mel_wr` |
+| mel_wr | 22,839 | +735.1 / +1,462.3 ps | +42.5 / +7.9 ps | 0 | `make pnr UNIT=mel_wr PNR_CORES=2` |
 | mel_sched_jobs (256 contexts, 4 jobs) | 35,936 | +537.2 / +1,431.5 ps | +51.7 / +5.4 ps | not counted | `make pnr UNIT=mel_sched_jobs PNR_CORES=2` |
 | mel_sched_pages | 31,811 | +484.5 / +1,143.9 ps | +66.1 / +5.6 ps | 0 | `make pnr UNIT=mel_sched_pages PNR_CORES=2` |
 
