@@ -231,11 +231,11 @@ asks for:
 | mel_rst_sync | 28 | +2,295.2 / +2,579.3 ps | +83.7 / +11.1 ps | 0 | `make pnr UNIT=mel_rst_sync PNR_CORES=2` |
 | mel_prof | 14,090 | +855.3 / +1,317.9 ps | +73.9 / +8.7 ps | 0 | `make pnr UNIT=mel_prof PNR_CORES=2` |
 | mel_sched (256 contexts, 4 jobs) | 75,485 | +499.3 / +1,143.9 ps | +70.7 / +6.8 ps | 0 | `make pnr UNIT=mel_sched PNR_CORES=2` |
-| mel_ctx (256 contexts, 4 jobs) | 40,972 | +773.6 / +1,336.0 ps | +71.4 / +7.9 ps | not counted | `make pnr UNIT=mel_ctx PNR_CORES=2` |
+| mel_ctx (256 contexts, 4 jobs) | 40,972 | +773.6 / +1,336.0 ps | +71.4 / +7.9 ps | 0 | `make pnr UNIT=mel_ctx PNR_CORES=2` |
 | mel_array (cells and trees as stand-ins, near and far path adder) | 108,340 | +1,374.2 / +1,873.9 ps | +65.6 / +4.2 ps | not counted | `make pnr UNIT=mel_array PNR_CORES=2` |
 | mel_fp_fma | 4,697 | +719.3 / +1,317.4 ps | +39.9 / +6.9 ps | 0 | `make pnr UNIT=mel_fp_fma PNR_CORES=2` |
 | mel_fp_mul | 2,346 | +692.1 / +1,307.5 ps | +59.9 / +6.8 ps | 0 | `make pnr UNIT=mel_fp_mul PNR_CORES=2` |
-| mel_array_cell | 8,612 | +656.8 / +1,279.4 ps | +47.6 / +7.6 ps | not counted | `make pnr UNIT=mel_array_cell` |
+| mel_array_cell | 9,230 | +684.8 / +1,299.1 ps | +47.6 / +7.3 ps | 0 | `make pnr UNIT=mel_array_cell PNR_CORES=2` |
 | mel_array_tree (near and far path adder) | 23,006 | +1,303.0 / +1,606.3 ps | +64.9 / +5.1 ps | not counted | `make pnr UNIT=mel_array_tree PNR_CORES=2` |
 | mel_array_slice (near and far path adder) | 40,738 | +712.1 / +1,302.1 ps | +64.6 / +4.9 ps | not counted | `make pnr UNIT=mel_array_slice PNR_CORES=2` |
 | mel_norm_recip | 20,505 | +873.9 / +1,524.2 ps | +70.8 / +6.2 ps | not counted | `make pnr UNIT=mel_norm_recip PNR_CORES=2` |
