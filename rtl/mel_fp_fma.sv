@@ -144,14 +144,19 @@ module mel_fp_fma (
   end
 
   // stage 2: product sum beside the addend shift
+  if (SliceCount != 6) begin : g_slice_check
+    $error("mel_fp_fma sums %0d partial products in a tree built for 6", SliceCount);
+  end
+
   logic [ProductWidth-1:0] product;
 
-  always_comb begin
-    product = '0;
-    for (int i = 0; i < SliceCount; i++) begin
-      product = product + (ProductWidth'(s1_partial[i]) << (i * SliceWidth));
-    end
-  end
+  mel_fp_product_sum #(
+      .SLICE_WIDTH  (SliceWidth),
+      .PARTIAL_WIDTH(PartialWidth)
+  ) u_product_sum (
+      .partial(s1_partial),
+      .product(product)
+  );
 
   logic [ProductWidth-1:0] kept_product;
 

@@ -81,7 +81,8 @@ in [doc/interface.rst](doc/interface.rst). The units are described in
 `make test` runs the unit and top-level tests. CI runs `.ci/run`, which calls
 `make lint`, `make elab`, `make mutants`, `make formal`, `make coverage-ci`
 (line and branch coverage of the unit tests and two top-level tests) and
-then `make test`. Other targets are `make targets` (the performance
+then `make test`. `make lint` runs Verilator with `-Wall` on the default
+build and the macro build, and slang on every build. Other targets are `make targets` (the performance
 measurements, about ten minutes), `make model` (the protocol models),
 `make formal-deep` (the longer bounded proofs), `make
 coverage` (every test, over an hour), `make synth`,
@@ -126,7 +127,7 @@ to ports. Every module under mel_top is laid out in at least one unit of
 
 | Unit | Modules laid out |
 |---|---|
-| mel_fp_fma, mel_fp_mul, mel_fp_add | mel_fp_fma, mel_fp_mul, mel_fp_add, mel_fp_lzc, mel_fp_pack |
+| mel_fp_fma, mel_fp_mul, mel_fp_add | mel_fp_fma, mel_fp_mul, mel_fp_add, mel_fp_lzc, mel_fp_pack, mel_fp_compound_add, mel_fp_product_sum |
 | mel_array_cell, mel_array_tree, mel_array_slice | mel_array_cell, mel_array_tree |
 | mel_array | mel_array |
 | mel_norm, mel_norm_slice, mel_norm_recip | mel_norm, mel_norm_den, mel_norm_recip |
