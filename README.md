@@ -234,9 +234,9 @@ asks for:
 | mel_sched (256 contexts, 4 jobs) | 75,485 | +499.3 / +1,143.9 ps | +70.7 / +6.8 ps | 0 | `make pnr UNIT=mel_sched PNR_CORES=2` |
 | mel_ctx (256 contexts, 4 jobs) | 40,972 | +773.6 / +1,336.0 ps | +71.4 / +7.9 ps | 0 | `make pnr UNIT=mel_ctx PNR_CORES=2` |
 | mel_array (cells and trees as stand-ins, near and far path adder) | 108,340 | +1,374.2 / +1,873.9 ps | +65.6 / +4.2 ps | not counted | `make pnr UNIT=mel_array PNR_CORES=2` |
-| mel_fp_fma | 4,697 | +719.3 / +1,317.4 ps | +39.9 / +6.9 ps | 0 | `make pnr UNIT=mel_fp_fma PNR_CORES=2` |
+| mel_fp_fma | 4,952 | +709.2 / +1,316.5 ps | +38.5 / +6.8 ps | 0 | `make pnr UNIT=mel_fp_fma PNR_CORES=2` |
 | mel_fp_mul | 2,346 | +692.1 / +1,307.5 ps | +59.9 / +6.8 ps | 0 | `make pnr UNIT=mel_fp_mul PNR_CORES=2` |
-| mel_array_cell | 9,230 | +684.8 / +1,299.1 ps | +47.6 / +7.3 ps | 0 | `make pnr UNIT=mel_array_cell PNR_CORES=2` |
+| mel_array_cell | 9,537 | +681.8 / +1,297.1 ps | +47.7 / +6.9 ps | 0 | `make pnr UNIT=mel_array_cell PNR_CORES=2` |
 | mel_array_tree (near and far path adder) | 23,006 | +1,303.0 / +1,606.3 ps | +64.9 / +5.1 ps | 0 | `make pnr UNIT=mel_array_tree PNR_CORES=2` |
 | mel_array_slice (near and far path adder) | 40,738 | +712.1 / +1,302.1 ps | +64.6 / +4.9 ps | not counted | `make pnr UNIT=mel_array_slice PNR_CORES=2` |
 | mel_norm_recip | 20,505 | +873.9 / +1,524.2 ps | +70.8 / +6.2 ps | not counted | `make pnr UNIT=mel_norm_recip PNR_CORES=2` |
@@ -245,7 +245,7 @@ asks for:
 | mel_fmap_fetch | 14,408 | +729.9 / +1,277.3 ps | +45.4 / +6.1 ps | 0 | `make pnr UNIT=mel_fmap_fetch PNR_CORES=2` |
 | mel_csr | 18,343 | +880.4 / +1,461.2 ps | +37.5 / +7.9 ps | 0 | `make pnr UNIT=mel_csr PNR_CORES=2` |
 | mel_err | 5,248 | +919.2 / +1,433.0 ps | +58.9 / +7.7 ps | 0 | `make pnr UNIT=mel_err PNR_CORES=2` |
-| mel_rd | 27,623 | +1,003.2 / +1,438.7 ps | +53.0 / +8.0 ps | not counted | `make pnr UNIT=mel_rd` |
+| mel_rd | 27,623 | +1,003.2 / +1,438.7 ps | +53.0 / +8.0 ps | 0 | `make pnr UNIT=mel_rd PNR_CORES=2` |
 | mel_wr | 22,839 | +735.1 / +1,462.3 ps | +42.5 / +7.9 ps | 0 | `make pnr UNIT=mel_wr PNR_CORES=2` |
 | mel_sched_jobs (256 contexts, 4 jobs) | 35,936 | +537.2 / +1,431.5 ps | +51.7 / +5.4 ps | 0 | `make pnr UNIT=mel_sched_jobs PNR_CORES=2` |
 | mel_sched_pages | 31,811 | +484.5 / +1,143.9 ps | +66.1 / +5.6 ps | 0 | `make pnr UNIT=mel_sched_pages PNR_CORES=2` |
