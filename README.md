@@ -239,11 +239,11 @@ asks for:
 | mel_array_cell | 9,537 | +681.8 / +1,297.1 ps | +47.7 / +6.9 ps | 0 | `make pnr UNIT=mel_array_cell PNR_CORES=2` |
 | mel_array_tree (near and far path adder) | 23,006 | +1,303.0 / +1,606.3 ps | +64.9 / +5.1 ps | 0 | `make pnr UNIT=mel_array_tree PNR_CORES=2` |
 | mel_array_slice (near and far path adder) | 40,738 | +712.1 / +1,302.1 ps | +64.6 / +4.9 ps | not counted | `make pnr UNIT=mel_array_slice PNR_CORES=2` |
-| mel_norm_recip | 20,505 | +873.9 / +1,524.2 ps | +70.8 / +6.2 ps | not counted | `make pnr UNIT=mel_norm_recip PNR_CORES=2` |
+| mel_norm_recip | 21,619 | +1,007.1 / +1,468.7 ps | +68.1 / +6.0 ps | 0 | `make pnr UNIT=mel_norm_recip PNR_CORES=2` |
 | mel_norm_slice (near and far path adder) | 62,296 | +734.1 / +1,322.8 ps | +62.4 / +2.8 ps | not counted | `make pnr UNIT=mel_norm_slice PNR_CORES=2` |
 | mel_fmap_lane | 17,797 | +723.4 / +1,334.2 ps | +52.5 / +4.8 ps | not counted | `make pnr UNIT=mel_fmap_lane PNR_CORES=2` |
 | mel_fmap_fetch | 14,408 | +729.9 / +1,277.3 ps | +45.4 / +6.1 ps | 0 | `make pnr UNIT=mel_fmap_fetch PNR_CORES=2` |
-| mel_csr | 18,343 | +880.4 / +1,461.2 ps | +37.5 / +7.9 ps | 0 | `make pnr UNIT=mel_csr PNR_CORES=2` |
+| mel_csr | 18,458 | +925.1 / +1,474.0 ps | +32.9 / +7.9 ps | 0 | `make pnr UNIT=mel_csr PNR_CORES=2` |
 | mel_err | 5,248 | +919.2 / +1,433.0 ps | +58.9 / +7.7 ps | 0 | `make pnr UNIT=mel_err PNR_CORES=2` |
 | mel_rd | 27,623 | +1,003.2 / +1,438.7 ps | +53.0 / +8.0 ps | 0 | `make pnr UNIT=mel_rd PNR_CORES=2` |
 | mel_wr | 22,839 | +735.1 / +1,462.3 ps | +42.5 / +7.9 ps | 0 | `make pnr UNIT=mel_wr PNR_CORES=2` |
