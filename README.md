@@ -238,10 +238,10 @@ asks for:
 | mel_fp_mul | 2,346 | +692.1 / +1,307.5 ps | +59.9 / +6.8 ps | 0 | `make pnr UNIT=mel_fp_mul PNR_CORES=2` |
 | mel_array_cell | 9,537 | +681.8 / +1,297.1 ps | +47.7 / +6.9 ps | 0 | `make pnr UNIT=mel_array_cell PNR_CORES=2` |
 | mel_array_tree (near and far path adder) | 23,006 | +1,303.0 / +1,606.3 ps | +64.9 / +5.1 ps | 0 | `make pnr UNIT=mel_array_tree PNR_CORES=2` |
-| mel_array_slice (near and far path adder) | 40,738 | +712.1 / +1,302.1 ps | +64.6 / +4.9 ps | not counted | `make pnr UNIT=mel_array_slice PNR_CORES=2` |
+| mel_array_slice (near and far path adder) | 42,157 | +438.3 / +1,194.2 ps | +68.5 / +4.4 ps | 0 | `make pnr UNIT=mel_array_slice PNR_CORES=2` |
 | mel_norm_recip | 21,619 | +1,007.1 / +1,468.7 ps | +68.1 / +6.0 ps | 0 | `make pnr UNIT=mel_norm_recip PNR_CORES=2` |
-| mel_norm_slice (near and far path adder) | 62,296 | +734.1 / +1,322.8 ps | +62.4 / +2.8 ps | not counted | `make pnr UNIT=mel_norm_slice PNR_CORES=2` |
-| mel_fmap_lane | 17,797 | +723.4 / +1,334.2 ps | +52.5 / +4.8 ps | not counted | `make pnr UNIT=mel_fmap_lane PNR_CORES=2` |
+| mel_norm_slice (near and far path adder) | 65,263 | +762.1 / +1,335.3 ps | +66.3 / +4.1 ps | 0 | `make pnr UNIT=mel_norm_slice PNR_CORES=2` |
+| mel_fmap_lane | 18,748 | +809.6 / +1,368.1 ps | +53.1 / +4.8 ps | 0 | `make pnr UNIT=mel_fmap_lane PNR_CORES=2` |
 | mel_fmap_fetch | 14,408 | +729.9 / +1,277.3 ps | +45.4 / +6.1 ps | 0 | `make pnr UNIT=mel_fmap_fetch PNR_CORES=2` |
 | mel_csr | 18,458 | +925.1 / +1,474.0 ps | +32.9 / +7.9 ps | 0 | `make pnr UNIT=mel_csr PNR_CORES=2` |
 | mel_err | 5,248 | +919.2 / +1,433.0 ps | +58.9 / +7.7 ps | 0 | `make pnr UNIT=mel_err PNR_CORES=2` |
