@@ -46,16 +46,19 @@ not yet a release. No test is listed as a known failure.
        At BC their pins keep the typical hold time of 50 ps, against
        11 ps for a register (DFFHQNx1), so a path into one needs some
        40 ps more delay there than a path between registers.
-   * - Slew limit broken at hold buffers
-     - Hold repair after global routing runs after the last repair of
-       slew and capacitance, and some of its buffers drive the data pins of
-       nine to ten register file macros past the 320 ps slew limit of the
-       cell libraries. In ``make pnr UNIT=mel_fmap PNR_CORES=4`` 58 buffer
-       outputs exceed it, by up to 171 ps, and in
-       ``make pnr UNIT=mel_prof PNR_CORES=4`` 4, by up to 42 ps. mel_sbuf,
-       mel_array and mel_rst_sync have none, and the other units were not
-       checked. The report check does not count slew, and both units meet
-       setup and hold at both corners with these slews.
+   * - Limits unchecked in the largest layouts
+     - Hold repair after global routing came after the last repair of slew
+       and capacitance, and in earlier layouts some of its buffers drove
+       register file data pins past the 320 ps slew limit of the cell
+       libraries (58 buffer outputs in ``make pnr UNIT=mel_fmap
+       PNR_CORES=4``, by up to 171 ps, and 4 in ``make pnr UNIT=mel_prof
+       PNR_CORES=4``, by up to 42 ps). The design is now repaired again
+       after hold repair, and the report check fails a unit on any slew,
+       capacitance or fanout violation at either corner. mel_prof, laid
+       out again, has none, and neither has any other unit laid out again
+       (the Layout table of the README). mel_fmap and mel_norm were not laid
+       out again under the check, so whether the repair clears the violations
+       of mel_fmap, and what it costs its hold, is not known.
    * - Flop arrays above 4,096 bits
      - The 16 pending table entries of mel_ctx (4,368 bits) are flops,
        because the write data, the copy into the cache and the read port
@@ -72,19 +75,23 @@ not yet a release. No test is listed as a known failure.
        full only at WC, and a unit whose own tree is longer than 500 ps
        still pads its input paths for the difference at WC.
    * - Layouts not repeated on the final RTL
-     - The last changes (kept prefix nodes of the compound adder, the
-       token group address of the fetch in two halves) reach mel_fmap,
-       mel_norm and mel_array_cell, whose
-       README figures come from the RTL before them. mel_norm was laid out
-       on the final RTL (``make pnr UNIT=mel_norm PNR_CORES=2``, 422,207
-       cells, setup +438.4 / +1,261.6 ps and hold +40.2 / +1.2 ps at WC /
-       BC, every net routed, no DRC violation), but its equivalence proof
-       ended undecided when its time ran out on a loaded machine, which
-       counts as a failure. mel_fmap on the final RTL was stopped by the
-       memory limit of the machine in global routing once, and a second
-       run was stopped to free the machine. mel_array_cell was not laid out
-       again for lack of time. So ``make pnr`` has not passed whole on the
-       final RTL.
+     - mel_fmap and mel_norm hold the multiplier and the FMA, and their
+       README figures come from the RTL before the kept prefix nodes of the
+       compound adder, the compressor tree of the multiplier and the product
+       sum that the multiplier and the FMA now share, and for mel_fmap also
+       before the token group address of the fetch was split in two halves.
+       Each is about 400,000 cells and must be laid out alone on the machine,
+       and neither was laid out again for lack of time. Every other unit of
+       ``PNR_UNITS`` was laid out on the final RTL and passes (the Layout
+       table of the README). mel_norm was laid out once after the prefix
+       node change (``make pnr UNIT=mel_norm PNR_CORES=2``, 422,207 cells,
+       setup +438.4 / +1,261.6 ps and hold +40.2 / +1.2 ps at WC / BC,
+       every net routed, no DRC violation, slew not checked), but its
+       equivalence proof ended undecided when its time ran out on a loaded
+       machine, which counts as a failure. mel_fmap after the same change
+       was stopped by the memory limit of the machine in global routing
+       once, and a second run was stopped to free the machine. So
+       ``make pnr`` has not passed whole on the final RTL.
    * - Parts not laid out
      - mel_top whole (3,318,144 cells in the last whole-design synthesis),
        which leaves its own logic between the units unplaced, mel_sbuf at

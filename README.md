@@ -206,18 +206,14 @@ no router DRC violation, and its routed netlist proved equal to its RTL.
 Cells are counted after timing repair, and every unit was laid out with the
 port timing of the virtual clock. The rows that give violation counts were
 laid out again with the design repair after hold repair and under the check
-of the slew, capacitance and fanout limits, on the RTL of the final commit of
-`rtl/`, with `PNR_CORES=2` and two layouts at a time on a machine shared with
-other runs. No fanout limit is set by the libraries or the constraints, so
-that count is zero wherever it is given. The rows marked "not counted" come
-from earlier layouts, whose slew and capacitance were not checked. Of these,
-the rows whose make target names `PNR_CORES=2` were laid out on the final RTL,
-and mel_fp_mul, mel_rd, mel_wr and mel_sbuf were laid out earlier, and their
-RTL has not changed since. mel_fmap, mel_norm and
-mel_array_cell were laid out before the
-prefix nodes of the compound adder were kept, and mel_fmap also before the
-token group address of its fetch was split over two cycles; their layouts
-on the final RTL are listed in [doc/known_issues.rst](doc/known_issues.rst).
+of the slew, capacitance and fanout limits, with `PNR_CORES=2` and two layouts
+at a time on a machine shared with other runs. For the modules of each such
+unit the RTL is that of commit ebe69c7. No fanout limit is set by the libraries
+or the constraints, so that count is zero wherever it is given. The rows marked
+"not counted" come from earlier layouts, whose slew and capacitance were not
+checked, on RTL from before the last changes to the compound adder, the
+multiplier, the FMA and the fetch of mel_fmap.
+[doc/known_issues.rst](doc/known_issues.rst) gives the state of these units.
 Most of the growth of mel_norm (321,824 cells in synthesis) is hold buffers
 on the register-to-register delay lines, which the 50 ps hold uncertainty
 asks for:
@@ -233,7 +229,7 @@ asks for:
 | mel_prof | 14,090 | +855.3 / +1,317.9 ps | +73.9 / +8.7 ps | 0 | `make pnr UNIT=mel_prof PNR_CORES=2` |
 | mel_sched (256 contexts, 4 jobs) | 75,485 | +499.3 / +1,143.9 ps | +70.7 / +6.8 ps | 0 | `make pnr UNIT=mel_sched PNR_CORES=2` |
 | mel_ctx (256 contexts, 4 jobs) | 40,972 | +773.6 / +1,336.0 ps | +71.4 / +7.9 ps | 0 | `make pnr UNIT=mel_ctx PNR_CORES=2` |
-| mel_array (cells and trees as stand-ins, near and far path adder) | 108,340 | +1,374.2 / +1,873.9 ps | +65.6 / +4.2 ps | not counted | `make pnr UNIT=mel_array PNR_CORES=2` |
+| mel_array (cells and trees as stand-ins, near and far path adder) | 108,340 | +1,374.2 / +1,873.9 ps | +65.6 / +4.2 ps | 0 | `make pnr UNIT=mel_array PNR_CORES=2` |
 | mel_fp_fma | 4,952 | +709.2 / +1,316.5 ps | +38.5 / +6.8 ps | 0 | `make pnr UNIT=mel_fp_fma PNR_CORES=2` |
 | mel_fp_mul | 2,346 | +692.1 / +1,307.5 ps | +59.9 / +6.8 ps | 0 | `make pnr UNIT=mel_fp_mul PNR_CORES=2` |
 | mel_array_cell | 9,537 | +681.8 / +1,297.1 ps | +47.7 / +6.9 ps | 0 | `make pnr UNIT=mel_array_cell PNR_CORES=2` |
