@@ -81,7 +81,9 @@ not yet a release. No test is listed as a known failure.
        sum that the multiplier and the FMA now share, and for mel_fmap also
        before the token group address of the fetch was split in two halves.
        Each is about 400,000 cells and must be laid out alone on the machine,
-       and neither was laid out again for lack of time. Every other unit of
+       and neither was laid out again for lack of time (a run of mel_fmap
+       on the final RTL reached global routing in 25 minutes on an idle
+       machine and was stopped there). Every other unit of
        ``PNR_UNITS`` was laid out on the final RTL and passes (the Layout
        table of the README). mel_norm was laid out once after the prefix
        node change (``make pnr UNIT=mel_norm PNR_CORES=2``, 422,207 cells,
