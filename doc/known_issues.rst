@@ -107,7 +107,7 @@ not yet a release. No test is listed as a known failure.
        once, and a second run was stopped to free the machine. So
        ``make pnr`` has not passed whole on the final RTL.
    * - Parts not laid out
-     - mel_top whole (3,318,144 cells in the last whole-design synthesis),
+     - mel_top whole (3,657,200 cells in the last whole-design synthesis),
        which leaves its own logic between the units unplaced, mel_sbuf at
        eight pages, and the array whole (its cells and trees are laid out
        alone and in the slice, its own logic with stand-ins for them).

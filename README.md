@@ -142,7 +142,7 @@ to ports. Every module under mel_top is laid out in at least one unit of
 mel_ram_1p has no instance under mel_top.
 
 mel_top whole is not laid out on this machine. Its last whole-design
-synthesis gave 3,186,750 cells, so its own logic between the units is
+synthesis gave 3,657,200 cells, so its own logic between the units is
 synthesized and timed (`make synth`) but not placed. `make gates`
 synthesizes mel_top and runs decode_d128_h1 and a
 reset check on the netlist from unknown state, with the cell models of the
@@ -286,9 +286,11 @@ The 23 top-level tests of the c256, j4, j32 and macro builds were not run, as
 ## Status
 
 This is not release 1.0. Every feature is in and tested at the top level,
-and lint, the elaboration check, the mutants, the proofs, coverage and the
-tests run in CI. Every performance and accuracy target is met, and the
-whole design meets 333 MHz in synthesis (+14.9 ps, `make gates`). What holds
-the release back is layout: three units were not laid out again, or not
-proved equal, on the final RTL, so `make pnr` has not passed whole on it.
-The open points are listed in [doc/known_issues.rst](doc/known_issues.rst).
+lint, the elaboration check, the mutants, the proofs, coverage and the tests
+run in CI, and every performance and accuracy target is met. Two figures
+hold the release back. The whole design misses 333 MHz in synthesis by
+72.9 ps at the pin counts of the mel_ctx cache lines (`make gates`), and
+`make pnr` has not passed whole, because mel_fmap and mel_norm were not laid
+out again on the final RTL under the check of the slew, capacitance and
+fanout limits. Every other unit of `PNR_UNITS` passes that check. The open
+points are listed in [doc/known_issues.rst](doc/known_issues.rst).
