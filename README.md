@@ -214,7 +214,9 @@ port timing of the virtual clock. The rows that give violation counts were
 laid out again with the design repair after hold repair and under the check
 of the slew, capacitance and fanout limits, with `PNR_CORES=2` and two layouts
 at a time on a machine shared with other runs. For the modules of each such
-unit the RTL is that of commit ebe69c7. No fanout limit is set by the libraries
+unit the RTL is the final one: every module but mel_csr, mel_csr_fetch and
+mel_csr_cq is unchanged since commit ebe69c7, and mel_csr was laid out again on
+the final RTL. No fanout limit is set by the libraries
 or the constraints, so that count is zero wherever it is given. The rows marked
 "not counted" come from earlier layouts, whose slew and capacitance were not
 checked, on RTL from before the last changes to the compound adder, the
@@ -245,7 +247,7 @@ asks for:
 | mel_norm_slice (near and far path adder) | 65,263 | +762.1 / +1,335.3 ps | +66.3 / +4.1 ps | 0 | `make pnr UNIT=mel_norm_slice PNR_CORES=2` |
 | mel_fmap_lane | 18,748 | +809.6 / +1,368.1 ps | +53.1 / +4.8 ps | 0 | `make pnr UNIT=mel_fmap_lane PNR_CORES=2` |
 | mel_fmap_fetch | 14,408 | +729.9 / +1,277.3 ps | +45.4 / +6.1 ps | 0 | `make pnr UNIT=mel_fmap_fetch PNR_CORES=2` |
-| mel_csr | 18,458 | +925.1 / +1,474.0 ps | +32.9 / +7.9 ps | 0 | `make pnr UNIT=mel_csr PNR_CORES=2` |
+| mel_csr | 18,403 | +894.1 / +1,447.2 ps | +39.6 / +7.3 ps | 0 | `make pnr UNIT=mel_csr PNR_CORES=2` |
 | mel_err | 5,248 | +919.2 / +1,433.0 ps | +58.9 / +7.7 ps | 0 | `make pnr UNIT=mel_err PNR_CORES=2` |
 | mel_rd | 27,623 | +1,003.2 / +1,438.7 ps | +53.0 / +8.0 ps | 0 | `make pnr UNIT=mel_rd PNR_CORES=2` |
 | mel_wr | 22,839 | +735.1 / +1,462.3 ps | +42.5 / +7.9 ps | 0 | `make pnr UNIT=mel_wr PNR_CORES=2` |
