@@ -111,21 +111,16 @@ not yet a release. No test is listed as a known failure.
        which leaves its own logic between the units unplaced, mel_sbuf at
        eight pages, and the array whole (its cells and trees are laid out
        alone and in the slice, its own logic with stand-ins for them).
-   * - Full coverage run outside CI
-     - CI runs ``make coverage-ci``, the unit tests and two short
-       top-level tests of the default build. The full ``make coverage``
-       has not yet run every test. On the RTL before the last timing
-       changes it was stopped and continued with ``RESUME=1`` four times
-       over about 2.5 hours on a shared machine, and by then 210 of its 233
-       tests had passed and none had failed (figures in the test plan). The
-       23 top-level tests of four builds were not run, because those builds
-       were never made: c256, j4 and j32 (decode, prefill, cmd_sequence,
-       state_write_error, reset_traffic and stress of each) and the macro
-       build (decode_d128_h4, prefill_d128_t64, prefill_d64_t512,
-       norm_on_off and feature_maps, each with the suffix _asap7).
-       top_long_2048 timed out twice at 1,080 s, three times its limit,
-       while the load on the eight cores was 30 to 70, and passed in 919 s
-       once the load fell to about 12 and its limit was raised tenfold.
+   * - Full coverage measured on earlier RTL
+     - The full ``make coverage`` ran all 233 tests, every one passing, and
+       reached 98.5% of lines and 98.2% of branches, but on the RTL before
+       the last timing changes (the mel_csr credit, work flags and counter
+       clear, and the product sum shared by the multiplier and the FMA). It
+       took six parts continued with ``RESUME=1`` on a shared machine.
+       top_long_2048 timed out twice there at 1,080 s, three times its
+       limit, while the load on the eight cores was 30 to 70, and passed in
+       919 s with its limit raised tenfold once the load fell. Test limits
+       are wall time, so a loaded machine can time a test out.
    * - CI time on a two-core machine
      - The last ``.ci/run`` that passed, on a clean clone held to two cores
        with an empty home folder, took 97 minutes of wall time and 163

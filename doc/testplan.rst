@@ -793,20 +793,20 @@ excluded, the two new ones being the select-group functions of the adder.
      - 55 of 56
 
 The full ``make coverage`` on the RTL before the last timing changes, with
-``JOBS`` = 3 on a machine shared with layout and synthesis runs, ran in five
-parts of 74, 20, 18, 18 and 22 minutes, each continued from the last with
-``RESUME=1``, and a last call that ran no test merged the data of the 210
-tests that had passed. These were all 131 unit tests with a build of their
-own and the 79 top-level tests of the default, p4 and p16 builds, with
-top_migrate_starve at 128 tokens a job instead of 512. They reached 98.5% of
-lines (768 of 780) and 98.2% of branches (1,190 of 1,212), and every cover
-point was hit. The unit tests alone reached 98.1% and 98.0%, the same as
-``make coverage-ci``. The top-level tests of the c256, j4, j32 and macro
-builds (23 tests) were not run, because those four builds were not made.
-The last four parts took at least 126 minutes of CPU time (a stopped part
-counts only the steps that ended), and the first part, which built the three
-top-level configurations and ran 20 of their tests, was not timed. The whole of ``build/`` held at most 2.2 GB, sampled every
-30 s, while the three top-level builds compiled.
+``JOBS`` = 3 on a machine shared with layout and synthesis runs, ran in six
+parts of 74, 20, 18, 18, 22 and 44 minutes, each continued from the last with
+``RESUME=1``, and ran every one of its 233 tests: the 131 unit tests with a
+build of their own and the 102 top-level tests of all seven builds, with
+top_migrate_starve at 128 tokens a job instead of 512 (it runs at full length
+in ``make test``). Every test passed. They reached 98.5% of lines (768 of
+780) and 98.2% of branches (1,190 of 1,212), with 14 exclusions, and every
+cover point was hit. The unit tests alone reached 98.1% and 98.0%, the same
+as ``make coverage-ci``, and the 23 top-level tests of the c256, j4, j32 and
+macro builds, run in the last part, added no line or branch. The second to fifth
+parts took at least 126 minutes of CPU time (a stopped part counts only the
+steps that ended), and the first and the last were not timed. The whole of
+``build/`` held at most 2.2 GB, sampled every 30 s, while the three
+top-level builds of the first part compiled.
 
 top_long_2048 timed out at 1,080 s in the first two parts, while the load
 average was 30 to 70 on eight cores and each Verilator model got about a
