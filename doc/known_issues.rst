@@ -121,42 +121,27 @@ not yet a release. No test is listed as a known failure.
        limit, while the load on the eight cores was 30 to 70, and passed in
        919 s with its limit raised tenfold once the load fell. Test limits
        are wall time, so a loaded machine can time a test out.
-   * - CI time on a two-core machine
-     - The last ``.ci/run`` that passed, on a clean clone held to two cores
-       with an empty home folder, took 97 minutes of wall time and 163
-       minutes of CPU time (``make lint`` 780 s, ``make elab`` 19 s,
-       ``make mutants`` 532 s, ``make formal`` 1,169 s, ``make
-       coverage-ci`` 1,062 s and ``make test`` about 2,240 s of wall
-       time). On eight cores shared with layout runs it took 56 minutes and
-       206 minutes of CPU time. CI aims at 60 minutes on two cores and 30 on
-       eight, and neither has been shown since.
-
-       ``make lint`` now runs Verilator on the two shipped builds only. The
-       Verilator run of ``make lint-mel`` took 142 s of CPU time and its
-       slang run under 1 s, so lint drops about 700 s of CPU time. Each
-       simulator run now starts one build thread instead of one per core,
-       which saved CPU time on eight shared cores and changed nothing on
-       two.
-
-       Measured alone on two cores of a machine at a load of 17 to 36,
-       ``make formal`` took 2,671 s of wall time and 1,550 s of CPU time.
-       It kept 0.58 cores busy on average, because mel_sched (1,501 s),
-       mel_rd_fill_copy (1,053 s), mel_ctx (712 s) and mel_rd (579 s) run
-       alone at its end. ``make coverage-ci`` took 1,770 s and 2,172 s of
-       CPU time, and its top-level build took 115 s to verilate and 1,078
-       s to compile. The 49 longest tests of ``make test`` took 1,987 s of
-       CPU time, top_migrate_starve 328 s of it. With the other steps and
-       tests at their earlier share, CI needs about 150 minutes of CPU
-       time, so two cores need about 75 minutes even when neither idles.
-
-       Two clean-clone runs on eight cores ran ``make test`` beside the
-       other steps, and the proofs in a lane of their own in the second.
-       The machine then ran at a load of 47 to 72, and tests ran past their
-       wall-time limits (four stress tests at 600 s in the first run,
-       fourteen top-level tests at 300 s in the second), so both were
-       stopped unfinished and ``.ci/run`` still runs one step at a time. A
-       two-core run at a load of 55 had finished five tests and one proof
-       after 21 minutes and was stopped too.
+   * - CI time
+     - CI aims at 60 minutes on two cores and 30 on eight. On the final
+       code, ``.ci/run`` on a clean clone with an empty home folder passed
+       on eight cores in 2,802 s (46.7 minutes), on a machine that a layout
+       run and a coverage run shared at a load of 15 to 21: ``make lint``
+       198 s, ``make elab`` 9 s, ``make mutants`` 248 s, ``make formal``
+       952 s, ``make coverage-ci`` 590 s and ``make test`` (242 tests) the
+       remaining 805 s or so. No two-core run was made on the final code.
+       The last two-core run that passed took 97 minutes of wall time and
+       163 minutes of CPU time, before ``make lint`` ran Verilator on the
+       two shipped builds only (rtl/mel.f and the macro build), which saves
+       about 700 s of CPU time, and before each simulator run was held to
+       one build thread. Measured alone on two cores of a loaded machine,
+       ``make formal`` took 1,550 s of CPU time in 2,671 s, because its
+       longest proofs run alone at its end, and ``make coverage-ci`` took
+       2,172 s of CPU time, 1,078 s of it the C++ compile of the top-level
+       build. CI needs about 150 minutes of CPU time, so two cores need
+       about 75 minutes even when neither idles. Two clean-clone runs on
+       eight cores ran ``make test`` beside the other steps, but at a load
+       of 47 to 72 tests ran past their wall-time limits, so both were
+       stopped and ``.ci/run`` still runs one step at a time.
    * - Formal proofs bounded
      - The context cache is proved to 12 cycles, the write engine to 11 and
        its copy client to 10, mel_rd to 9 with every client and to 11 with
