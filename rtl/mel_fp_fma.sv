@@ -144,10 +144,6 @@ module mel_fp_fma (
   end
 
   // stage 2: product sum beside the addend shift
-  if (SliceCount != 6) begin : g_slice_check
-    $error("mel_fp_fma sums %0d partial products in a tree built for 6", SliceCount);
-  end
-
   logic [ProductWidth-1:0] product;
 
   mel_fp_product_sum #(

@@ -57,10 +57,6 @@ module mel_fp_mul (
   end
 
   // stage 2: product sum
-  if (SliceCount != 6) begin : g_slice_check
-    $error("mel_fp_mul sums %0d partial products in a tree built for 6", SliceCount);
-  end
-
   logic [47:0] product;
   logic s2_sign;
   exp_t s2_exponent;

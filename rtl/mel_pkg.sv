@@ -559,4 +559,13 @@ package mel_pkg;
     return MEL_HEAD_OFFSET_W'(MEL_NORM_OFFSET) + MEL_HEAD_OFFSET_W'({head, 9'd0});
   endfunction
 
+  // A register write takes the write data in the bytes that its strobes name and keeps the old
+  // value in the others. The mask holds the strobes spread to bits; narrower fields are widened
+  // to the register and cut back by the caller.
+  function automatic logic [MEL_AXIL_DATA_W-1:0] mel_merge_bytes(
+      input logic [MEL_AXIL_DATA_W-1:0] old, input logic [MEL_AXIL_DATA_W-1:0] data,
+      input logic [MEL_AXIL_DATA_W-1:0] mask);
+    return (old & ~mask) | (data & mask);
+  endfunction
+
 endpackage
