@@ -5,6 +5,9 @@ SIM_RUN := poppy sim --threads 1 --build-threads 1 -f {filelist} {c_files} --top
 SIM_BUILD := poppy sim --lint-only -f {filelist} {c_files} --top {top} {extra}
 SIM_RANDOM_INIT := --two-state=random:{seed} --two-state-module {module}
 SIM_GATE_RUN := poppy sim --threads 1 -nospecify -f {filelist} {c_files} --top {top} --seed {seed} {extra} {plusargs}
+# Test limits count CPU time. Beside its one simulating thread Poppy keeps an output thread
+# busy for most of a run, so a run may use twice its listed seconds.
+SIM_CPU_SCALE := 2
 
 # elaboration check, where a warning counts as a finding
 ELAB_CHECK = mkdir -p build/elab; log=build/elab/$$(basename $(2) .f).log; status=0; \
