@@ -39,7 +39,7 @@ GATE_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 MACRO_MODELS := $(sort $(wildcard dv/models/asap7/*.sv))
 GATE_MODELS := $(sort $(wildcard $(GATE_CELLS)/*RVT*.v)) $(GATE_CELLS)/empty.v $(MACRO_MODELS)
 
-RUNNER := $(PYTHON) dv/run_tests.py --sim '$(SIM_RUN)' --random-init '$(SIM_RANDOM_INIT)' --jobs $(JOBS)
+RUNNER := $(PYTHON) dv/run_tests.py --sim '$(SIM_RUN)' --random-init '$(SIM_RANDOM_INIT)' --cpu-scale $(SIM_CPU_SCALE) --jobs $(JOBS)
 
 .PHONY: lint $(LINT_BUILDS) elab $(ELAB_BUILDS) test test-unit targets mutants model synth synth-unit coverage coverage-ci formal formal-deep pnr $(PNR_TARGETS) gates clean
 
@@ -68,7 +68,8 @@ $(ELAB_BUILDS): elab-%:
 	@$(call ELAB_CHECK,$(TOP),$(call build_list,$*))
 
 mutants:
-	$(PYTHON) dv/mutants/run.py --sim '$(SIM_RUN)' --build '$(SIM_BUILD)' --random-init '$(SIM_RANDOM_INIT)' --jobs $(JOBS)
+	$(PYTHON) dv/mutants/run.py --sim '$(SIM_RUN)' --build '$(SIM_BUILD)' --random-init '$(SIM_RANDOM_INIT)' \
+	  --cpu-scale $(SIM_CPU_SCALE) --jobs $(JOBS)
 
 model:
 	@command -v rumur >/dev/null || { apt-get update && apt-get install -y rumur; }
@@ -120,7 +121,8 @@ gates:
 	$(call SYNTH,$(GATE_TOP),rtl/mel_asap7.f,build/gates/$(GATE_TOP))
 	$(PYTHON) dv/gate/gate_list.py --netlist build/gates/$(GATE_TOP)/$(GATE_TOP).v --models $(GATE_MODELS) \
 	  --tests $(GATE_TESTS) --reset-check dv/gate/$(GATE_TOP)_reset.f --out build/gates/$(GATE_TOP)
-	$(PYTHON) dv/run_tests.py --sim '$(SIM_GATE_RUN)' --jobs $(JOBS) --list build/gates/$(GATE_TOP)/tests.list \
+	$(PYTHON) dv/run_tests.py --sim '$(SIM_GATE_RUN)' --cpu-scale $(SIM_CPU_SCALE) --jobs $(JOBS) \
+	  --list build/gates/$(GATE_TOP)/tests.list \
 	  --out build/gates/$(GATE_TOP)/run
 
 clean:

@@ -120,7 +120,7 @@ not yet a release. No test is listed as a known failure.
        top_long_2048 timed out twice there at 1,080 s, three times its
        limit, while the load on the eight cores was 30 to 70, and passed in
        919 s with its limit raised tenfold once the load fell. Test limits
-       are wall time, so a loaded machine can time a test out.
+       were wall time then, and they now count CPU time.
    * - CI time
      - CI aims at 60 minutes on two cores and 30 on eight. On the final
        code, ``.ci/run`` on a clean clone with an empty home folder passed

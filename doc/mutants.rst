@@ -10,7 +10,8 @@ and none of them is a change to the design or a switch in it.
 the unchanged RTL and must pass. Each row is then applied to its own copy of
 ``rtl/`` and its test is run on that copy. A row is killed only when the test
 fails, and a stop by the testbench's cycle watchdog counts as a failure. A
-build error or a wall-clock time-out is never a kill. A row listed in
+build error or a time-out on the CPU or the wall-clock limit of the run
+(see the test plan) is never a kill. A row listed in
 ``dv/mutants/equivalent.tsv`` counts as equivalent only when its eqy script in
 ``dv/mutants/eqy`` passes in the same run. At most two rows may be waived in
 ``dv/mutants/waivers.tsv``, each with a written reason. The run fails on any

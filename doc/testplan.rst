@@ -610,6 +610,33 @@ Target runs
      - Array busy is reported for information, because the 85% target is
        set for d = 128. The sampled context matches the model.
 
+Time limits
+-----------
+
+Each row of a ``tests.list`` gives the test's time limit in seconds (the
+sixth field). The limit counts CPU time, the user and system time of every
+process of the run: the simulator's compile step, the simulation and any
+process they start, with the time of those that have already ended. The
+runner reads it from ``/proc`` once a second. A loaded machine stretches the
+wall time of a run but not its CPU time, so it cannot time a test out, and a
+hang is caught by the testbench's cycle watchdog.
+
+``make test``, ``make test-unit``, ``make targets``, ``make mutants`` and the
+netlist runs of ``make gates`` allow each run ``SIM_CPU_SCALE`` CPU seconds
+(two) for every listed second, because the simulator keeps an output thread
+busy beside its simulating thread. The compile check that the mutant runner
+makes before a run gets the same limit of its own.
+
+A wall-clock limit of ten times the CPU limit stands behind it and ends a
+run that sleeps or blocks. A run that reaches either limit is killed with
+every process of its session and fails as a time-out, and the runner names
+the limit. Every result line gives the CPU and wall seconds of the run, and
+the last line of each log repeats them with the exit status or the limit.
+
+The equivalence proofs of the mutant runner, the formal runner's limit per
+``.sby`` file and the merge and annotation steps of the coverage run are
+limits on a tool, not on a test, and stay on wall time.
+
 Coverage
 --------
 
@@ -619,8 +646,12 @@ a file list, top module and C sources share one build, so each top-level
 configuration is verilated and compiled once and every top-level test of it
 runs on that binary with its own plusargs and seed. A build whose file list
 holds no file of ``rtl/`` (the AXI memory model, the DPI model check) carries
-no point and is left out. Each model runs on one thread, and test time limits
-are three times those of ``make test``.
+no point and is left out. Each model runs on one thread, and its CPU limit is
+three times the listed seconds (``--timeout-scale``). Each verilation and each
+compile step of a build has a CPU limit of 3,600 s (``--build-timeout``),
+summed over its compiler processes. The result lines give CPU and wall
+seconds, and the summary gives the CPU time of all steps beside the wall
+time of the run.
 
 A build, which verilates, compiles and then deletes what its tests do not
 need, and a test each take one of ``JOBS`` workers. The compile of a build

@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import contextlib
 import os
 import re
 import shlex
@@ -12,10 +13,21 @@ import sys
 import time
 from dataclasses import dataclass, field
 from pathlib import Path
+from select import POLLIN, poll
 
 ROOT = Path(__file__).resolve().parent.parent
 PASS_MARK = "TEST PASSED"
 FAIL_MARK = "TEST FAILED"
+
+# A test's limit counts the CPU time of its whole process tree, so that a loaded machine does
+# not time it out, and the testbench's cycle watchdog is what catches a hang. The wall-clock
+# limit behind it only ends a run that sleeps or blocks.
+WALL_FACTOR = 10
+POLL_S = 1.0
+TICKS = os.sysconf("SC_CLK_TCK")
+
+# sessions of the runs in flight, which an abort of the calling script ends
+LIVE = set()
 
 
 @dataclass
@@ -38,6 +50,27 @@ class Result:
     status: str
     detail: str
     seconds: float
+    cpu: float
+
+    def times(self):
+        return f"{self.cpu:.1f} s CPU, {self.seconds:.1f} s wall"
+
+
+@dataclass
+class Usage:
+    code: int
+    cpu: float
+    wall: float
+    limit: str = ""
+    limit_s: float = 0.0
+
+    def times(self):
+        return f"{self.cpu:.1f} s CPU, {self.wall:.1f} s wall"
+
+    def describe(self):
+        if self.limit:
+            return f"{self.limit} limit of {self.limit_s:g} s reached"
+        return f"exit status {self.code}"
 
 
 def parse_list(path):
@@ -119,30 +152,89 @@ def prepare_workdir(workdir, source_root, rtl_dir=None):
         link.symlink_to(Path(target).resolve())
 
 
-def run_command(command, workdir, log_path, timeout_s):
+def session_usage(session):
+    # user and system time of the live members, each with the time of the children it has reaped
+    members = []
+    ticks = 0
+    for entry in os.scandir("/proc"):
+        if not entry.name.isdigit():
+            continue
+        try:
+            with open(f"/proc/{entry.name}/stat", "rb") as stat:
+                fields = stat.read().rpartition(b")")[2].split()
+        except OSError:
+            continue
+        if int(fields[3]) == session:
+            members.append(int(entry.name))
+            ticks += sum(int(value) for value in fields[11:15])
+    return ticks / TICKS, members
+
+
+def stop_session(session):
+    # a member that started its own process group is found by its session
+    with contextlib.suppress(ProcessLookupError):
+        os.killpg(session, signal.SIGKILL)
+    for pid in session_usage(session)[1]:
+        with contextlib.suppress(ProcessLookupError):
+            os.kill(pid, signal.SIGKILL)
+
+
+def run_command(command, workdir, log_path, cpu_limit=None, wall_limit=None):
+    if wall_limit is None and cpu_limit is not None:
+        wall_limit = WALL_FACTOR * cpu_limit
     start = time.monotonic()
     with open(log_path, "w") as log:
         log.write("# " + shlex.join(command) + "\n")
         log.flush()
         process = subprocess.Popen(command, cwd=workdir, stdout=log, stderr=subprocess.STDOUT,
                                    stdin=subprocess.DEVNULL, start_new_session=True)
-        try:
-            code = process.wait(timeout=timeout_s)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            code = None
-    return code, time.monotonic() - start
+    LIVE.add(process.pid)
+    handle = os.pidfd_open(process.pid)
+    ended = poll()
+    ended.register(handle, POLLIN)
+    cpu = 0.0
+    limit, limit_s = "", 0.0
+    try:
+        while True:
+            left = POLL_S if wall_limit is None else start + wall_limit - time.monotonic()
+            if ended.poll(max(0.0, min(POLL_S, left)) * 1000):
+                break
+            cpu = session_usage(process.pid)[0]
+            # A child reaped while the members are read can be counted twice, so a sample past
+            # the CPU limit is taken again before the run is ended.
+            if cpu_limit is not None and cpu > cpu_limit:
+                if ended.poll(100):
+                    break
+                cpu = session_usage(process.pid)[0]
+                if cpu > cpu_limit:
+                    limit, limit_s = "CPU", cpu_limit
+                    break
+            if wall_limit is not None and time.monotonic() - start >= wall_limit:
+                limit, limit_s = "wall", wall_limit
+                break
+    finally:
+        # the leader is not reaped before its group is ended, so its number cannot be reused
+        stop_session(process.pid)
+        _, status, usage = os.wait4(process.pid, 0)
+        process.returncode = os.waitstatus_to_exitcode(status)
+        os.close(handle)
+        LIVE.discard(process.pid)
+    result = Usage(process.returncode, max(cpu, usage.ru_utime + usage.ru_stime), time.monotonic() - start,
+                   limit, limit_s)
+    with open(log_path, "a") as log:
+        log.write(f"# {result.describe()}, {result.times()}\n")
+    return result
 
 
 def run_test(test, args, workdir, rtl_dir=None):
     prepare_workdir(workdir, ROOT, rtl_dir)
     extra = args.random_init.format(seed=test.seed, module=test.random_init) if test.random_init else ""
+    cpu_limit = test.timeout_s * args.cpu_scale
 
     if args.build and test.kind != "py":
-        code, _ = run_command(expand(args.build, test, extra), workdir, workdir / "build.log", test.timeout_s)
-        if code != 0:
-            return Result(test, "nobuild", "build failed" if code is not None else "build timed out", 0.0)
+        usage = run_command(expand(args.build, test, extra), workdir, workdir / "build.log", cpu_limit)
+        if usage.code != 0 or usage.limit:
+            return Result(test, "nobuild", "build: " + usage.describe(), usage.wall, usage.cpu)
 
     # kind py runs a Python check of the reference model, with the file list field naming the script
     if test.kind == "py":
@@ -150,17 +242,17 @@ def run_test(test, args, workdir, rtl_dir=None):
     else:
         command = expand(args.sim, test, extra)
     log_path = workdir / "sim.log"
-    code, seconds = run_command(command, workdir, log_path, test.timeout_s)
-    if code is None:
-        return Result(test, "timeout", f"no end within {test.timeout_s:g} s", seconds)
+    usage = run_command(command, workdir, log_path, cpu_limit)
+    if usage.limit:
+        return Result(test, "timeout", usage.describe(), usage.wall, usage.cpu)
     text = log_path.read_text(errors="replace")
-    if code != 0:
-        return Result(test, "fail", f"exit status {code}", seconds)
+    if usage.code != 0:
+        return Result(test, "fail", f"exit status {usage.code}", usage.wall, usage.cpu)
     if FAIL_MARK in text:
-        return Result(test, "fail", f"log holds {FAIL_MARK}", seconds)
+        return Result(test, "fail", f"log holds {FAIL_MARK}", usage.wall, usage.cpu)
     if PASS_MARK not in text:
-        return Result(test, "fail", f"log lacks {PASS_MARK}", seconds)
-    return Result(test, "pass", "", seconds)
+        return Result(test, "fail", f"log lacks {PASS_MARK}", usage.wall, usage.cpu)
+    return Result(test, "pass", "", usage.wall, usage.cpu)
 
 
 def select(tests, args):
@@ -179,6 +271,8 @@ def main():
     parser.add_argument("--sim", required=True, help="simulation command template")
     parser.add_argument("--build", default="", help="optional compile-only template run first")
     parser.add_argument("--random-init", default="", help="options for a random start state")
+    parser.add_argument("--cpu-scale", type=float, default=1.0,
+                        help="CPU seconds a run may use for each second of its test's limit")
     parser.add_argument("--tests", default="", help="regular expression on test names")
     parser.add_argument("--unit", default="", help="only the tests under dv/unit/UNIT")
     parser.add_argument("--list", default="", help="run this list file instead of every tests.list")
@@ -203,11 +297,11 @@ def main():
             name = result.test.name
             if result.status == "pass":
                 note = "  (listed as a known failure, can be removed)" if name in known else ""
-                print(f"PASS   {name}  {result.seconds:.1f} s{note}", flush=True)
+                print(f"PASS   {name}  {result.times()}{note}", flush=True)
             elif name in known:
-                print(f"KNOWN  {name}  {result.detail}: {known[name]}", flush=True)
+                print(f"KNOWN  {name}  {result.detail} ({result.times()}): {known[name]}", flush=True)
             else:
-                print(f"FAIL   {name}  {result.detail}  (log {out / name})", flush=True)
+                print(f"FAIL   {name}  {result.detail}  ({result.times()}, log {out / name})", flush=True)
 
     passed = sum(r.status == "pass" for r in results)
     known_failed = sum(r.status != "pass" and r.test.name in known for r in results)

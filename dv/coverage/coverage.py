@@ -6,10 +6,10 @@ import concurrent.futures
 import contextlib
 import os
 import re
+import resource
 import shlex
 import shutil
 import signal
-import subprocess
 import sys
 import time
 from collections import defaultdict
@@ -75,39 +75,14 @@ def build_name(key):
     return f"{stem}__{top}" + ("__dpi" if c_files else "")
 
 
-LIVE = set()
-
-
-def run(command, cwd, log_path, timeout_s):
-    # each step runs in its own process group, which a time-out or an abort of this script ends
-    start = time.monotonic()
-    with open(log_path, "w") as log:
-        log.write("# " + shlex.join(command) + "\n")
-        log.flush()
-        process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
-                                   stdin=subprocess.DEVNULL, start_new_session=True)
-        LIVE.add(process.pid)
-        try:
-            code = process.wait(timeout=timeout_s)
-        except subprocess.TimeoutExpired:
-            code = None
-        finally:
-            stop(process.pid)
-            process.wait()
-            LIVE.discard(process.pid)
-    return code, time.monotonic() - start
-
-
-def stop(group):
-    try:
-        os.killpg(group, signal.SIGKILL)
-    except ProcessLookupError:
-        pass
+def run(command, cwd, log_path, cpu_limit=None, wall_limit=None):
+    # each step runs in its own session, which a limit or an abort of this script ends
+    return run_tests.run_command(command, cwd, log_path, cpu_limit, wall_limit)
 
 
 def abort(number, _frame):
-    for group in list(LIVE):
-        stop(group)
+    for session in list(run_tests.LIVE):
+        run_tests.stop_session(session)
     os._exit(128 + number)
 
 
@@ -173,6 +148,15 @@ def build_commands(key, jobs):
     return mdir, verilate_command, compile_commands, record
 
 
+def steps_times(usage):
+    return f"{usage.cpu:.0f} s CPU in {usage.wall:.0f} s"
+
+
+def steps_cpu():
+    used = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return used.ru_utime + used.ru_stime
+
+
 def build(key, jobs, timeout_s):
     mdir, verilate_command, compile_commands, record = build_commands(key, jobs)
     mdir.mkdir(parents=True, exist_ok=True)
@@ -180,10 +164,10 @@ def build(key, jobs, timeout_s):
     if up_to_date(mdir, record):
         return True, "up to date"
     (mdir / "sim").unlink(missing_ok=True)
-    code, seconds = run(verilate_command, ROOT, mdir / "verilate.log", timeout_s)
-    if code != 0:
-        return False, f"verilation failed after {seconds:.0f} s"
-    note = f"verilate {seconds:.0f} s, compile"
+    usage = run(verilate_command, ROOT, mdir / "verilate.log", timeout_s)
+    if usage.code != 0 or usage.limit:
+        return False, f"verilation failed, {usage.describe()}, {steps_times(usage)}"
+    note = f"verilate {steps_times(usage)}, compile"
 
     # Every build of a run gives the run-time library the same flags, so its objects are
     # compiled once and linked into the later builds, touched to look newer than the makefile.
@@ -192,10 +176,10 @@ def build(key, jobs, timeout_s):
         os.link(shared, mdir / shared.name)
         os.utime(mdir / shared.name)
     for number, command in enumerate(compile_commands):
-        code, seconds = run(command, ROOT, mdir / f"compile{number}.log", timeout_s)
-        note += f" {seconds:.0f} s"
-        if code != 0:
-            return False, note + " failed"
+        usage = run(command, ROOT, mdir / f"compile{number}.log", timeout_s)
+        note += f" {steps_times(usage)}"
+        if usage.code != 0 or usage.limit:
+            return False, f"{note} failed, {usage.describe()}"
 
     for made in mdir.glob("verilated*.o"):
         with contextlib.suppress(FileExistsError):
@@ -253,18 +237,18 @@ def run_one(test, binary, scale, resume):
                                      plusargs=" ".join(plusargs_of(test))))
     log_path = workdir / "sim.log"
     if resume and passed_before(command, log_path, data, binary):
-        return test, "pass", data, 0.0, True
+        return test, "pass", data, None, True
     if data.exists():
         data.unlink()
-    code, seconds = run(command, workdir, log_path, test.timeout_s * scale)
+    usage = run(command, workdir, log_path, test.timeout_s * scale)
     text = log_path.read_text(errors="replace")
-    if code is None:
+    if usage.limit:
         status = "timeout"
-    elif code != 0 or run_tests.FAIL_MARK in text or run_tests.PASS_MARK not in text:
+    elif usage.code != 0 or run_tests.FAIL_MARK in text or run_tests.PASS_MARK not in text:
         status = "fail"
     else:
         status = "pass"
-    return test, status, data if data.exists() else None, seconds, False
+    return test, status, data if data.exists() else None, usage, False
 
 
 def read_points(path):
@@ -350,8 +334,9 @@ def main():
     parser.add_argument("--tests", default="", help="regular expression on test names")
     parser.add_argument("--min", type=float, default=90.0, help="required line and branch figure")
     parser.add_argument("--timeout-scale", type=float, default=3.0,
-                        help="factor on each test's time limit, for the slower coverage build")
-    parser.add_argument("--build-timeout", type=float, default=3600.0)
+                        help="factor on each test's CPU time limit, for the slower coverage build")
+    parser.add_argument("--build-timeout", type=float, default=3600.0,
+                        help="CPU time limit of each verilation and compile step")
     parser.add_argument("--compile-jobs", type=int, default=4,
                         help="compile jobs of each build that holds the array")
     parser.add_argument("--out", default="build/coverage", help="output folder")
@@ -424,14 +409,17 @@ def main():
                     binaries[item] = OUT / "build" / build_name(item) / "sim"
                     ready += [((-1, -test.timeout_s), "run", (test, item)) for test in groups[item]]
                     continue
-                test, status, data, seconds, reused = future.result()
+                test, status, data, usage, reused = future.result()
                 note = "  (passed in an earlier run)" if reused else ""
+                if usage and usage.limit:
+                    note += f"  ({usage.describe()})"
                 if test.name in known:
                     note += (f"  (known: {known[test.name]})" if status != "pass"
                             else "  (listed as a known failure, can be removed)")
                 if test.name in SHORTER:
                     note += "  (shortened: " + " ".join(SHORTER[test.name]) + ")"
-                print(f"{status.upper():7} {test.name}  {seconds:.1f} s{note}", flush=True)
+                times = f"  {usage.times()}" if usage else ""
+                print(f"{status.upper():7} {test.name}{times}{note}", flush=True)
                 # only passing tests count, so a test that fails half way adds nothing
                 if status == "pass" and data:
                     data_files.append(data)
@@ -448,12 +436,12 @@ def main():
     merged = OUT / "merged.dat"
     if merged.exists():
         merged.unlink()
-    code, _ = run(shlex.split(MERGE.format(merged=merged, inputs=" ".join(str(p) for p in sorted(data_files)))),
-                  ROOT, OUT / "merge.log", 600)
-    if code != 0 or not merged.exists():
+    usage = run(shlex.split(MERGE.format(merged=merged, inputs=" ".join(str(p) for p in sorted(data_files)))),
+                ROOT, OUT / "merge.log", wall_limit=600)
+    if usage.code != 0 or not merged.exists():
         sys.exit(f"coverage: merge failed, see {OUT / 'merge.log'}")
     run(shlex.split(ANNOTATE.format(folder=OUT / "annotate", merged=merged)), ROOT,
-        OUT / "annotate.log", 600)
+        OUT / "annotate.log", wall_limit=600)
 
     points, covers = read_points(merged)
     product = {p.relative_to(ROOT).as_posix() for p in (ROOT / "rtl").glob("*.sv")}
@@ -503,7 +491,7 @@ def main():
         if hits == 0 and not waived:
             unhit.append(name)
     lines.append(f"tests merged: {len(data_files)}, exclusions: {len(rules) + len(cover_waived)}, "
-                 f"wall time {time.monotonic() - wall_start:.0f} s")
+                 f"wall time {time.monotonic() - wall_start:.0f} s, CPU time of the steps {steps_cpu():.0f} s")
     if reused_count:
         lines.append(f"tests that passed in an earlier run and were not run again: {reused_count}")
     for test in tests:

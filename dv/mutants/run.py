@@ -53,7 +53,9 @@ def read_equivalent(path):
 
 
 # The script reads the original sources from gold/ and the mutated copy from gate/.
-# Only the PASS mark counts, since the checker also exits 0 on an undecided proof.
+# Only the PASS mark counts, since the checker also exits 0 on an undecided proof. The
+# proof's limit stays on wall time, as for the formal runner, because its solvers run in
+# parallel.
 def run_proof(script, workdir, timeout_s):
     folder = workdir / "eqy"
     if folder.exists():
@@ -61,13 +63,13 @@ def run_proof(script, workdir, timeout_s):
     folder.mkdir(parents=True)
     (folder / "gold").symlink_to(ROOT / "rtl")
     (folder / "gate").symlink_to((workdir / "rtl").resolve())
-    code, _ = run_tests.run_command(["eqy", "-f", "-j", "2", "-d", "proof", str(script)], folder,
-                                    folder / "eqy.log", timeout_s)
+    usage = run_tests.run_command(["eqy", "-f", "-j", "2", "-d", "proof", str(script)], folder,
+                                  folder / "eqy.log", wall_limit=timeout_s)
     marks = {name for name in ("PASS", "FAIL", "UNKNOWN", "ERROR", "TIMEOUT")
              if (folder / "proof" / name).exists()}
     # the proof's own folder holds up to a hundred megabytes, and its log is kept beside it
     shutil.rmtree(folder / "proof", ignore_errors=True)
-    return code == 0 and marks == {"PASS"}
+    return usage.code == 0 and not usage.limit and marks == {"PASS"}
 
 
 # Edits above a drawn line move it. The row keeps its recorded number, and the nearest
@@ -108,6 +110,7 @@ def main():
     parser.add_argument("--sim", required=True)
     parser.add_argument("--build", required=True)
     parser.add_argument("--random-init", default="")
+    parser.add_argument("--cpu-scale", type=float, default=1.0)
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--table", default=str(HERE / "mutants.tsv"))
     parser.add_argument("--enabled", default=str(HERE / "enabled_units"))
