@@ -178,30 +178,48 @@ module mel_array
   end
 
   // operand registers
-  mel_vec16_t cell_k;
-  mel_vec16_t cell_v;
+  localparam int unsigned GroupSize = 4;
+  localparam int unsigned Groups = MEL_TILE / GroupSize;
+  localparam int unsigned DecayDepth = UpdateStage - CellStage;
+  localparam int unsigned QueryDepth = WriteStage - CellStage;
+
+  if (MEL_TILE % GroupSize != 0 || DecayDepth < 2) begin : g_group_check
+    $error("mel_array: the operand copies need whole groups and two decay stages");
+  end
+
+  // Every broadcast operand has one kept copy per group of four rows (v) or columns (k, a, q), so
+  // that one register drives the first multiply stage of four cells and not of sixteen.
   mel_vec16_t cell_a;
   mel_vec16_t cell_q;
+  mel_vec16_t a_delay[DecayDepth-1];
+  mel_vec16_t q_delay[QueryDepth-1];
+  (* keep *) mel_vec16_t cell_k[Groups];
+  (* keep *) mel_vec16_t cell_v[Groups];
+  (* keep *) mel_vec16_t a_group[Groups];
+  (* keep *) mel_vec16_t q_group[Groups];
 
   always_ff @(posedge clk) begin
-    cell_k <= opnd.k;
-    cell_v <= opnd.v;
+    for (int group = 0; group < Groups; group++) begin
+      cell_k[group] <= opnd.k;
+      cell_v[group] <= opnd.v;
+    end
     cell_a <= opnd.a;
     cell_q <= opnd.q;
   end
 
   // decay and query wait for the state and the update
-  mel_vec16_t a_delay[UpdateStage-CellStage];
-  mel_vec16_t q_delay[ WriteStage-CellStage];
-
   always_ff @(posedge clk) begin
     a_delay[0] <= cell_a;
-    for (int stage = 1; stage < UpdateStage - CellStage; stage++) begin
+    for (int stage = 1; stage < DecayDepth - 1; stage++) begin
       a_delay[stage] <= a_delay[stage-1];
     end
     q_delay[0] <= cell_q;
-    for (int stage = 1; stage < WriteStage - CellStage; stage++) begin
+    for (int stage = 1; stage < QueryDepth - 1; stage++) begin
       q_delay[stage] <= q_delay[stage-1];
+    end
+    for (int group = 0; group < Groups; group++) begin
+      a_group[group] <= a_delay[DecayDepth-2];
+      q_group[group] <= q_delay[QueryDepth-2];
     end
   end
 
@@ -229,11 +247,11 @@ module mel_array
     for (genvar col = 0; col < MEL_TILE; col++) begin : g_col
       mel_array_cell u_cell (
           .clk   (clk),
-          .k     (cell_k[row]),
-          .v     (cell_v[col]),
-          .a     (a_delay[UpdateStage-CellStage-1][row]),
+          .k     (cell_k[col/GroupSize][row]),
+          .v     (cell_v[row/GroupSize][col]),
+          .a     (a_group[col/GroupSize][row]),
           .s     (state[row][col]),
-          .q     (q_delay[WriteStage-CellStage-1][row]),
+          .q     (q_group[col/GroupSize][row]),
           .s_next(state_next[row][col]),
           .p     (product[col][row])
       );
@@ -371,6 +389,15 @@ module mel_array
     $error(
         "mel_array: tile %0d of page %0d read before its write back", sbuf_rd_word, sbuf_rd_page
     );
+
+  // case equality, because the copies hold unknowns until the first operands arrive
+  for (genvar group = 1; group < Groups; group++) begin : g_copy_check
+    a_operand_copies :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     cell_k[group] === cell_k[0] && cell_v[group] === cell_v[0] &&
+                     a_group[group] === a_group[0] && q_group[group] === q_group[0])
+    else $error("mel_array: operand copies of group %0d differ from group 0", group);
+  end
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

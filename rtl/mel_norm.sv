@@ -365,20 +365,30 @@ module mel_norm
           cq: 2'd0
       };
 
-  // the operands are registered to keep the reciprocal select off the first multiply stage
+  // The operands are registered to keep the reciprocal select off the first multiply stage. The
+  // reciprocal has one kept copy per group of four lanes, so that no register drives every lane.
+  localparam int unsigned GroupSize = 4;
+  localparam int unsigned Groups = Lanes / GroupSize;
+
+  if (Lanes % GroupSize != 0) begin : g_group_check
+    $error("mel_norm: the reciprocal copies need whole groups of lanes");
+  end
+
   mel_vec16_t scale_sum;
-  fp32_t scale_recip;
+  (* keep *) fp32_t scale_recip[Groups];
 
   always_ff @(posedge clk) begin
-    scale_sum   <= head_sum;
-    scale_recip <= recip_of[out_slot];
+    scale_sum <= head_sum;
+    for (int group = 0; group < Groups; group++) begin
+      scale_recip[group] <= recip_of[out_slot];
+    end
   end
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_scale
     mel_fp_mul u_scale (
         .clk(clk),
         .a  (scale_sum[lane]),
-        .b  (scale_recip),
+        .b  (scale_recip[lane/GroupSize]),
         .y  (scaled[lane])
     );
   end
@@ -662,6 +672,13 @@ module mel_norm
   a_spill_strobe :
   assert property (@(posedge clk) disable iff (!rst_n) spill_valid |-> spill_ready)
   else $error("mel_norm: spill strobe while a spill is running");
+
+  // case equality, because the copies hold unknowns until the first pass has a reciprocal
+  for (genvar group = 1; group < Groups; group++) begin : g_recip_copy
+    a_recip_copies :
+    assert property (@(posedge clk) disable iff (!rst_n) scale_recip[group] === scale_recip[0])
+    else $error("mel_norm: reciprocal copy of group %0d differs from group 0", group);
+  end
 `endif
 
 endmodule
