@@ -125,6 +125,13 @@ module mel_csr_cq
     end
   end
 
+  // write bytes at register width
+  logic [MEL_AXIL_DATA_W-1:0] head_wide;
+  logic [MEL_AXIL_DATA_W-1:0] head_mask_wide;
+
+  assign head_wide      = MEL_AXIL_DATA_W'(reg_wr_head);
+  assign head_mask_wide = MEL_AXIL_DATA_W'(reg_wr_head_mask);
+
   // registered credit for the fetch path
   logic   [Rings-1:0] head_write;
   logic   [Rings-1:0] size_write;
@@ -140,7 +147,8 @@ module mel_csr_cq
     for (int n = 0; n < Rings; n++) begin
       head_write[n] = write_ring[n] && reg_offset == OffHead;
       size_write[n] = write_ring[n] && reg_offset == OffSize;
-      head_written[n] = (head[n] & ~reg_wr_head_mask) | (reg_wr_head & reg_wr_head_mask);
+      head_written[n] =
+          index_t'(mel_merge_bytes(MEL_AXIL_DATA_W'(head[n]), head_wide, head_mask_wide));
       pending_written[n] = (tail[n] - head_written[n]) & mask[n];
       credit_written[n] = size_t'(pending_written[n]) + size_t'(claims[n]) < size_t'(mask[n]);
     end

@@ -168,6 +168,13 @@ module mel_csr_fetch
   assign run    = enable && !quiesce && !offer_valid;
   assign cmd_go = run && cmd_valid && credit_ready[cmd.cq] && !cq_faulted[cmd.cq];
 
+  // write bytes at register width
+  logic [MEL_AXIL_DATA_W-1:0] low_wide;
+  logic [MEL_AXIL_DATA_W-1:0] low_mask_wide;
+
+  assign low_wide      = MEL_AXIL_DATA_W'(reg_wr_low);
+  assign low_mask_wide = MEL_AXIL_DATA_W'(reg_wr_low_mask);
+
   // The written size, tail and head are merged from the ring's own registers and the strobed
   // write bytes, to keep the register file's read-modify-write out of the work compare.
   always_comb begin
@@ -177,14 +184,16 @@ module mel_csr_fetch
       tail_next[n] = tail[n];
       head_next[n] = head[n];
       if (write_ring[n] && reg_offset == OffSize) begin
-        mask_next[n] = ring_mask((size_log2[n] & ~reg_wr_low_mask[3:0]) |
-                                 (reg_wr_low[3:0] & reg_wr_low_mask[3:0]));
+        mask_next[n] =
+            ring_mask(4'(mel_merge_bytes(MEL_AXIL_DATA_W'(size_log2[n]), low_wide, low_mask_wide)));
       end
       if (write_ring[n] && reg_offset == OffTail) begin
-        tail_next[n] = (tail[n] & ~reg_wr_low_mask) | (reg_wr_low & reg_wr_low_mask);
+        tail_next[n] =
+            index_t'(mel_merge_bytes(MEL_AXIL_DATA_W'(tail[n]), low_wide, low_mask_wide));
       end
       if (write_ring[n] && reg_offset == OffHead && (!ring_enable[n] || halted[n])) begin
-        head_next[n] = ((head[n] & ~reg_wr_low_mask) | (reg_wr_low & reg_wr_low_mask)) & mask[n];
+        head_next[n] =
+            index_t'(mel_merge_bytes(MEL_AXIL_DATA_W'(head[n]), low_wide, low_mask_wide)) & mask[n];
       end
       addr_written[n] = write_ring[n] &&
           (reg_offset == OffBaseLo || reg_offset == OffBaseHi || reg_offset == OffHead);
@@ -446,10 +455,15 @@ module mel_csr_fetch
     index_t       tail_written;
     index_t       head_written;
 
-    assign size_written = (size_log2[n] & ~reg_wr_low_mask[3:0])
-        | (reg_wr_low[3:0] & reg_wr_low_mask[3:0]);
-    assign tail_written = (tail[n] & ~reg_wr_low_mask) | (reg_wr_low & reg_wr_low_mask);
-    assign head_written = (head[n] & ~reg_wr_low_mask) | (reg_wr_low & reg_wr_low_mask);
+    assign size_written = 4'(mel_merge_bytes(
+        MEL_AXIL_DATA_W'(size_log2[n]), low_wide, low_mask_wide
+    ));
+    assign tail_written = index_t'(mel_merge_bytes(
+        MEL_AXIL_DATA_W'(tail[n]), low_wide, low_mask_wide
+    ));
+    assign head_written = index_t'(mel_merge_bytes(
+        MEL_AXIL_DATA_W'(head[n]), low_wide, low_mask_wide
+    ));
 
     a_size_merge :
     assert property (@(posedge clk) disable iff (!rst_n)
