@@ -404,7 +404,9 @@ Context cache
 mel_ctx keeps the tag, state, pin count and write flag of each of its 64
 lines in flops, so a lookup compares every tag in one cycle. A lookup is
 taken into a register first and decided in the next cycle, which keeps the
-tag compares off the port. The cached fields of a line (273 bits) are held
+tag compares off the port. Each group of 16 lines compares against its own
+copy of the held context, and a hit only selects among pin and wait counts
+that were formed ahead of it. The cached fields of a line (273 bits) are held
 in a 64-word RAM behind ``mel_ram_1r1w``. The RAM is built twice and both
 copies are written alike: one copy serves the read port of mel_sched and the
 other serves updates. A fill beat writes the line it lands on.

@@ -64,10 +64,14 @@ module mel_ctx_lines
   localparam int unsigned Jobs = CFG.num_jobs;
   localparam int unsigned CountW = 6;
   localparam int unsigned JobIndexW = (Jobs > 1) ? $clog2(Jobs) : 1;
+  localparam int unsigned GroupLines = 16;
+  localparam int unsigned Groups = Entries / GroupLines;
+  localparam int unsigned GroupIndexW = (Groups > 1) ? $clog2(Groups) : 1;
 
   typedef logic [MEL_CSLOT_W-1:0] cslot_t;
   typedef logic [MEL_JOB_W-1:0] job_t;
   typedef logic [JobIndexW-1:0] job_index_t;
+  typedef logic [GroupIndexW-1:0] group_index_t;
   typedef logic [CountW-1:0] count_t;
   typedef logic [Entries-1:0] line_vec_t;
   typedef logic [Jobs-1:0] job_vec_t;
@@ -78,35 +82,23 @@ module mel_ctx_lines
     LINE_VALID   = 2'd2
   } line_state_e;
 
-  // lowest set bit, as a tree of pairs
-  function automatic logic [MEL_CSLOT_W:0] first_line(input line_vec_t candidates);
-    logic   node_found[Entries];
-    cslot_t node_index[Entries];
-    for (int line = 0; line < Entries; line++) begin
-      node_found[line] = candidates[line];
-      node_index[line] = '0;
+  // lowest set bit, one-hot, from a prefix OR of the lines below
+  function automatic line_vec_t first_line(input line_vec_t candidates);
+    line_vec_t below;
+    below = candidates << 1;
+    for (int span = 1; span < Entries; span = span * 2) begin
+      below = below | (below << span);
     end
-    for (int level = 0; level < MEL_CSLOT_W; level++) begin
-      for (int node = 0; node < (Entries >> (level + 1)); node++) begin
-        node_index[node] = (node_found[2*node] || !node_found[2*node+1]) ? node_index[2*node] :
-            (node_index[2*node+1] | cslot_t'(1 << level));
-        node_found[node] = node_found[2*node] || node_found[2*node+1];
-      end
-    end
-    return {node_found[0], node_index[0]};
+    return candidates & ~below;
   endfunction
 
   // lowest set bit at or above start, wrapping
-  function automatic cslot_t pick_line(input line_vec_t candidates, input cslot_t start);
+  function automatic line_vec_t pick_line(input line_vec_t candidates, input cslot_t start);
     line_vec_t upper;
-    logic [MEL_CSLOT_W:0] upper_pick;
-    cslot_t any_line;
     for (int line = 0; line < Entries; line++) begin
       upper[line] = candidates[line] && (cslot_t'(line) >= start);
     end
-    upper_pick = first_line(upper);
-    any_line = cslot_t'(first_line(candidates));
-    return upper_pick[MEL_CSLOT_W] ? upper_pick[MEL_CSLOT_W-1:0] : any_line;
+    return (upper != '0) ? first_line(upper) : first_line(candidates);
   endfunction
 
   function automatic logic [MEL_JOB_W:0] pick_job(input job_vec_t candidates, input job_t start);
@@ -171,9 +163,13 @@ module mel_ctx_lines
     end
   end
 
-  // a lookup waits in a register, so the tag compares start from a flop
-  logic      held_valid;
-  lookup_t   held;
+  // A lookup waits in a register, so the tag compares start from a flop. Each group of lines
+  // compares against its own kept copy of the context, because synthesis would join equal
+  // registers and drive all 64 compares from one net.
+  logic held_valid;
+  lookup_t held;
+
+  (* keep *) logic [MEL_CTX_W-1:0] held_ctx[Groups];
 
   // line summaries
   line_vec_t tag_hit;
@@ -183,7 +179,8 @@ module mel_ctx_lines
 
   always_comb begin
     for (int line = 0; line < Entries; line++) begin
-      tag_hit[line] = (line_state[line] != LINE_INVALID) && (line_tag[line] == held.ctx);
+      automatic group_index_t group = group_index_t'(line / GroupLines);
+      tag_hit[line] = (line_state[line] != LINE_INVALID) && (line_tag[line] == held_ctx[group]);
       line_filling[line] = (line_state[line] == LINE_FILLING);
       line_valid[line] = (line_state[line] == LINE_VALID);
       line_free[line] = (line_state[line] == LINE_INVALID) && (line_pins[line] == '0) &&
@@ -232,49 +229,95 @@ module mel_ctx_lines
   assign write_push = ctxu_fire && ctxu_is_write && (line_state[ctxu_line] == LINE_VALID);
 
   // lookup hit, free line or victim
+  line_vec_t done_onehot;
   logic hit_any;
   cslot_t hit_line;
   logic hit_filling;
-  logic [MEL_CSLOT_W:0] free_pick;
-  cslot_t evict_line;
+  line_vec_t free_first;
+  line_vec_t evict_first;
+  line_vec_t victim_onehot;
   logic victim_found;
   cslot_t victim_line;
   logic victim_evicts;
   logic lookup_fire;
   logic lookup_take;
   logic alloc;
+  line_vec_t alloc_line;
+  line_vec_t hit_take;
+
+  always_comb begin
+    for (int line = 0; line < Entries; line++) begin
+      done_onehot[line] = (done_line == cslot_t'(line));
+    end
+  end
 
   assign hit_any = |tag_hit;
   assign hit_line = line_index(tag_hit);
-  assign hit_filling = line_filling[hit_line];
-  assign free_pick = first_line(line_free);
-  assign evict_line = pick_line(line_evictable, victim_ptr);
+  assign hit_filling = |(tag_hit & line_filling);
+  assign free_first = first_line(line_free);
+  assign evict_first = pick_line(line_evictable, victim_ptr);
+  assign victim_onehot = (line_free != '0) ? free_first : evict_first;
   assign victim_found = (line_free != '0) || (line_evictable != '0);
   assign victim_evicts = (line_free == '0);
-  assign victim_line = free_pick[MEL_CSLOT_W] ? free_pick[MEL_CSLOT_W-1:0] : evict_line;
+  assign victim_line = line_index(victim_onehot);
 
   // a lookup waits out an update or a fill landing on its line in the same cycle, to keep
   // pins, waits and state to one source per cycle
   assign lookup_take = held_valid && !ctxu_fire &&
-      (hit_any ? !(done_valid && (done_line == hit_line)) : victim_found);
+      (hit_any ? !(done_valid && |(tag_hit & done_onehot)) : victim_found);
   assign lookup_ready = active && (!held_valid || lookup_take);
   assign lookup_fire = lookup_valid && lookup_ready;
   assign alloc = lookup_take && !hit_any;
+  assign alloc_line = alloc ? victim_onehot : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_valid <= 1'b0;
       held       <= '0;
+      for (int group = 0; group < Groups; group++) begin
+        held_ctx[group] <= '0;
+      end
     end else if (lookup_fire) begin
       held_valid <= 1'b1;
       held       <= lookup;
+      for (int group = 0; group < Groups; group++) begin
+        held_ctx[group] <= lookup.ctx;
+      end
     end else if (lookup_take) begin
       held_valid <= 1'b0;
     end
   end
 
+  // The candidate counts are added from the registers alone, and a hit only selects among them
+  // at the end, to keep the adders off the tag compares. A line takes a hit from its own compare
+  // and fill event, which agrees with lookup_take because no context is cached in two lines.
+  count_t pins_next [Entries];
+  count_t waits_next[Entries];
+
+  always_comb begin
+    for (int line = 0; line < Entries; line++) begin
+      automatic count_t pins = line_pins[line];
+      automatic count_t waits = line_waits[line];
+      automatic logic   unpin = unpin_valid && (unpin_cslot == cslot_t'(line));
+      automatic logic   done = done_valid && done_onehot[line];
+      automatic count_t pins_rest = unpin ? pins - 1'b1 : pins;
+      automatic count_t waits_rest = alloc_line[line] ? count_t'(1) : waits;
+
+      if (done && !done_err) begin
+        pins_rest = unpin ? pins + waits - 1'b1 : pins + waits;
+      end
+      if (done) begin
+        waits_rest = '0;
+      end
+      hit_take[line] = held_valid && !ctxu_fire && tag_hit[line] && !done;
+      pins_next[line] = (hit_take[line] && !line_filling[line]) ? (unpin ? pins : pins + 1'b1) :
+          pins_rest;
+      waits_next[line] = (hit_take[line] && line_filling[line]) ? waits + 1'b1 : waits_rest;
+    end
+  end
+
   // fill requests, picked into a stage ahead of the request register
-  logic [MEL_CSLOT_W:0] fill_pick;
+  line_vec_t fill_onehot;
   cslot_t fill_line;
   logic fill_take;
   logic stage_valid;
@@ -283,10 +326,10 @@ module mel_ctx_lines
   logic [MEL_CTX_W-1:0] stage_tag;
   job_t stage_job;
 
-  assign fill_pick  = first_line(line_fill_req);
-  assign fill_line  = fill_pick[MEL_CSLOT_W-1:0];
-  assign stage_move = stage_valid && (!rd_req_valid || rd_req_ready);
-  assign fill_take  = fill_pick[MEL_CSLOT_W] && (!stage_valid || stage_move);
+  assign fill_onehot = first_line(line_fill_req);
+  assign fill_line   = line_index(fill_onehot);
+  assign stage_move  = stage_valid && (!rd_req_valid || rd_req_ready);
+  assign fill_take   = (line_fill_req != '0) && (!stage_valid || stage_move);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -343,38 +386,27 @@ module mel_ctx_lines
     end else begin
       for (int line = 0; line < Entries; line++) begin
         automatic cslot_t index = cslot_t'(line);
-        automatic count_t pins = line_pins[line];
 
-        // lookup
-        if (lookup_take && hit_any && (hit_line == index)) begin
-          if (hit_filling) begin
-            line_waits[line] <= line_waits[line] + 1'b1;
-          end else begin
-            pins = pins + 1'b1;
-          end
-        end
-        if (alloc && (victim_line == index)) begin
+        // counts
+        line_pins[line]  <= pins_next[line];
+        line_waits[line] <= waits_next[line];
+
+        // new line
+        if (alloc_line[line]) begin
           line_state[line]    <= LINE_FILLING;
-          line_tag[line]      <= held.ctx;
-          line_waits[line]    <= count_t'(1);
+          line_tag[line]      <= held_ctx[line/GroupLines];
           line_fill_req[line] <= 1'b1;
           line_fill_job[line] <= held.job;
         end
 
-        if (unpin_valid && (unpin_cslot == index)) begin
-          pins = pins - 1'b1;
-        end
-
         // fill lands
-        if (done_valid && (done_line == index)) begin
-          line_waits[line]  <= '0;
+        if (done_valid && done_onehot[line]) begin
           line_refill[line] <= 1'b0;
           line_fence[line]  <= 1'b0;
           if (done_err) begin
             line_state[line] <= LINE_INVALID;
           end else begin
             line_state[line] <= LINE_VALID;
-            pins = pins + line_waits[line];
           end
         end
 
@@ -410,11 +442,9 @@ module mel_ctx_lines
         end
 
         // fill request leaves
-        if (fill_take && (fill_line == index)) begin
+        if (fill_take && fill_onehot[line]) begin
           line_fill_req[line] <= 1'b0;
         end
-
-        line_pins[line] <= pins;
       end
 
       if (alloc && victim_evicts) begin
@@ -608,6 +638,32 @@ module mel_ctx_lines
   assert property (@(posedge clk) disable iff (!rst_n)
       lookup_take && hit_any |-> line_pins[hit_line] != '1 && line_waits[hit_line] != '1)
   else $error("mel_ctx_lines: pin or wait count of line %0d full", hit_line);
+
+  // line copies of the lookup
+  logic held_copy_differs;
+
+  always_comb begin
+    held_copy_differs = 1'b0;
+    for (int group = 0; group < Groups; group++) begin
+      if (held_ctx[group] != held.ctx) begin
+        held_copy_differs = 1'b1;
+      end
+    end
+  end
+
+  a_held_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) !held_copy_differs)
+  else $error("mel_ctx_lines: group copy of the held context differs");
+
+  a_hit_take_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hit_take == ((lookup_take && hit_any) ? line_vec_t'(1) << hit_line : '0))
+  else $error("mel_ctx_lines: hit taken on lines %h, not on line %0d", hit_take, hit_line);
+
+  a_alloc_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_line == (alloc ? line_vec_t'(1) << victim_line : '0))
+  else $error("mel_ctx_lines: lines %h allocated, not line %0d", alloc_line, victim_line);
 
   // events land where expected
   a_fill_lands_on_filling :
