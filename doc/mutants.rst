@@ -63,7 +63,8 @@ place from the data class of that file alone.
 Rows M04, M11, M14 and M16 follow lines that kept
 their logic and their fault when their units were split, but whose signal
 names changed (M14 now sits in the burst split shared by mel_rd and
-mel_wr). M20 follows the exponent difference of ``mel_fp_add.sv``, which
+mel_wr, and M04 compares with the copy of the held context of its group of
+cache lines). M20 follows the exponent difference of ``mel_fp_add.sv``, which
 is now taken from a carry tree instead of a subtraction, and its row turns
 that difference into a sum at the tree's operand, as it did on the old
 line. ``run.py`` also accepts a line that has moved by up to 40 lines and
@@ -155,8 +156,8 @@ named test fails when that line is wrong. None of them is a change to the design
      - mel_ctx
      - rtl/mel_ctx_lines.sv:171
      - control
-     - ``tag_hit[line] = (line_state[line] != LINE_INVALID) && (line_tag[line] == held.ctx);``
-     - ``tag_hit[line] = (line_state[line] != LINE_INVALID) || (line_tag[line] == held.ctx);``
+     - ``tag_hit[line] = (line_state[line] != LINE_INVALID) && (line_tag[line] == held_ctx[group]);``
+     - ``tag_hit[line] = (line_state[line] != LINE_INVALID) || (line_tag[line] == held_ctx[group]);``
      - ctx_directed
    * - M06
      - mel_rd
