@@ -50,6 +50,7 @@ module mel_scoreboard;
 
   // outcomes the test arranged
   bit ctx_read_armed[int];
+  bit [7:0] ctx_read_first[int];
   bit entry_stale[int];
   int unsigned desc_armed[int];
   bit ring_halted[NumRings];
@@ -435,6 +436,8 @@ module mel_scoreboard;
                   ));
       return;
     end
+    if (ctx_read_armed.exists(job.ctx) && !ctx_read_first.exists(job.ctx))
+      ctx_read_first[job.ctx] = code;
     if (ctx_read_armed.exists(job.ctx) && (code == CodeCtxRead || code == CodeCtxFaulted)) begin
       bit [31:0] word = mel_model_mem_read32(host.table_base + 64 * job.ctx + 24);
       if (record[2][15:0] != 16'(job.ctx))

@@ -289,7 +289,7 @@ module mel_tests;
                        "mig_behind_invalidate_all", "mig_starve", "mig_overlap", "ab_overlap",
                        "invalidate_younger", "invalidate_evict", "invalidate_all_commit",
                        "profile_supersede", "irq", "case",
-                       "stress"})) begin
+                       "stress", "cache_churn"})) begin
       $display("TEST FAILED");
       $fatal(1, "unknown test '%s'", name);
     end

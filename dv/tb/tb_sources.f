@@ -11,5 +11,6 @@ dv/tb/mel_tests_cmd.sv
 dv/tb/mel_tests_mig.sv
 dv/tb/mel_scoreboard.sv
 dv/tb/mel_tests_stress.sv
+dv/tb/mel_tests_cache.sv
 dv/tb/tb_top.sv
 dv/tb/mel_tests_case.sv
