@@ -279,6 +279,27 @@ does not fire. Errors are injected on the named transaction only.
        sees a miss in consecutive cycles and must evict.
      - No context holds two lines (assertion in mel_ctx), and every job
        matches the model.
+   * - top_cache_churn, top_cache_churn_failed_starts
+     - Four phases of one-token decode jobs at d = 64 on 1 to 3 heads, most
+       of them on a hot set of three contexts that moves each phase, beside
+       160 cold contexts taken in turn, so the cache keeps evicting and
+       refilling. The host keeps 6 to 20 entries in flight on four rings,
+       and the memory model draws new latency and backpressure for each
+       phase and reorders responses. INVALIDATE, INVALIDATE with ALL,
+       MIGRATE and RESET (some with new areas) hit the hot contexts. The
+       second run adds jobs that fail their start check on the head range
+       or the dimension, SUSPEND and RESUME, DELETE and RESET, an entry
+       rewritten by the host with a head made FRESH between SUSPEND and
+       INVALIDATE, and SLVERR or DECERR on the entry read of two unused
+       contexts with five jobs each.
+     - Every record, table write, selected area and output matches the
+       model, and jobs of a context complete in ring order. The first
+       record of a context whose entry read failed is CTX_READ and its
+       entry is not written. A monitor at the AXI port counts descriptors
+       that arrive while a table read of their context is open, and the
+       distance in cycles from each descriptor to the table read landings,
+       record and table write acknowledgements of its context. The test
+       fails if none of these meet.
 
 Random stress
 -------------
