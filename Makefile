@@ -28,8 +28,11 @@ PNR_FILELIST_mel_ctx := syn/pnr/mel_c256_j4.f
 PNR_FILELIST_mel_sched := syn/pnr/mel_c256_j4.f
 PNR_FILELIST_mel_sched_jobs := syn/pnr/mel_c256_j4.f
 PNR_FILELIST_mel_sbuf := syn/pnr/mel_p2.f
-# mel_array is laid out with stand-ins for its cells and readout trees
+# mel_array, mel_fmap and mel_norm are laid out with stand-ins for their product modules, which
+# are laid out alone
 PNR_FILELIST_mel_array := syn/pnr/mel_array_shell.f
+PNR_FILELIST_mel_fmap := syn/pnr/mel_fmap_shell.f
+PNR_FILELIST_mel_norm := syn/pnr/mel_norm_shell.f
 PNR_SOURCES := $(wildcard syn/pnr/*.sv)
 PNR_TARGETS := $(addprefix pnr-,$(or $(UNIT),$(PNR_UNITS)))
 COVERAGE_CI_TOP := ^(prefill_d128_t64|cmd_sequence)$$
