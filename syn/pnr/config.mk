@@ -67,6 +67,13 @@ endif
 # repairs slew and capacitance once more and mends any hold that this takes back.
 export POST_GLOBAL_ROUTE_TCL = $(PNR_DIR)/grt_repair.tcl
 
+# With its lanes as stand-ins, mel_fmap is mostly register file macros on a 672 um die, and wires
+# of up to 465 um to the operand RAMs of its stream came out of routing with up to 46% more slew
+# than the estimate on the global routes. Its repair there buffers every wire past 250 um.
+ifeq ($(UNIT),mel_fmap)
+export MAX_WIRE_LENGTH = 250
+endif
+
 # per-corner figures and the routing check for the report check
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)/corner_report.tcl
 

@@ -4,6 +4,10 @@
 # a design repair always comes last.
 set drv_margin 10
 set hold_margin [expr {[info exists ::env(HOLD_SLACK_MARGIN)] ? $::env(HOLD_SLACK_MARGIN) : 0}]
+set wire_args {}
+if {[info exists ::env(MAX_WIRE_LENGTH)]} {
+  set wire_args [list -max_wire_length $::env(MAX_WIRE_LENGTH)]
+}
 
 proc drv_counts {} {
   return [format "slew %d, capacitance %d, fanout %d" \
@@ -23,7 +27,7 @@ estimate_parasitics -global_routing
 puts "limit violations after hold repair: [drv_counts]"
 
 for {set round 1} {$round <= 3} {incr round} {
-  repair_design -slew_margin $drv_margin -cap_margin $drv_margin -verbose
+  repair_design -slew_margin $drv_margin -cap_margin $drv_margin {*}$wire_args -verbose
   legalize_and_reroute
   set hold_slack [worst_slack -min]
   puts [format "round %d: %s, hold slack %.1f ps" $round [drv_counts] $hold_slack]
