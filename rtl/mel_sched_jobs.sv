@@ -119,6 +119,7 @@ module mel_sched_jobs
   job_vec_t                          key_global_q;
   logic            [           15:0] key_q            [NumJobs];
   job_vec_t                          blockers_q       [NumJobs];
+  job_vec_t                          rec_blockers_q   [NumJobs];
   job_vec_t                          pinned_q;
   logic            [MEL_CSLOT_W-1:0] cslot_q          [NumJobs];
   job_vec_t                          acquired_q;
@@ -207,14 +208,24 @@ module mel_sched_jobs
   // context order
   job_vec_t key_live;
   job_vec_t retire_now;
+  job_vec_t adm_conflict;
   job_vec_t adm_blockers;
+  job_vec_t rec_live;
+  job_vec_t adm_rec_blockers;
+  job_vec_t recorded_now;
 
   always_comb begin
     key_live = '0;
+    adm_conflict = '0;
     adm_blockers = '0;
+    rec_live = '0;
+    adm_rec_blockers = '0;
     for (int k = 0; k < NumJobs; k++) begin
       key_live[k] = key_valid_q[k] && !retire_now[k];
-      adm_blockers[k] = key_live[k] && (adm_global || key_global_q[k] || key_q[k] == adm_ctx);
+      rec_live[k] = state_q[k] inside {[E_LOOKUP : E_RECORD]} && !recorded_now[k];
+      adm_conflict[k] = adm_global || key_global_q[k] || key_q[k] == adm_ctx;
+      adm_blockers[k] = key_live[k] && adm_conflict[k];
+      adm_rec_blockers[k] = rec_live[k] && adm_conflict[k];
     end
   end
 
@@ -330,10 +341,14 @@ module mel_sched_jobs
   logic     record_load;
   job_idx_t record_idx;
 
+  // An entry retires from its context order at its table response, before its record is
+  // loaded, so a younger entry can fail its start check and reach the record arbiter first.
+  // Records of one context are therefore loaded in admission order as well.
   always_comb begin
     for (int j = 0; j < NumJobs; j++) begin
-      update_cand[j] = state_q[j] == E_UPDATE && !abort_q[j];
-      record_cand[j] = state_q[j] == E_RECORD;
+      update_cand[j]  = state_q[j] == E_UPDATE && !abort_q[j];
+      record_cand[j]  = state_q[j] == E_RECORD && rec_blockers_q[j] == '0;
+      recorded_now[j] = record_load && record_idx == job_idx_t'(j);
     end
   end
 
@@ -426,19 +441,21 @@ module mel_sched_jobs
       read_fail_q  <= '0;
       migrate_q    <= '0;
       for (int j = 0; j < NumJobs; j++) begin
-        state_q[j]     <= E_FREE;
-        key_q[j]       <= '0;
-        blockers_q[j]  <= '0;
-        code_q[j]      <= MEL_ERR_OK;
-        fail_code_q[j] <= MEL_ERR_OK;
-        op_q[j]        <= MEL_CTXU_COMMIT;
-        settle_q[j]    <= '0;
-        cslot_q[j]     <= '0;
-        fields_q[j]    <= '0;
+        state_q[j]        <= E_FREE;
+        key_q[j]          <= '0;
+        blockers_q[j]     <= '0;
+        rec_blockers_q[j] <= '0;
+        code_q[j]         <= MEL_ERR_OK;
+        fail_code_q[j]    <= MEL_ERR_OK;
+        op_q[j]           <= MEL_CTXU_COMMIT;
+        settle_q[j]       <= '0;
+        cslot_q[j]        <= '0;
+        fields_q[j]       <= '0;
       end
     end else begin
       for (int j = 0; j < NumJobs; j++) begin
-        blockers_q[j] <= blockers_q[j] & key_live;
+        blockers_q[j]     <= blockers_q[j] & key_live;
+        rec_blockers_q[j] <= rec_blockers_q[j] & rec_live;
         if (retire_now[j]) begin
           key_valid_q[j] <= 1'b0;
         end
@@ -473,10 +490,12 @@ module mel_sched_jobs
               key_q[j]        <= adm_ctx;
               blockers_q[j]   <= adm_blockers;
               if (adm_code != MEL_ERR_OK) begin
-                state_q[j] <= E_RECORD;
+                rec_blockers_q[j] <= '0;
+                state_q[j]        <= E_RECORD;
               end else begin
-                key_valid_q[j] <= 1'b1;
-                state_q[j]     <= adm_needs_lookup ? E_LOOKUP : E_ORDER;
+                key_valid_q[j]    <= 1'b1;
+                rec_blockers_q[j] <= adm_rec_blockers;
+                state_q[j]        <= adm_needs_lookup ? E_LOOKUP : E_ORDER;
               end
             end
           end
@@ -494,10 +513,12 @@ module mel_sched_jobs
             end
           end
 
+          // a job aborted before its start completes at once, ahead of older jobs if need be
           E_ORDER: begin
             if (abort_q[j]) begin
-              code_q[j]  <= MEL_ERR_ABORTED;
-              state_q[j] <= E_RECORD;
+              code_q[j]         <= MEL_ERR_ABORTED;
+              rec_blockers_q[j] <= '0;
+              state_q[j]        <= E_RECORD;
             end else if (start_fire && start_idx == job_idx_t'(j)) begin
               fields_q[j] <= start_fields;
               op_q[j]     <= start_op;
