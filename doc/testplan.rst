@@ -441,13 +441,14 @@ neighbours. The scheduler testbench keeps a reference of every context,
 advanced over the submissions in fetch order, and checks each record's code
 against it, the context table against it at the end, lookups and
 admissions in fetch order, starts and updates only after the older entries
-of the context have retired, and no page for two entries of one context.
+of the context have retired, records of one context in fetch order, and no
+page for two entries of one context.
 Its copy model checks that a MIGRATE reads only non-FRESH heads, fills a
 free half of the copy buffer, drains each half once to the same offset of
 the new area A, and writes the table only after every copy has returned.
 The table lists the unit tests of the copy engine, the pass order, the
-refused commands, the address carries, the response watchdog and the macro
-RAMs.
+record order, the refused commands, the address carries, the response
+watchdog and the macro RAMs.
 
 .. list-table::
    :header-rows: 1
@@ -462,6 +463,14 @@ RAMs.
      - Each pass goes to the page that a round-robin model gives, starting
        at page 0 after reset and moving past each granted page. At least 20
        passes are chosen among two or more pages.
+   * - sched_record_order_1, sched_record_order_2
+     - Sixty one-token jobs on four contexts of four heads, a third of them
+       with a head range past the context and a third with a profile of
+       the other dimension, while the record port is ready in about one
+       cycle of seven.
+     - Every record follows the records of the older entries of its
+       context, so a job that fails its start check never passes the
+       record of the job it waited for.
    * - sched_copy_heads
      - MIGRATE of a 32-head context at d = 128 and of one at d = 64, each
        with some heads FRESH, and a job behind each.

@@ -554,6 +554,7 @@ module tb_sched;
   int fill_lat = 40;
   int spill_lat = 30;
   int rec_lat = 10;
+  int rec_rate = 100;
 
   // copy read and write model
   int copy_beats[MaxSubs][32];
@@ -844,6 +845,24 @@ module tb_sched;
     return 1;
   endfunction
 
+  function automatic bit invalidates_all(int s);
+    return subs[s].is_cmd && subs[s].cmd.op == MEL_CMD_INVALIDATE && subs[s].cmd.all;
+  endfunction
+
+  // Records of one context follow fetch order. Only an admission failure, or an abort before
+  // the start, may go ahead, and an abort cannot be told from its record alone.
+  function automatic int record_passes(int s, mel_err_e code);
+    if (code == MEL_ERR_ABORTED || invalidates_all(s)) return -1;
+    if (subs[s].exp_code inside {[MEL_ERR_BAD_DESC : MEL_ERR_BAD_CMD], MEL_ERR_DESC_READ})
+      return -1;
+    if (subs[s].exp_code == MEL_ERR_SQ_HALTED) return -1;
+    for (int k = 0; k < s; k++) begin
+      if (sub_alloc[k] && !sub_recorded[k] && !invalidates_all(k) && ctx_of(k) == ctx_of(s))
+        return k;
+    end
+    return -1;
+  endfunction
+
   bit trace = 0;
 
   always @(posedge clk) begin
@@ -1069,6 +1088,9 @@ module tb_sched;
       s = entry_sub[rec.job];
       if (s < 0 || sub_recorded[s]) fail($sformatf("record for entry %0d unexpected", rec.job));
       else begin
+        int older;
+        older = record_passes(s, rec.code);
+        if (older >= 0) fail($sformatf("record of submission %0d ahead of %0d", s, older));
         sub_recorded[s] = 1;
         sub_code[s] = rec.code;
         rec_cycle[s] = cycle;
@@ -1095,7 +1117,7 @@ module tb_sched;
         post(EvRecDone, lat(rec_lat), int'(rec.job), 0, 0);
       end
     end
-    rec_ready <= chance(rate_ready);
+    rec_ready <= chance(rate_ready) && (rec_rate >= 100 || chance(rec_rate));
 
     // head tasks
     if (page_setup_valid) begin
@@ -1773,6 +1795,22 @@ module tb_sched;
       void'(add_job(1, 9, 1, 0, 2, 1));
       void'(add_job(3, 11, 1, 0, 2, 1));
       load_jobs = 8;
+    end else if (test_name == "record_order") begin
+      // A slow record port keeps the record of a finished job waiting while the younger jobs of
+      // its context fail their start checks behind it.
+      rate_ready = 90;
+      rec_rate   = 15;
+      for (int c = 0; c < 4; c++) ref_ctx[c].head_count = 4;
+      sync_table();
+      for (int i = 0; i < 60; i++) begin
+        int c;
+        int flaw;
+        int slot;
+        c    = int'($urandom % 4);
+        flaw = int'($urandom % 3);
+        slot = (c % 2 == 0) == (flaw == 2) ? 1 : 0;
+        void'(add_job(c, c, slot, flaw == 1 ? 2 : 0, flaw == 1 ? 4 : 1 + int'($urandom % 2), 1));
+      end
     end else if (test_name == "pass_order") begin
       // several pages run at once, so that most passes are chosen among two or more pages
       rate_ready = 95;
