@@ -120,9 +120,19 @@ module mel_fp_fma (
   logic s1_inf_sign;
   logic s1_nan;
 
+  logic [PartialWidth-1:0] partial[SliceCount];
+
+  for (genvar i = 0; i < SliceCount; i++) begin : g_slice
+    mel_fp_slice_product u_slice (
+        .a      (a_mantissa),
+        .b      (b_mantissa[i*SliceWidth+:SliceWidth]),
+        .product(partial[i])
+    );
+  end
+
   always_ff @(posedge clk) begin
     for (int i = 0; i < SliceCount; i++) begin
-      s1_partial[i] <= a_mantissa * b_mantissa[i*SliceWidth+:SliceWidth];
+      s1_partial[i] <= partial[i];
     end
     for (int copy = 0; copy < ProductCopies; copy++) begin
       s1_product_zero[copy] <= product_zero;

@@ -45,11 +45,21 @@ module mel_fp_mul (
   logic s1_inf;
   logic s1_nan;
 
+  logic [PartialWidth-1:0] partial[SliceCount];
+
+  for (genvar i = 0; i < SliceCount; i++) begin : g_slice
+    mel_fp_slice_product u_slice (
+        .a      (a_mantissa),
+        .b      (b_mantissa[i*SliceWidth+:SliceWidth]),
+        .product(partial[i])
+    );
+  end
+
   always_ff @(posedge clk) begin
     s1_sign <= a[31] ^ b[31];
     s1_exponent <= exp_t'(a[30:23]) + exp_t'(b[30:23]) - Bias;
     for (int i = 0; i < SliceCount; i++) begin
-      s1_partial[i] <= a_mantissa * b_mantissa[i*SliceWidth+:SliceWidth];
+      s1_partial[i] <= partial[i];
     end
     s1_nan  <= a_nan || b_nan || (a_inf && b_zero) || (a_zero && b_inf);
     s1_inf  <= a_inf || b_inf;
