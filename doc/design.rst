@@ -83,7 +83,11 @@ fields, takes a profile reference in the same cycle as the current-buffer
 lookup, and pins the context in the cache, which fills the entry on a miss.
 
 An entry starts when every older entry of its context has retired, and only
-then reads the cached context fields. Each head of a started job is a head
+then reads the cached context fields. An entry retires from its context's
+order at its table write response, before its record is loaded, so each
+entry also keeps the set of older entries of its context whose records are
+not yet loaded, and loads its own record only once that set is empty. A job
+refused at admission or aborted before its start loads its record at once. Each head of a started job is a head
 task on a free page. The task clears the page when the head is FRESH,
 otherwise it fills the page from the selected area (1,024 beats of state
 and 8 of ``z`` at d = 128). mel_fmap prefetches the head's token inputs and
