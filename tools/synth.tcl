@@ -49,6 +49,11 @@ set_design_rules -same_polarity
 if {$top eq "mel_top"} {
   set_keep_hierarchy $units
 }
+# The 256 array cells are alike, so one cell is built for every place. Built flat, the design
+# outgrew the 24 GB of a run.
+if {$top in {mel_top mel_array}} {
+  set_keep_hierarchy -ports mel_array_cell
+}
 set_thread_count $threads
 link_design $top
 read_sdc $sdc
@@ -145,20 +150,49 @@ foreach entry $est_paths {
 }
 close $by_unit
 
-# slack, cells and area by unit
+# slack, cells and area by unit, with the cells of the modules kept below a unit
 proc read_usage {path} {
-  set usage {}
+  set own {}
+  set children {}
   set module ""
+  set in_list 0
   set fh [open $path]
   foreach line [split [read $fh] "\n"] {
     if {[regexp {^=== (\S+) ===} $line -> name]} {
       set module $name
+      set in_list 0
+    } elseif {[string match ===* $line]} {
+      set module ""
+      set in_list 0
     } elseif {$module ne "" && [regexp {^\s+(\d+)\s+([0-9.]+) cells} $line -> cells area]} {
-      dict set usage $module [list $cells $area]
+      dict set own $module [list $cells $area]
+    } elseif {$module ne "" && [regexp {^\s+\d+\s+-\s+submodules} $line]} {
+      set in_list 1
+    } elseif {$in_list && [regexp {^\s+(\d+)\s+-\s+(\S+)$} $line -> count child]} {
+      dict lappend children $module [list $count $child]
+    } else {
+      set in_list 0
     }
   }
   close $fh
+  set usage {}
+  dict for {module counts} $own {
+    dict set usage $module [module_total $module $own $children]
+  }
   return $usage
+}
+
+proc module_total {module own children} {
+  lassign [expr {[dict exists $own $module] ? [dict get $own $module] : {0 0.0}}] cells area
+  if {[dict exists $children $module]} {
+    foreach entry [dict get $children $module] {
+      lassign $entry count child
+      lassign [module_total $child $own $children] child_cells child_area
+      set cells [expr {$cells + $count * $child_cells}]
+      set area [expr {$area + $count * $child_area}]
+    }
+  }
+  return [list $cells [format %.3f $area]]
 }
 
 set usage [read_usage $outdir/cells.rpt]
