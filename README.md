@@ -115,8 +115,8 @@ A block past 40,000 cells is laid out at a reduced size or by its parts:
 | Block | Laid out as |
 |---|---|
 | mel_array | [mel_array_slice](syn/pnr/mel_array_slice.sv): two cells of one column and that column's readout tree, with the other rows' products at ports; mel_array_cell and mel_array_tree alone; mel_array with stand-ins for its cells and readout trees ([syn/pnr/array_shell](syn/pnr/array_shell), [mel_array_shell.f](syn/pnr/mel_array_shell.f)), which keeps its sequencer, operand delays, state registers and row-tile sums |
-| mel_norm | whole; [mel_norm_slice](syn/pnr/mel_norm_slice.sv) (two z-update lanes and the whole denominator path) and mel_norm_recip alone |
-| mel_fmap | whole; mel_fmap_lane (one of 16 lanes) and mel_fmap_fetch alone |
+| mel_norm | [mel_norm_slice](syn/pnr/mel_norm_slice.sv) (two z-update lanes and the whole denominator path) and mel_norm_recip alone; mel_norm with stand-ins for its multipliers and FMAs ([syn/pnr/norm_shell](syn/pnr/norm_shell), [mel_norm_shell.f](syn/pnr/mel_norm_shell.f)), which keeps its sequencing, z store, denominator control and output rounding and packing |
+| mel_fmap | mel_fmap_lane (one of 16 lanes) and mel_fmap_fetch alone; mel_fmap with stand-ins for its 16 lanes ([syn/pnr/fmap_shell](syn/pnr/fmap_shell), [mel_fmap_shell.f](syn/pnr/mel_fmap_shell.f)), which keeps its sequencing, fetch, page tables, stream and all 448 register file macros |
 | mel_sched | mel_sched and mel_sched_jobs at 256 contexts and 4 jobs ([mel_c256_j4.f](syn/pnr/mel_c256_j4.f)), mel_sched_pages and mel_sched_copy at full size |
 | mel_ctx | 256 contexts and 4 jobs ([mel_c256_j4.f](syn/pnr/mel_c256_j4.f)) |
 | mel_sbuf | 2 pages ([mel_p2.f](syn/pnr/mel_p2.f)) |
@@ -127,7 +127,7 @@ to ports. Every module under mel_top is laid out in at least one unit of
 
 | Unit | Modules laid out |
 |---|---|
-| mel_fp_fma, mel_fp_mul, mel_fp_add | mel_fp_fma, mel_fp_mul, mel_fp_add, mel_fp_lzc, mel_fp_pack, mel_fp_compound_add, mel_fp_product_sum |
+| mel_fp_fma, mel_fp_mul, mel_fp_add | mel_fp_fma, mel_fp_mul, mel_fp_add, mel_fp_lzc, mel_fp_pack, mel_fp_compound_add, mel_fp_slice_product, mel_fp_product_sum |
 | mel_array_cell, mel_array_tree, mel_array_slice | mel_array_cell, mel_array_tree |
 | mel_array | mel_array |
 | mel_norm, mel_norm_slice, mel_norm_recip | mel_norm, mel_norm_den, mel_norm_recip |
