@@ -13,10 +13,12 @@ module mel_fp_slice_product (
     return ((first & second) | (first & third) | (second & third)) << 1;
   endfunction
 
-  word_t row[Rows];
+  logic  [23:0] row_bits[Rows];
+  word_t        row     [Rows];
 
   for (genvar i = 0; i < Rows; i++) begin : g_row
-    assign row[i] = word_t'(a & {24{b[i]}}) << i;
+    assign row_bits[i] = a & {24{b[i]}};
+    assign row[i] = word_t'(row_bits[i]) << i;
   end
 
   // The compressor levels are kept, because a slice written as a product was built as a ripple
