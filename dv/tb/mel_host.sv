@@ -465,7 +465,9 @@ module mel_host;
     longint unsigned area_a = {mel_model_mem_read32(entry + 4), mel_model_mem_read32(entry)};
     longint unsigned area_b = {mel_model_mem_read32(entry + 12), mel_model_mem_read32(entry + 8)};
     bit [31:0] select = mel_model_mem_read32(entry + 16);
-    bit dim128 = mel_model_mem_read32(entry + 24) >> 16;
+    bit [31:0] fresh = mel_model_mem_read32(entry + 20);
+    bit [31:0] layout = mel_model_mem_read32(entry + 24);
+    bit dim128 = layout[16];
     int unsigned dim = dim128 ? 128 : 64;
     int h0 = job.words[1][4:0];
     int heads = job.words[1][13:8];
@@ -477,7 +479,9 @@ module mel_host;
     if (job.data_undefined) return;
     for (int h = h0; h < h0 + heads && h < 32; h++) begin
       longint unsigned area = select[h] ? area_b : area_a;
-      if (compare_state) begin
+      // A FRESH head or one past the head count has no state in either area. Its selected
+      // area may still hold what an earlier failed job wrote before a RESET, which is undefined.
+      if (compare_state && !fresh[h] && h < int'(layout[13:8])) begin
         compare($sformatf("%s head %0d state", tag, h), area + h * HeadBytes, dim * dim * 4);
         compare($sformatf("%s head %0d z", tag, h), area + NormOffset + h * 512, dim * 4);
       end
