@@ -181,6 +181,15 @@ does not fire. Errors are injected on the named transaction only.
        the error, then RESUME and a resubmission.
      - The third job completes with CTX_FAULTED, and after RESUME the
        resubmitted jobs commit with consecutive host tags.
+   * - reset_after_write_error
+     - A job commits both heads of a context to area B. The next job gets
+       SLVERR on the first z line of head 1 in area A. RESET with the same
+       head count follows, then a job over heads 1 and 2 and two jobs over
+       both heads.
+     - The failed job is STATE_WRITE, and the job past the head count
+       completes with HEAD_RANGE. Heads that are FRESH or past the head
+       count are not compared, because their selected area may hold what
+       the failed job wrote. The last two jobs match the model.
    * - top_fault_write_error, top_fault_write_error_seed268
      - A job whose state read gets SLVERR and whose FAULTED table write
        also gets SLVERR, beside traffic of another context. Then a job,

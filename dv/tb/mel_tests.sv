@@ -282,7 +282,7 @@ module mel_tests;
                        "decay_edges", "small_denominator", "multi_ring", "random",
                        "reset_traffic", "out_of_order", "err_job",
                        "err_last_state_write", "err_desc_halt", "err_ctx_read",
-                       "err_record_write", "target_prefill", "target_decode",
+                       "err_record_write", "err_reset_fresh", "target_prefill", "target_decode",
                        "target_reconfig", "cmd_sequence", "cmd_behind_desc",
                        "mig_read_error", "mig_write_error", "mig_reset_fill",
                        "mig_reset_commit", "mig_reset_copy", "mig_two",

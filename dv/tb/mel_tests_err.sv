@@ -15,6 +15,7 @@ module mel_tests_err;
   localparam bit [7:0] CodeDescRead = 8'h10;
   localparam bit [7:0] CodeCtxRead = 8'h11;
   localparam bit [7:0] CodeSqHalted = 8'h19;
+  localparam bit [3:0] CmdReset = 4'd1;
   localparam bit [3:0] CmdResume = 4'd4;
   localparam longint unsigned HeadBytes = 65536;
   localparam bit [1:0] RespSlvErr = 2'b10;
@@ -298,10 +299,36 @@ module mel_tests_err;
     tests.close();
   endtask
 
+  // A job that failed on a z write has written area A of its heads, which a RESET selects
+  // again with every head FRESH. A job that then fails its start check leaves them FRESH.
+  task automatic test_reset_after_write_error();
+    tests.bring_up(1);
+    host.profile_commit(0, param(1'b0, GateVector), Eps);
+    host.ctx_create(0, 2, 1'b0, 0, '0);
+    tests.run_job(0, 0, 0, 2, 2);
+    host.wait_done();
+    if (host.entry_line(0) [129:128] != 2'b11) host.fail("the first job left area A selected");
+
+    host.inject_write_error(area(0, 0) + 32 * HeadBytes + 512, 64, resp);
+    tests.run_job(0, 0, 0, 2, 3);
+    host.wait_done();
+    if (host.entry_line(0) [193:192] != 2'd3) host.fail("context 0 is not FAULTED in memory");
+    host.clear_injected();
+
+    host.post_cmd(CmdReset, 0, 0, 6'd2, 1'b0);
+    host.wait_done();
+    tests.run_job(0, 0, 1, 2, 1);
+    host.wait_done();
+    tests.run_job(0, 0, 0, 2, 2);
+    tests.run_job(0, 0, 0, 2, 1);
+    tests.close();
+  endtask
+
   initial if (selected("err_job")) test_job_error();
   initial if (selected("err_last_state_write")) test_last_state_write();
   initial if (selected("err_desc_halt")) test_desc_error();
   initial if (selected("err_ctx_read")) test_ctx_read_error();
   initial if (selected("err_record_write")) test_record_error();
+  initial if (selected("err_reset_fresh")) test_reset_after_write_error();
 
 endmodule
