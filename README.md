@@ -142,7 +142,7 @@ to ports. Every module under mel_top is laid out in at least one unit of
 mel_ram_1p has no instance under mel_top.
 
 mel_top whole is not laid out on this machine. Its last whole-design
-synthesis gave 3,657,200 cells, so its own logic between the units is
+synthesis gave 4,730,049 cells, so its own logic between the units is
 synthesized and timed (`make synth`) but not placed. `make gates`
 synthesizes mel_top and runs decode_d128_h1 and a
 reset check on the netlist from unknown state, with the cell models of the
@@ -155,118 +155,122 @@ Performance, accuracy and coverage:
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Prefill array busy (8 contexts of 8 heads, 512 tokens, d = 128, 150-cycle latency) | at least 85% | 98.16% | `make targets` (target_prefill) |
-| Prefill array busy, the same load at d = 64 | none, for information | 97.14% | `make targets` (target_prefill_d64) |
+| Prefill array busy, the same load at d = 64 | none, for information | 97.15% | `make targets` (target_prefill_d64) |
 | Decode R channel busy (64 contexts of 32 heads, one-token jobs) | at least 80% | 99.85% (W 98.99%, no WREADY backpressure) | `make targets` (target_decode) |
 | Throughput loss of the prefill contexts with commits every 2,000 cycles to a held slot and nine migrations during the load | at most 1% | 0.07%, every migration done before the load's last record | `make targets` (target_reconfig) |
 | Commit retirement after the old bank drains, under that load | within 32 cycles | at most 23 cycles (61 commits measured) | `make targets` (target_reconfig) |
 | Commit retirement with a second commit queued behind the held bank | within 32 cycles | at most 10 cycles | `make test` (top_commit_held_queued) |
 | Outputs within 1 BF16 ulp of a float64 recurrence over 2,048 tokens, decays in [0.9, 1) | at least 99.9% | 99.995% to 100% | `make test` (model_numpy) |
-| Line and branch coverage of the RTL over all 233 tests (top_migrate_starve at 128 tokens a job instead of 512, full length in `make test`) | at least 90% of each, every cover point hit | 98.5% of lines, 98.2% of branches, 8 of 8 cover points | `make coverage` |
+| Line and branch coverage of the RTL over all 233 tests of an earlier RTL (top_migrate_starve at 128 tokens a job instead of 512, full length in `make test`) | at least 90% of each, every cover point hit | 98.5% of lines, 98.2% of branches, 8 of 8 cover points | `make coverage` |
+| Line and branch coverage of the final RTL over the unit tests and two top-level tests | at least 90% of each, every cover point hit | 98.1% of lines (772 of 787), 97.8% of branches (1,195 of 1,222), 8 of 8 cover points | `make coverage-ci` |
 
 Synthesis at 333 MHz, ASAP7 slow corner (memory macros at their only,
 typical, corner). The netlist keeps the buffer trees that synthesis builds
 for wide nets and is timed with them in place. Beside that figure stands
 synthesis's own layout estimate, which lists the four latest paths of each
 kind for the whole of mel_top, so a unit with no listed path shows the
-bound that the listed ones give. How both are formed is described in
-[tools/README.rst](tools/README.rst). The figures come from the synthesis
+bound that the listed ones give. The array cell is built once for its 256
+places, and the estimate does not time paths across its ports, so its
+latest paths are now those between units. How both are formed is described
+in [tools/README.rst](tools/README.rst). The figures come from the synthesis
 step of `make gates`, which runs the recipe of `make synth`:
 
 | Design | Target | Worst slack | Total negative slack | Estimate | Cells | Make target |
 |---|---|---|---|---|---|---|
-| mel_top (default build, macro mapping) | 0 ps or more | -72.9 ps | -349.8 ps | +0.1 ps | 3,657,200 | `make gates` |
-| mel_ctx within mel_top | 0 ps or more | -72.9 ps | -349.8 ps | +16.9 ps or more | 75,923 | `make gates` |
-| mel_fmap within mel_top | 0 ps or more | +51.2 ps | 0 | +16.9 ps or more | 276,068 | `make gates` |
-| mel_sched within mel_top | 0 ps or more | +142.9 ps | 0 | +16.9 ps or more | 109,876 | `make gates` |
-| mel_array within mel_top | 0 ps or more | +191.6 ps | 0 | +0.1 ps | 2,639,459 | `make gates` |
-| mel_norm within mel_top | 0 ps or more | +281.0 ps | 0 | +6.6 ps | 346,715 | `make gates` |
-| mel_rd within mel_top | 0 ps or more | +420.2 ps | 0 | +16.9 ps or more | 17,882 | `make gates` |
-| mel_wr within mel_top | 0 ps or more | +455.9 ps | 0 | +697.2 ps | 14,030 | `make gates` |
-| mel_csr within mel_top | 0 ps or more | +703.0 ps | 0 | +16.9 ps or more | 13,953 | `make gates` |
-| mel_err within mel_top | 0 ps or more | +967.6 ps | 0 | +1,716.5 ps | 3,615 | `make gates` |
-| mel_sbuf within mel_top | 0 ps or more | +1,145.9 ps | 0 | +16.9 ps or more | 149,375 | `make gates` |
-| mel_prof within mel_top | 0 ps or more | +1,214.7 ps | 0 | +16.9 ps or more | 8,911 | `make gates` |
-| mel_fp_mul, mel_fp_add, mel_fp_fma alone | 0 ps or more | +267.9, +1,095.6, +235.1 ps | 0 | +355.5 ps (mel_fp_mul), +1,176.5 ps (mel_fp_add), +332.5 ps (mel_fp_fma) | 2,188 (mel_fp_mul), 1,467 (mel_fp_add), 4,476 (mel_fp_fma) | `make synth-unit TOP=...` |
-| mel_array_cell alone | 0 ps or more | +212.7 ps | 0 | +344.2 ps | 8,798 | `make synth-unit TOP=mel_array_cell` |
+| mel_top (default build, macro mapping) | 0 ps or more | -18.0 ps | -175.2 ps | -109.9 ps | 4,730,049 | `make gates` |
+| mel_fmap within mel_top | 0 ps or more | -18.0 ps | -175.2 ps | +52.1 ps or more | 321,279 | `make gates` |
+| mel_sched within mel_top | 0 ps or more | +74.8 ps | 0 | +52.1 ps or more | 110,917 | `make gates` |
+| mel_ctx within mel_top | 0 ps or more | +193.6 ps | 0 | -17.9 ps | 77,831 | `make gates` |
+| mel_norm within mel_top | 0 ps or more | +287.0 ps | 0 | +52.1 ps or more | 414,194 | `make gates` |
+| mel_rd within mel_top | 0 ps or more | +301.2 ps | 0 | +8.7 ps | 20,378 | `make gates` |
+| mel_wr within mel_top | 0 ps or more | +483.1 ps | 0 | +9.6 ps | 14,464 | `make gates` |
+| mel_prof within mel_top | 0 ps or more | +660.3 ps | 0 | +52.1 ps or more | 9,296 | `make gates` |
+| mel_array within mel_top | 0 ps or more | +700.4 ps | 0 | +52.1 ps or more | 3,597,647 | `make gates` |
+| mel_csr within mel_top | 0 ps or more | +721.2 ps | 0 | -109.9 ps | 13,687 | `make gates` |
+| mel_err within mel_top | 0 ps or more | +1,081.3 ps | 0 | +52.1 ps or more | 3,602 | `make gates` |
+| mel_sbuf within mel_top | 0 ps or more | +1,226.0 ps | 0 | +52.1 ps or more | 146,032 | `make gates` |
+| mel_fp_mul, mel_fp_add, mel_fp_fma alone | 0 ps or more | +1,479.8, +1,095.6, +1,060.5 ps | 0 | +1,553.7 ps (mel_fp_mul), +1,176.5 ps (mel_fp_add), +1,176.8 ps (mel_fp_fma) | 3,375 (mel_fp_mul), 1,467 (mel_fp_add), 5,730 (mel_fp_fma) | `make synth-unit TOP=...` |
+| mel_array_cell alone | 0 ps or more | +1,115.2 ps | 0 | +1,213.0 ps | 12,417 | `make synth-unit TOP=mel_array_cell` |
 | mel_csr alone | 0 ps or more | +972.1 ps | 0 | +773.9 ps | 13,826 | `make synth-unit TOP=mel_csr` |
 
-The mel_top rows come from the RTL after the register read was taken out
-of the mel_csr credit and work flags and the multipliers' partial products
-were summed in a compressor tree, before the counter clear was taken from
-the write bytes. mel_csr, whose credit flags had +14.9 ps before, now
-has +703.0 ps. The design misses the clock by 72.9 ps
-at the pin counts of the mel_ctx cache lines, which had +220.5 ps in the run
-before with the same mel_ctx RTL, and the layout estimate leaves 0.1 ps on
-the first partial products of the array cells and the output scaling of
-mel_norm, behind the registers that broadcast one operand to many
-multipliers (see [doc/known_issues.rst](doc/known_issues.rst)). The unit rows
-below mel_top come from `make synth-unit` on the current RTL, whose ports
-carry the constraints' 600 ps input and output delays.
+The mel_top rows come from the final RTL, in which each group
+of 16 cache lines compares the held lookup against its own copy of the
+context, each group of four rows, columns or output lanes takes its own copy
+of a broadcast operand, and each 24-by-4 slice of the multipliers' partial
+products is summed in kept compressors and a prefix adder. After the run
+the rows of that slice were given a signal of their own width for the lint,
+which a SAT proof of the module shows to be the same logic. The unit rows
+below mel_top come from `make synth-unit` on the final RTL, whose ports
+carry the constraints' 600 ps input and output delays. mel_fp_add is
+unchanged since its row was measured, and mel_csr gave the same figures
+on the final RTL.
 
-The synthesized mel_top passes the reset check from unknown state (74 s)
-and decode_d128_h1 (375 s) in `make gates`.
+The design misses the clock by 18.0 ps at ten endpoints, the token read
+request register of the mel_fmap fetch (`u_fmap/u_fetch.rd_req`), on a
+path that starts at the free-burst count of mel_rd, forms the read
+engine's ready for the token client through its arbitration, and then
+selects the fetch's next request (see
+[doc/known_issues.rst](doc/known_issues.rst)). The cache-line pin counts
+that missed by 72.9 ps before now have +193.6 ps, and the multiplier
+stages behind the broadcast operands, which missed by up to 171.0 ps in the
+run before the slice products, have +287.0 ps in mel_norm and +700.4 ps in
+mel_array. The estimate's latest paths are the performance counter strobes
+from mel_wr and mel_rd into mel_csr and a control bit from mel_csr into
+mel_ctx, all across unit ports.
+
+The synthesized mel_top passes the reset check from unknown state (60 s of
+CPU time) and decode_d128_h1 (300 s) in `make gates`.
 
 Layout of single units at 333 MHz, slack after extraction at the slow (WC)
-and fast (BC) corners. Every unit in the table below has all nets routed,
-no router DRC violation, and its routed netlist proved equal to its RTL.
-Cells are counted after timing repair, and every unit was laid out with the
-port timing of the virtual clock. The rows that give violation counts were
-laid out again with the design repair after hold repair and under the check
-of the slew, capacitance and fanout limits, with `PNR_CORES=2` and two layouts
-at a time on a machine shared with other runs. For the modules of each such
-unit the RTL is the final one: every module but mel_csr, mel_csr_fetch and
-mel_csr_cq is unchanged since commit ebe69c7, and mel_csr was laid out again on
-the final RTL. No fanout limit is set by the libraries
-or the constraints, so that count is zero wherever it is given. The rows marked
-"not counted" come from earlier layouts, whose slew and capacitance were not
-checked, on RTL from before the last changes to the compound adder, the
-multiplier, the FMA and the fetch of mel_fmap.
-[doc/known_issues.rst](doc/known_issues.rst) gives the state of these units.
-Most of the growth of mel_norm (321,824 cells in synthesis) is hold buffers
-on the register-to-register delay lines, which the 50 ps hold uncertainty
-asks for:
+and fast (BC) corners. `make pnr` passed every unit of `PNR_UNITS` on the
+final RTL (`make -j3 pnr PNR_CORES=2` on six cores, 49 minutes for the 25 units beside a CI run on the other two):
+every net routed, no router DRC violation, setup and hold met at both
+corners, no slew, capacitance or fanout violation at either corner, and
+each routed netlist proved equal to its RTL. Cells are counted after timing
+repair, and every unit was laid out with the port timing of the virtual
+clock. No fanout limit is set by the libraries or the constraints, so that
+count is zero by construction.
 
 | Unit | Cells | Setup WC / BC | Hold WC / BC | Slew, capacitance and fanout violations WC / BC | Make target |
 |---|---|---|---|---|---|
-| mel_fp_add (near and far path adder) | 1,605 | +1,349.6 / +1,627.8 ps | +43.5 / +6.0 ps | 0 | `make pnr UNIT=mel_fp_add PNR_CORES=2` |
-| mel_norm (near and far path adder) | 424,038 | +518.4 / +1,297.5 ps | +48.2 / +1.4 ps | not counted | `make pnr UNIT=mel_norm` |
-| mel_fmap | 401,061 | +663.8 / +1,243.7 ps | +41.7 / +16.0 ps | not counted | `make pnr UNIT=mel_fmap PNR_CORES=4` |
-| mel_sched_copy | 12,013 | +1,215.4 / +1,502.7 ps | +71.5 / +7.6 ps | 0 | `make pnr UNIT=mel_sched_copy PNR_CORES=2` |
-| mel_sbuf (2 pages) | 102,078 | +1,112.3 / +1,486.8 ps | +66.5 / +4.4 ps | 0 | `make pnr UNIT=mel_sbuf PNR_CORES=2` |
 | mel_rst_sync | 28 | +2,295.2 / +2,579.3 ps | +83.7 / +11.1 ps | 0 | `make pnr UNIT=mel_rst_sync PNR_CORES=2` |
-| mel_prof | 14,090 | +855.3 / +1,317.9 ps | +73.9 / +8.7 ps | 0 | `make pnr UNIT=mel_prof PNR_CORES=2` |
-| mel_sched (256 contexts, 4 jobs) | 75,485 | +499.3 / +1,143.9 ps | +70.7 / +6.8 ps | 0 | `make pnr UNIT=mel_sched PNR_CORES=2` |
-| mel_ctx (256 contexts, 4 jobs) | 40,972 | +773.6 / +1,336.0 ps | +71.4 / +7.9 ps | 0 | `make pnr UNIT=mel_ctx PNR_CORES=2` |
-| mel_array (cells and trees as stand-ins, near and far path adder) | 108,340 | +1,374.2 / +1,873.9 ps | +65.6 / +4.2 ps | 0 | `make pnr UNIT=mel_array PNR_CORES=2` |
-| mel_fp_fma | 4,952 | +709.2 / +1,316.5 ps | +38.5 / +6.8 ps | 0 | `make pnr UNIT=mel_fp_fma PNR_CORES=2` |
-| mel_fp_mul | 2,346 | +692.1 / +1,307.5 ps | +59.9 / +6.8 ps | 0 | `make pnr UNIT=mel_fp_mul PNR_CORES=2` |
-| mel_array_cell | 9,537 | +681.8 / +1,297.1 ps | +47.7 / +6.9 ps | 0 | `make pnr UNIT=mel_array_cell PNR_CORES=2` |
-| mel_array_tree (near and far path adder) | 23,006 | +1,303.0 / +1,606.3 ps | +64.9 / +5.1 ps | 0 | `make pnr UNIT=mel_array_tree PNR_CORES=2` |
-| mel_array_slice (near and far path adder) | 42,157 | +438.3 / +1,194.2 ps | +68.5 / +4.4 ps | 0 | `make pnr UNIT=mel_array_slice PNR_CORES=2` |
-| mel_norm_recip | 21,619 | +1,007.1 / +1,468.7 ps | +68.1 / +6.0 ps | 0 | `make pnr UNIT=mel_norm_recip PNR_CORES=2` |
-| mel_norm_slice (near and far path adder) | 65,263 | +762.1 / +1,335.3 ps | +66.3 / +4.1 ps | 0 | `make pnr UNIT=mel_norm_slice PNR_CORES=2` |
-| mel_fmap_lane | 18,748 | +809.6 / +1,368.1 ps | +53.1 / +4.8 ps | 0 | `make pnr UNIT=mel_fmap_lane PNR_CORES=2` |
-| mel_fmap_fetch | 14,408 | +729.9 / +1,277.3 ps | +45.4 / +6.1 ps | 0 | `make pnr UNIT=mel_fmap_fetch PNR_CORES=2` |
+| mel_fp_fma | 6,047 | +1,449.3 / +1,669.9 ps | +50.8 / +6.2 ps | 0 | `make pnr UNIT=mel_fp_fma PNR_CORES=2` |
+| mel_fp_mul | 3,372 | +1,580.9 / +1,736.8 ps | +49.5 / +7.4 ps | 0 | `make pnr UNIT=mel_fp_mul PNR_CORES=2` |
+| mel_fp_add | 1,605 | +1,349.6 / +1,627.8 ps | +43.5 / +6.0 ps | 0 | `make pnr UNIT=mel_fp_add PNR_CORES=2` |
+| mel_array_cell | 12,447 | +1,465.2 / +1,674.6 ps | +51.5 / +6.7 ps | 0 | `make pnr UNIT=mel_array_cell PNR_CORES=2` |
+| mel_array_tree | 23,006 | +1,303.0 / +1,606.3 ps | +64.9 / +5.1 ps | 0 | `make pnr UNIT=mel_array_tree PNR_CORES=2` |
+| mel_array_slice | 48,387 | +1,304.6 / +1,615.0 ps | +71.4 / +5.7 ps | 0 | `make pnr UNIT=mel_array_slice PNR_CORES=2` |
+| mel_array (cells and trees as stand-ins) | 132,520 | +1,362.2 / +1,892.1 ps | +55.5 / +2.3 ps | 0 | `make pnr UNIT=mel_array PNR_CORES=2` |
+| mel_norm_recip | 26,074 | +1,662.2 / +1,777.7 ps | +71.0 / +2.8 ps | 0 | `make pnr UNIT=mel_norm_recip PNR_CORES=2` |
+| mel_norm_slice | 72,716 | +1,349.5 / +1,635.6 ps | +63.2 / +4.9 ps | 0 | `make pnr UNIT=mel_norm_slice PNR_CORES=2` |
+| mel_norm (multipliers and FMAs as stand-ins) | 280,365 | +1,020.4 / +1,474.6 ps | +48.1 / +1.3 ps | 0 | `make pnr UNIT=mel_norm PNR_CORES=2` |
 | mel_csr | 18,403 | +894.1 / +1,447.2 ps | +39.6 / +7.3 ps | 0 | `make pnr UNIT=mel_csr PNR_CORES=2` |
 | mel_err | 5,248 | +919.2 / +1,433.0 ps | +58.9 / +7.7 ps | 0 | `make pnr UNIT=mel_err PNR_CORES=2` |
-| mel_rd | 27,623 | +1,003.2 / +1,438.7 ps | +53.0 / +8.0 ps | 0 | `make pnr UNIT=mel_rd PNR_CORES=2` |
 | mel_wr | 22,839 | +735.1 / +1,462.3 ps | +42.5 / +7.9 ps | 0 | `make pnr UNIT=mel_wr PNR_CORES=2` |
-| mel_sched_jobs (256 contexts, 4 jobs) | 35,936 | +537.2 / +1,431.5 ps | +51.7 / +5.4 ps | 0 | `make pnr UNIT=mel_sched_jobs PNR_CORES=2` |
+| mel_rd | 27,623 | +1,003.2 / +1,438.7 ps | +53.0 / +8.0 ps | 0 | `make pnr UNIT=mel_rd PNR_CORES=2` |
+| mel_ctx (256 contexts, 4 jobs) | 42,451 | +730.5 / +1,314.7 ps | +67.2 / +6.8 ps | 0 | `make pnr UNIT=mel_ctx PNR_CORES=2` |
+| mel_sched_jobs (256 contexts, 4 jobs) | 36,176 | +528.6 / +1,388.9 ps | +54.9 / +7.2 ps | 0 | `make pnr UNIT=mel_sched_jobs PNR_CORES=2` |
 | mel_sched_pages | 31,811 | +484.5 / +1,143.9 ps | +66.1 / +5.6 ps | 0 | `make pnr UNIT=mel_sched_pages PNR_CORES=2` |
+| mel_sched_copy | 12,013 | +1,215.4 / +1,502.7 ps | +71.5 / +7.6 ps | 0 | `make pnr UNIT=mel_sched_copy PNR_CORES=2` |
+| mel_sched (256 contexts, 4 jobs) | 76,567 | +466.2 / +1,135.3 ps | +57.6 / +7.0 ps | 0 | `make pnr UNIT=mel_sched PNR_CORES=2` |
+| mel_prof | 14,090 | +855.3 / +1,317.9 ps | +73.9 / +8.7 ps | 0 | `make pnr UNIT=mel_prof PNR_CORES=2` |
+| mel_fmap_lane | 21,813 | +907.2 / +1,412.4 ps | +58.0 / +4.7 ps | 0 | `make pnr UNIT=mel_fmap_lane PNR_CORES=2` |
+| mel_fmap_fetch | 14,408 | +729.9 / +1,277.3 ps | +45.4 / +6.1 ps | 0 | `make pnr UNIT=mel_fmap_fetch PNR_CORES=2` |
+| mel_fmap (lanes as stand-ins) | 111,442 | +607.2 / +1,320.8 ps | +22.6 / +16.6 ps | 0 | `make pnr UNIT=mel_fmap PNR_CORES=2` |
+| mel_sbuf (2 pages) | 102,078 | +1,112.3 / +1,486.8 ps | +66.5 / +4.4 ps | 0 | `make pnr UNIT=mel_sbuf PNR_CORES=2` |
 
 mel_fmap is laid out at 25% utilization, with the clock skew limit of mel_ctx
 and mel_sbuf, and takes its wire estimates from the platform's extraction
-rules instead of its fitted wire values. Its hold is repaired to 20 ps
-rather than 5, because on its large die the estimate after global routing
-still came out up to 14 ps above the extracted hold slack at BC, in a layout
-repaired to 15 ps (`make pnr UNIT=mel_fmap PNR_CORES=4`) that met hold at
-BC by 11.9 ps. With the fitted values, in
-the layout before (`make pnr UNIT=mel_fmap`, 387,581 cells), its hold repair
-saw up to 27 ps more slack at BC than the routed unit had, and the unit
-missed hold at BC by 6.4 ps. Both earlier layouts were timed again at BC
-from their results after global routing and after extraction, as
-[tools/README.rst](tools/README.rst) describes with the settings. The parts
-not laid out are listed in [doc/known_issues.rst](doc/known_issues.rst).
+rules instead of its fitted wire values, settings made for the whole block
+with 448 register file macros. With the fitted values its hold repair saw
+up to 27 ps more slack at BC than the routed unit had, and with the rules
+the estimate after global routing still came out up to 14 ps above the
+extracted hold slack, so its hold is repaired to 20 ps rather than 5. With
+its lanes as stand-ins the unit is mostly macros on a die of 672 um, and
+wires of up to 465 um to the operand RAMs of its stream came out of routing
+with up to 46% more slew than estimated, so the design repair after global
+routing buffers every wire of mel_fmap past 250 um (`MAX_WIRE_LENGTH`).
+[tools/README.rst](tools/README.rst) describes the settings.
 
 Register file arrays are built from fakeregfile_64x64 and fakeregfile_32x46,
 because the pins of fakeregfile_128x64 cannot be routed without M4 spacing
@@ -278,20 +282,26 @@ mel_top. The figures come from the synthesis step of `make pnr UNIT=<unit>`
 (`build/pnr/<unit>/synth/cells.rpt`), run on the RTL before and after the
 change.
 
-The performance figures come from the testbench's
-own AXI memory model.
+The performance figures come from the testbench's own AXI memory model,
+measured by `make targets` on the final RTL. The same target runs three
+long stress seeds. stress_long_3 failed in that run because the testbench
+compared the selected area of heads that hold no state (a FRESH head after a
+RESET, whose area a failed job had written), and after the testbench was
+mended it passes (`make targets TESTS='^stress_long_3$'`), as do the other
+two. The mend only takes comparisons away, so the figures above stand.
 
-The coverage figure was measured on the RTL before the last timing changes
-(the mel_csr credit and work flags and the product sums of the multipliers).
+The full coverage figure was measured on the RTL before the last timing
+changes of the round before (the mel_csr credit and work flags and the
+product sums of the multipliers) and before every change of this release
+work. The figure of `make coverage-ci` comes from the final RTL.
 
 ## Status
 
 This is not release 1.0. Every feature is in and tested at the top level,
-lint, the elaboration check, the mutants, the proofs, coverage and the tests
-run in CI, and every performance and accuracy target is met. Two figures
-hold the release back. The whole design misses 333 MHz in synthesis by
-72.9 ps at the pin counts of the mel_ctx cache lines (`make gates`), and
-`make pnr` has not passed whole, because mel_fmap and mel_norm were not laid
-out again on the final RTL under the check of the slew, capacitance and
-fanout limits. Every other unit of `PNR_UNITS` passes that check. The open
-points are listed in [doc/known_issues.rst](doc/known_issues.rst).
+every performance and accuracy target is met, `make pnr` passes whole on the
+final RTL, and lint, the elaboration check, the mutants, the proofs,
+coverage and the tests pass in CI. One figure holds the release back: the
+whole design misses 333 MHz in synthesis by 18.0 ps (`make gates`), at the
+token read request of the mel_fmap fetch, behind the read engine's ready
+for that client. The open points are listed in
+[doc/known_issues.rst](doc/known_issues.rst).
