@@ -68,8 +68,8 @@ synthesize
 write_netlist $outdir/$top.v
 report_cell_usage > $outdir/cells.rpt
 report_memories > $outdir/memories.rpt
-report_checks -path_count 20 -path_delay max > $outdir/timing_max.rpt
-report_checks -path_count 10 -format end > $outdir/worst_paths.rpt
+report_checks -path_count 50 -path_delay max > $outdir/timing_max.rpt
+report_checks -path_count 50 -format end > $outdir/worst_paths.rpt
 report_estimate -path_count 4 > $outdir/estimate.rpt
 
 # the estimate's paths as {slack from to kind}, where a pin with a "/" is a register pin
