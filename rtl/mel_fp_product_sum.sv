@@ -11,35 +11,53 @@ module mel_fp_product_sum #(
 
   typedef logic [ProductWidth-1:0] product_t;
 
-  function automatic product_t majority(product_t first, product_t second, product_t third);
-    return ((first & second) | (first & third) | (second & third)) << 1;
-  endfunction
-
   product_t term[Slices];
 
   for (genvar i = 0; i < Slices; i++) begin : g_term
     assign term[i] = product_t'(partial[i]) << (i * SLICE_WIDTH);
   end
 
-  // The compressor levels are kept, because summed with + the partial products were built as
-  // a ripple chain of full adders, the latest path of the array cells.
-  (* keep *) product_t level1_sum[2];
-  (* keep *) product_t level1_carry[2];
-  (* keep *) product_t level2_sum;
-  (* keep *) product_t level2_carry;
-  (* keep *) product_t level3_sum;
-  (* keep *) product_t level3_carry;
+  // The terms are summed in kept compressors, because summed with + they were built as a ripple
+  // chain of full adders, the latest path of the array cells.
+  product_t level1_sum[2];
+  product_t level1_carry[2];
+  product_t level2_sum;
+  product_t level2_carry;
+  product_t level3_sum;
+  product_t level3_carry;
 
   // three levels of 3:2 compressors
   for (genvar group = 0; group < 2; group++) begin : g_level1
-    assign level1_sum[group]   = term[3*group] ^ term[3*group+1] ^ term[3*group+2];
-    assign level1_carry[group] = majority(term[3*group], term[3*group+1], term[3*group+2]);
+    mel_fp_csa #(
+        .WIDTH(ProductWidth)
+    ) u_csa (
+        .a    (term[3*group]),
+        .b    (term[3*group+1]),
+        .c    (term[3*group+2]),
+        .sum  (level1_sum[group]),
+        .carry(level1_carry[group])
+    );
   end
 
-  assign level2_sum   = level1_sum[0] ^ level1_carry[0] ^ level1_sum[1];
-  assign level2_carry = majority(level1_sum[0], level1_carry[0], level1_sum[1]);
-  assign level3_sum   = level2_sum ^ level2_carry ^ level1_carry[1];
-  assign level3_carry = majority(level2_sum, level2_carry, level1_carry[1]);
+  mel_fp_csa #(
+      .WIDTH(ProductWidth)
+  ) u_level2 (
+      .a    (level1_sum[0]),
+      .b    (level1_carry[0]),
+      .c    (level1_sum[1]),
+      .sum  (level2_sum),
+      .carry(level2_carry)
+  );
+
+  mel_fp_csa #(
+      .WIDTH(ProductWidth)
+  ) u_level3 (
+      .a    (level2_sum),
+      .b    (level2_carry),
+      .c    (level1_carry[1]),
+      .sum  (level3_sum),
+      .carry(level3_carry)
+  );
 
   // prefix adder
   mel_fp_compound_add #(

@@ -9,10 +9,6 @@ module mel_fp_slice_product (
 
   typedef logic [Width-1:0] word_t;
 
-  function automatic word_t majority(word_t first, word_t second, word_t third);
-    return ((first & second) | (first & third) | (second & third)) << 1;
-  endfunction
-
   logic  [23:0] row_bits[Rows];
   word_t        row     [Rows];
 
@@ -21,18 +17,33 @@ module mel_fp_slice_product (
     assign row[i] = word_t'(row_bits[i]) << i;
   end
 
-  // The compressor levels are kept, because a slice written as a product was built as a ripple
-  // chain of full adders that missed the clock behind a broadcast operand.
-  (* keep *)logic [Width-1:0] level1_sum;
-  (* keep *)logic [Width-1:0] level1_carry;
-  (* keep *)logic [Width-1:0] level2_sum;
-  (* keep *)logic [Width-1:0] level2_carry;
+  // The rows are summed in kept compressors, because a slice written as a product was built as a
+  // ripple chain of full adders that missed the clock behind a broadcast operand.
+  word_t level1_sum;
+  word_t level1_carry;
+  word_t level2_sum;
+  word_t level2_carry;
 
   // two levels of 3:2 compressors
-  assign level1_sum   = row[0] ^ row[1] ^ row[2];
-  assign level1_carry = majority(row[0], row[1], row[2]);
-  assign level2_sum   = level1_sum ^ level1_carry ^ row[3];
-  assign level2_carry = majority(level1_sum, level1_carry, row[3]);
+  mel_fp_csa #(
+      .WIDTH(Width)
+  ) u_level1 (
+      .a    (row[0]),
+      .b    (row[1]),
+      .c    (row[2]),
+      .sum  (level1_sum),
+      .carry(level1_carry)
+  );
+
+  mel_fp_csa #(
+      .WIDTH(Width)
+  ) u_level2 (
+      .a    (level1_sum),
+      .b    (level1_carry),
+      .c    (row[3]),
+      .sum  (level2_sum),
+      .carry(level2_carry)
+  );
 
   // prefix adder
   mel_fp_compound_add #(
