@@ -390,11 +390,16 @@ complement of the plain sum, so no increment follows the add. The result
 sign is the product's sign, inverted when the sum is negative. An exact zero
 sum is +0 unless both terms are -0.
 
-The product sum (``mel_fp_product_sum``, shared with mel_fp_mul) reduces
-the six partial products to two words in three levels of 3:2 compressors
-and adds them in a 48-bit Brent-Kung tree. The compressor outputs and the
-tree's nodes carry the ``keep`` attribute, because synthesis built the plain
-sum as a ripple chain of full adders.
+Each partial product (``mel_fp_slice_product``) multiplies the 24-bit
+mantissa of ``a`` by four bits of ``b``. Its four shifted rows are reduced
+to two words in two levels of 3:2 compressors and added in a 28-bit
+Brent-Kung tree. The product sum (``mel_fp_product_sum``) reduces the six
+partial products to two words in three levels of 3:2 compressors and adds
+them in a 48-bit Brent-Kung tree. mel_fp_mul uses both modules in the same
+way. Every 3:2 compressor is a ``mel_fp_csa`` of the width of its words,
+whose sum and carry words carry the ``keep`` attribute, as do the nodes of
+the trees, because synthesis built the plain sums as ripple chains of full
+adders.
 
 Every select that fans out over a word (the shift count, the subtract flag,
 the sign of the sum and the leading-zero count) is driven by register copies

@@ -127,7 +127,7 @@ to ports. Every module under mel_top is laid out in at least one unit of
 
 | Unit | Modules laid out |
 |---|---|
-| mel_fp_fma, mel_fp_mul, mel_fp_add | mel_fp_fma, mel_fp_mul, mel_fp_add, mel_fp_lzc, mel_fp_pack, mel_fp_compound_add, mel_fp_slice_product, mel_fp_product_sum |
+| mel_fp_fma, mel_fp_mul, mel_fp_add | mel_fp_fma, mel_fp_mul, mel_fp_add, mel_fp_lzc, mel_fp_pack, mel_fp_compound_add, mel_fp_csa, mel_fp_slice_product, mel_fp_product_sum |
 | mel_array_cell, mel_array_tree, mel_array_slice | mel_array_cell, mel_array_tree |
 | mel_array | mel_array |
 | mel_norm, mel_norm_slice, mel_norm_recip | mel_norm, mel_norm_den, mel_norm_recip |
