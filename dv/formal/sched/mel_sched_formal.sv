@@ -230,6 +230,8 @@ module mel_sched_formal
   logic context_waits;
   logic context_handoff;
   logic page_reused;
+  logic record_in_order;
+  logic record_interleaved;
   logic [JOBS-1:0] entry_live;
   logic [PAGES-1:0] page_held;
   logic [JOBS-1:0] entry_admitted;
@@ -242,6 +244,10 @@ module mel_sched_formal
   logic [PAGES-1:0] spilled_sbuf;
   logic [PAGES-1:0] spilled_norm;
   logic [MEL_JOB_W-1:0] copy_job[2];
+  logic [15:0] fetched_ctx[JOBS];
+  logic [JOBS-1:0] entry_refused;
+  logic [JOBS-1:0] entry_started;
+  logic [JOBS-1:0] older_unrecorded[JOBS];
 
   mel_sched_track #(
       .JOBS (JOBS),
@@ -295,6 +301,9 @@ module mel_sched_formal
       .rec_done(rec_done),
       .admit_valid(dut.u_jobs.adm_fire),
       .admit_job(MEL_JOB_W'(dut.u_jobs.adm_idx)),
+      .admit_code(dut.u_jobs.adm_code),
+      .start_valid(dut.u_jobs.start_fire),
+      .start_job(MEL_JOB_W'(dut.u_jobs.start_idx)),
       .grant_job(dut.u_jobs.disp_task.job),
       .desc_open(desc_open),
       .desc_beat_seen(desc_beat_seen),
@@ -321,6 +330,8 @@ module mel_sched_formal
       .context_waits(context_waits),
       .context_handoff(context_handoff),
       .page_reused(page_reused),
+      .record_in_order(record_in_order),
+      .record_interleaved(record_interleaved),
       .entry_live(entry_live),
       .page_held(page_held),
       .entry_admitted(entry_admitted),
@@ -332,7 +343,11 @@ module mel_sched_formal
       .page_owner(page_owner),
       .spilled_sbuf(spilled_sbuf),
       .spilled_norm(spilled_norm),
-      .copy_job(copy_job)
+      .copy_job(copy_job),
+      .fetched_ctx(fetched_ctx),
+      .entry_refused(entry_refused),
+      .entry_started(entry_started),
+      .older_unrecorded(older_unrecorded)
   );
 
   // unit state for the lemmas
@@ -340,6 +355,10 @@ module mel_sched_formal
   logic [JOBS-1:0] job_cmd;
   logic [15:0] job_key[JOBS];
   logic [JOBS-1:0] job_blockers[JOBS];
+  logic [JOBS-1:0] job_rec_blockers[JOBS];
+  mel_err_e job_result[JOBS];
+  logic [15:0] job_desc_ctx[JOBS];
+  logic [15:0] job_cmd_ctx[JOBS];
   logic [JobIndexW-1:0] order_slot[JOBS];
   mel_ctx_lookup_t lookup_slot[2];
   logic [2:0] page_state[PAGES];
@@ -355,6 +374,10 @@ module mel_sched_formal
       job_cmd[job] = dut.u_jobs.alloc_q[job].is_cmd;
       job_key[job] = dut.u_jobs.key_q[job];
       job_blockers[job] = dut.u_jobs.blockers_q[job];
+      job_rec_blockers[job] = dut.u_jobs.rec_blockers_q[job];
+      job_result[job] = dut.u_jobs.code_q[job];
+      job_desc_ctx[job] = dut.u_jobs.desc_q[job].ctx;
+      job_cmd_ctx[job] = dut.u_jobs.alloc_q[job].cmd.ctx;
       order_slot[job] = dut.u_jobs.u_admit.u_order.g_ring.storage[job];
     end
     for (int slot = 0; slot < 2; slot++) begin
@@ -379,6 +402,8 @@ module mel_sched_formal
   logic inv_dispatch;
   logic inv_pages;
   logic inv_copy;
+  logic inv_contexts;
+  logic inv_record_order;
 
   mel_sched_inv #(
       .JOBS(JOBS),
@@ -403,6 +428,12 @@ module mel_sched_formal
       .norm_spill_open(norm_spill_open),
       .copy_open(copy_open),
       .copy_job(copy_job),
+      .desc_open(desc_open),
+      .desc_beat_seen(desc_beat_seen),
+      .fetched_ctx(fetched_ctx),
+      .entry_refused(entry_refused),
+      .entry_started(entry_started),
+      .older_unrecorded(older_unrecorded),
       .job_state(job_state),
       .job_cmd(job_cmd),
       .key_valid(dut.u_jobs.key_valid_q),
@@ -410,6 +441,11 @@ module mel_sched_formal
       .key(job_key),
       .blockers(job_blockers),
       .pinned(dut.u_jobs.pinned_q),
+      .landed(dut.u_jobs.landed_q),
+      .desc_ctx(job_desc_ctx),
+      .cmd_ctx(job_cmd_ctx),
+      .code(job_result),
+      .rec_blockers(job_rec_blockers),
       .held(dut.u_jobs.u_admit.held_q),
       .held_idx(dut.u_jobs.u_admit.held_idx_q),
       .held_cmd(dut.u_jobs.u_admit.held_cmd_q),
@@ -432,6 +468,7 @@ module mel_sched_formal
       .ctxu_job(ctxu.job),
       .rec_valid(rec_valid),
       .rec_job(rec.job),
+      .rec_code(rec.code),
       .page_state(page_state),
       .page_job(page_job),
       .page_sdone(page_sdone),
@@ -453,7 +490,9 @@ module mel_sched_formal
       .inv_keys(inv_keys),
       .inv_dispatch(inv_dispatch),
       .inv_pages(inv_pages),
-      .inv_copy(inv_copy)
+      .inv_copy(inv_copy),
+      .inv_contexts(inv_contexts),
+      .inv_record_order(inv_record_order)
   );
 
   // the read engine shows a page busy while a fill of it is open
@@ -633,6 +672,9 @@ module mel_sched_formal
   a_record_after_copy :
   assert property (@(posedge clk) !rst_n || !(rec_valid && rec_ready) || record_after_copy);
 
+  a_record_in_order :
+  assert property (@(posedge clk) !rst_n || !(rec_valid && rec_ready) || record_in_order);
+
   // lemmas for the induction step
   l_encoding :
   assert property (@(posedge clk) !rst_n || inv_encoding);
@@ -660,6 +702,12 @@ module mel_sched_formal
 
   l_copy :
   assert property (@(posedge clk) !rst_n || inv_copy);
+
+  l_contexts :
+  assert property (@(posedge clk) !rst_n || inv_contexts);
+
+  l_record_order :
+  assert property (@(posedge clk) !rst_n || inv_record_order);
 
   // reachability
   c_two_pages :
@@ -689,6 +737,9 @@ module mel_sched_formal
 
   c_migrate_read :
   cover property (@(posedge clk) rst_n && copy_rd_req_valid && copy_rd_req_ready);
+
+  c_record_order :
+  cover property (@(posedge clk) rst_n && rec_valid && rec_ready && record_interleaved);
 
   c_migrate_record :
   cover property (@(posedge clk) rst_n && rec_valid && rec_ready &&

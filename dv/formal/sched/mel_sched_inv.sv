@@ -26,6 +26,12 @@ module mel_sched_inv
     input logic [PAGES-1:0] norm_spill_open,
     input logic [1:0] copy_open,
     input logic [MEL_JOB_W-1:0] copy_job[2],
+    input logic [JOBS-1:0] desc_open,
+    input logic [JOBS-1:0] desc_beat_seen,
+    input logic [15:0] fetched_ctx[JOBS],
+    input logic [JOBS-1:0] entry_refused,
+    input logic [JOBS-1:0] entry_started,
+    input logic [JOBS-1:0] older_unrecorded[JOBS],
 
     // job table
     input logic [3:0] job_state[JOBS],
@@ -35,6 +41,11 @@ module mel_sched_inv
     input logic [15:0] key[JOBS],
     input logic [JOBS-1:0] blockers[JOBS],
     input logic [JOBS-1:0] pinned,
+    input logic [JOBS-1:0] landed,
+    input logic [15:0] desc_ctx[JOBS],
+    input logic [15:0] cmd_ctx[JOBS],
+    input mel_err_e code[JOBS],
+    input logic [JOBS-1:0] rec_blockers[JOBS],
 
     // admission
     input logic held,
@@ -61,6 +72,7 @@ module mel_sched_inv
     input logic [MEL_JOB_W-1:0] ctxu_job,
     input logic rec_valid,
     input logic [MEL_JOB_W-1:0] rec_job,
+    input mel_err_e rec_code,
 
     // pages
     input logic [2:0] page_state[PAGES],
@@ -88,16 +100,20 @@ module mel_sched_inv
     output logic inv_keys,
     output logic inv_dispatch,
     output logic inv_pages,
-    output logic inv_copy
+    output logic inv_copy,
+    output logic inv_contexts,
+    output logic inv_record_order
 );
 
   // encodings of the unit's state types
   localparam logic [3:0] EFree = 4'd0;
   localparam logic [3:0] EDesc = 4'd1;
   localparam logic [3:0] ELookup = 4'd2;
+  localparam logic [3:0] EOrder = 4'd3;
   localparam logic [3:0] ERun = 4'd4;
   localparam logic [3:0] ECopy = 4'd5;
   localparam logic [3:0] EUpwait = 4'd8;
+  localparam logic [3:0] ERecord = 4'd9;
   localparam logic [3:0] ERecwait = 4'd10;
   localparam logic [2:0] PFree = 3'd0;
   localparam logic [2:0] PLoad = 3'd1;
@@ -360,6 +376,67 @@ module mel_sched_inv
       if (half_state[half] == HRead &&
           !(copy_open[half] || (copy_rd_valid && copy_rd_half[0] == half[0]))) begin
         inv_copy = 1'b0;
+      end
+    end
+
+    // context of each entry from its fetch to its key
+    inv_contexts = 1'b1;
+    if (held && !(landed[held_idx] && fetched_ctx[held_idx] == held_ctx &&
+                  (job_cmd[held_idx] || desc_beat_seen[held_idx]))) begin
+      inv_contexts = 1'b0;
+    end
+    for (int job = 0; job < JOBS; job++) begin
+      if (entry_live[job] && job_cmd[job] && (desc_open[job] || desc_beat_seen[job])) begin
+        inv_contexts = 1'b0;
+      end
+      if (desc_open[job] && !(job_state[job] == EDesc && !landed[job])) begin
+        inv_contexts = 1'b0;
+      end
+      if (job_state[job] == EDesc) begin
+        if (landed[job] && !job_cmd[job] && !desc_beat_seen[job]) begin
+          inv_contexts = 1'b0;
+        end
+        if ((job_cmd[job] || desc_beat_seen[job]) &&
+            fetched_ctx[job] != (job_cmd[job] ? cmd_ctx[job] : desc_ctx[job])) begin
+          inv_contexts = 1'b0;
+        end
+      end
+      if (entry_live[job] && entry_admitted[job] && fetched_ctx[job] != key[job]) begin
+        inv_contexts = 1'b0;
+      end
+    end
+
+    // records owed by older entries of one context
+    inv_record_order = !rec_valid ||
+        (int'(rec_job) < JOBS && rec_code == code[job_idx_t'(rec_job)]);
+    for (int job = 0; job < JOBS; job++) begin
+      automatic logic exempt = entry_refused[job] || (job_state[job] inside {ERecord, ERecwait} &&
+                                                      code[job] == MEL_ERR_ABORTED &&
+                                                      !entry_started[job]);
+      if (entry_live[job] && entry_started[job] &&
+          job_state[job] inside {EDesc, ELookup, EOrder}) begin
+        inv_record_order = 1'b0;
+      end
+      if (older_unrecorded[job] != '0 &&
+          !(entry_live[job] && entry_admitted[job] && !entry_recorded[job])) begin
+        inv_record_order = 1'b0;
+      end
+      for (int older = 0; older < JOBS; older++) begin
+        if (older_unrecorded[job][older]) begin
+          if (older == job ||
+              !(entry_live[older] && entry_admitted[older] && !entry_recorded[older])) begin
+            inv_record_order = 1'b0;
+          end
+          if (!exempt && fetched_ctx[older] == fetched_ctx[job]) begin
+            if (job_state[job] inside {[ELookup : ERecord]} && !rec_blockers[job][older] &&
+                job_state[older] != ERecwait) begin
+              inv_record_order = 1'b0;
+            end
+            if (job_state[job] == ERecwait && !entry_recorded[job]) begin
+              inv_record_order = 1'b0;
+            end
+          end
+        end
       end
     end
   end

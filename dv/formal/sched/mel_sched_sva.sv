@@ -54,6 +54,9 @@ module mel_sched_sva
     input mel_rec_done_t rec_done,
     input logic admit_valid,
     input logic [MEL_JOB_W-1:0] admit_job,
+    input mel_err_e admit_code,
+    input logic start_valid,
+    input logic [MEL_JOB_W-1:0] start_job,
     input logic [MEL_JOB_W-1:0] grant_job
 );
 
@@ -82,6 +85,8 @@ module mel_sched_sva
   logic context_waits;
   logic context_handoff;
   logic page_reused;
+  logic record_in_order;
+  logic record_interleaved;
   logic [JOBS-1:0] entry_live;
   logic [PAGES-1:0] page_held;
   logic [JOBS-1:0] entry_admitted;
@@ -94,6 +99,10 @@ module mel_sched_sva
   logic [PAGES-1:0] spilled_sbuf;
   logic [PAGES-1:0] spilled_norm;
   logic [MEL_JOB_W-1:0] copy_job[2];
+  logic [15:0] fetched_ctx[JOBS];
+  logic [JOBS-1:0] entry_refused;
+  logic [JOBS-1:0] entry_started;
+  logic [JOBS-1:0] older_unrecorded[JOBS];
 
   mel_sched_track #(
       .JOBS (JOBS),
@@ -147,6 +156,9 @@ module mel_sched_sva
       .rec_done(rec_done),
       .admit_valid(admit_valid),
       .admit_job(admit_job),
+      .admit_code(admit_code),
+      .start_valid(start_valid),
+      .start_job(start_job),
       .grant_job(grant_job),
       .desc_open(desc_open),
       .desc_beat_seen(desc_beat_seen),
@@ -173,6 +185,8 @@ module mel_sched_sva
       .context_waits(context_waits),
       .context_handoff(context_handoff),
       .page_reused(page_reused),
+      .record_in_order(record_in_order),
+      .record_interleaved(record_interleaved),
       .entry_live(entry_live),
       .page_held(page_held),
       .entry_admitted(entry_admitted),
@@ -184,7 +198,11 @@ module mel_sched_sva
       .page_owner(page_owner),
       .spilled_sbuf(spilled_sbuf),
       .spilled_norm(spilled_norm),
-      .copy_job(copy_job)
+      .copy_job(copy_job),
+      .fetched_ctx(fetched_ctx),
+      .entry_refused(entry_refused),
+      .entry_started(entry_started),
+      .older_unrecorded(older_unrecorded)
   );
 
   localparam int unsigned JobIndexW = (JOBS > 1) ? $clog2(JOBS) : 1;
@@ -194,6 +212,10 @@ module mel_sched_sva
   logic [JOBS-1:0] job_cmd;
   logic [15:0] job_key[JOBS];
   logic [JOBS-1:0] job_blockers[JOBS];
+  logic [JOBS-1:0] job_rec_blockers[JOBS];
+  mel_err_e job_result[JOBS];
+  logic [15:0] job_desc_ctx[JOBS];
+  logic [15:0] job_cmd_ctx[JOBS];
   logic [JobIndexW-1:0] order_slot[JOBS];
   mel_ctx_lookup_t lookup_slot[2];
   logic [2:0] page_state[PAGES];
@@ -209,6 +231,10 @@ module mel_sched_sva
       job_cmd[job] = u_jobs.alloc_q[job].is_cmd;
       job_key[job] = u_jobs.key_q[job];
       job_blockers[job] = u_jobs.blockers_q[job];
+      job_rec_blockers[job] = u_jobs.rec_blockers_q[job];
+      job_result[job] = u_jobs.code_q[job];
+      job_desc_ctx[job] = u_jobs.desc_q[job].ctx;
+      job_cmd_ctx[job] = u_jobs.alloc_q[job].cmd.ctx;
       order_slot[job] = u_jobs.u_admit.u_order.g_ring.storage[job];
     end
     for (int slot = 0; slot < 2; slot++) begin
@@ -233,6 +259,8 @@ module mel_sched_sva
   logic inv_dispatch;
   logic inv_pages;
   logic inv_copy;
+  logic inv_contexts;
+  logic inv_record_order;
 
   mel_sched_inv #(
       .JOBS(JOBS),
@@ -257,6 +285,12 @@ module mel_sched_sva
       .norm_spill_open(norm_spill_open),
       .copy_open(copy_open),
       .copy_job(copy_job),
+      .desc_open(desc_open),
+      .desc_beat_seen(desc_beat_seen),
+      .fetched_ctx(fetched_ctx),
+      .entry_refused(entry_refused),
+      .entry_started(entry_started),
+      .older_unrecorded(older_unrecorded),
       .job_state(job_state),
       .job_cmd(job_cmd),
       .key_valid(u_jobs.key_valid_q),
@@ -264,6 +298,11 @@ module mel_sched_sva
       .key(job_key),
       .blockers(job_blockers),
       .pinned(u_jobs.pinned_q),
+      .landed(u_jobs.landed_q),
+      .desc_ctx(job_desc_ctx),
+      .cmd_ctx(job_cmd_ctx),
+      .code(job_result),
+      .rec_blockers(job_rec_blockers),
       .held(u_jobs.u_admit.held_q),
       .held_idx(u_jobs.u_admit.held_idx_q),
       .held_cmd(u_jobs.u_admit.held_cmd_q),
@@ -286,6 +325,7 @@ module mel_sched_sva
       .ctxu_job(ctxu.job),
       .rec_valid(rec_valid),
       .rec_job(rec.job),
+      .rec_code(rec.code),
       .page_state(page_state),
       .page_job(page_job),
       .page_sdone(page_sdone),
@@ -307,7 +347,9 @@ module mel_sched_sva
       .inv_keys(inv_keys),
       .inv_dispatch(inv_dispatch),
       .inv_pages(inv_pages),
-      .inv_copy(inv_copy)
+      .inv_copy(inv_copy),
+      .inv_contexts(inv_contexts),
+      .inv_record_order(inv_record_order)
   );
 
 
@@ -359,6 +401,12 @@ module mel_sched_sva
                    record_after_copy)
   else $error("mel_sched_sva: record of entry %0d with a copy read open", rec.job);
 
+  // record order of one context
+  a_record_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_valid && rec_ready |-> record_in_order)
+  else $error("mel_sched_sva: record of entry %0d ahead of an older entry of context %0d",
+              rec.job, fetched_ctx[rec.job[JobIndexW-1:0]]);
+
   // lemmas of the induction proof
   a_lemma_encoding :
   assert property (@(posedge clk) disable iff (!rst_n) inv_encoding)
@@ -396,6 +444,14 @@ module mel_sched_sva
   assert property (@(posedge clk) disable iff (!rst_n) inv_copy)
   else $error("mel_sched_sva: copy engine disagrees with its owner");
 
+  a_lemma_contexts :
+  assert property (@(posedge clk) disable iff (!rst_n) inv_contexts)
+  else $error("mel_sched_sva: context keys disagree with the fetched contexts");
+
+  a_lemma_record_order :
+  assert property (@(posedge clk) disable iff (!rst_n) inv_record_order)
+  else $error("mel_sched_sva: record blockers disagree with the admission order");
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
@@ -408,5 +464,8 @@ bind mel_sched mel_sched_sva #(
     .*,
     .admit_valid(u_jobs.adm_fire),
     .admit_job(MEL_JOB_W'(u_jobs.adm_idx)),
+    .admit_code(u_jobs.adm_code),
+    .start_valid(u_jobs.start_fire),
+    .start_job(MEL_JOB_W'(u_jobs.start_idx)),
     .grant_job(u_jobs.disp_task.job)
 );

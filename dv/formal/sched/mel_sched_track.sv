@@ -55,6 +55,9 @@ module mel_sched_track
     // inside the scheduler
     input logic admit_valid,
     input logic [MEL_JOB_W-1:0] admit_job,
+    input mel_err_e admit_code,
+    input logic start_valid,
+    input logic [MEL_JOB_W-1:0] start_job,
     input logic [MEL_JOB_W-1:0] grant_job,
 
     // open requests of the neighbours, per entry
@@ -87,6 +90,8 @@ module mel_sched_track
     output logic context_waits,
     output logic context_handoff,
     output logic page_reused,
+    output logic record_in_order,
+    output logic record_interleaved,
     output logic [JOBS-1:0] entry_live,
     output logic [PAGES-1:0] page_held,
 
@@ -100,7 +105,11 @@ module mel_sched_track
     output logic [MEL_JOB_W-1:0] page_owner[PAGES],
     output logic [PAGES-1:0] spilled_sbuf,
     output logic [PAGES-1:0] spilled_norm,
-    output logic [MEL_JOB_W-1:0] copy_job[2]
+    output logic [MEL_JOB_W-1:0] copy_job[2],
+    output logic [15:0] fetched_ctx[JOBS],
+    output logic [JOBS-1:0] entry_refused,
+    output logic [JOBS-1:0] entry_started,
+    output logic [JOBS-1:0] older_unrecorded[JOBS]
 );
 
   localparam int unsigned JobIndexW = (JOBS > 1) ? $clog2(JOBS) : 1;
@@ -352,6 +361,77 @@ module mel_sched_track
     end
   end
 
+  // fetched contexts and admission order of unrecorded entries
+  // The context comes from the fetched descriptor or command and the order from the admission
+  // strobe, so that neither is taken from the blockers the unit keeps.
+  mel_desc_t beat_desc;
+  job_idx_t record_idx;
+  logic record_exempt;
+  logic [JOBS-1:0] record_given;
+  logic [JOBS-1:0] older_given;
+  logic [JOBS-1:0] entry_passed;
+
+  assign beat_desc  = mel_desc_t'(rd_beat.data);
+  assign record_idx = job_idx_t'(rec.job);
+
+  always_comb begin
+    record_given = '0;
+    if (record_fire) begin
+      record_given[record_idx] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_refused <= '0;
+      entry_started <= '0;
+      older_given <= '0;
+      entry_passed <= '0;
+      for (int job = 0; job < JOBS; job++) begin
+        fetched_ctx[job] <= '0;
+        older_unrecorded[job] <= '0;
+      end
+    end else begin
+      for (int job = 0; job < JOBS; job++) begin
+        automatic logic same_ctx = fetched_ctx[record_idx] == fetched_ctx[job];
+
+        older_unrecorded[job] <= older_unrecorded[job] & ~record_given;
+        if (alloc_fire && int'(alloc_idx) == job) begin
+          fetched_ctx[job] <= alloc.cmd.ctx;
+          entry_refused[job] <= 1'b0;
+          entry_started[job] <= 1'b0;
+          older_unrecorded[job] <= '0;
+          older_given[job] <= 1'b0;
+          entry_passed[job] <= 1'b0;
+        end else begin
+          if (rd_beat_valid && rd_beat.dst == MEL_RD_DESC && int'(rd_beat.dst_idx) == job &&
+              !entry_admitted[job]) begin
+            fetched_ctx[job] <= beat_desc.ctx;
+          end
+          if (admit_valid && int'(admit_job) == job) begin
+            entry_refused[job] <= admit_code != MEL_ERR_OK;
+            older_unrecorded[job] <= entry_live & entry_admitted & ~entry_recorded & ~record_given;
+          end
+          if (start_valid && int'(start_job) == job) begin
+            entry_started[job] <= 1'b1;
+          end
+          if (record_given[job]) begin
+            older_unrecorded[job] <= '0;
+          end
+
+          // an older record of its context, then a younger one of another context
+          if (record_fire && older_unrecorded[job][record_idx] && same_ctx) begin
+            older_given[job] <= 1'b1;
+          end
+          if (record_fire && !record_exempt && older_unrecorded[record_idx][job] && !same_ctx &&
+              older_given[job]) begin
+            entry_passed[job] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   // facts for this cycle
   job_idx_t admit_idx;
 
@@ -401,6 +481,18 @@ module mel_sched_track
         record_after_copy = 1'b0;
       end
     end
+
+    // a job refused at admission or aborted before its start may pass older entries
+    record_exempt = entry_refused[record_idx] ||
+        (rec.code == MEL_ERR_ABORTED && !entry_started[record_idx]);
+    record_in_order = 1'b1;
+    for (int job = 0; job < JOBS; job++) begin
+      if (!record_exempt && older_unrecorded[record_idx][job] &&
+          fetched_ctx[job] == fetched_ctx[record_idx]) begin
+        record_in_order = 1'b0;
+      end
+    end
+    record_interleaved = !record_exempt && entry_passed[record_idx];
 
     alloc_entry_free = !entry_live[job_idx_t'(alloc_idx)];
     record_first = entry_live[job_idx_t'(rec.job)] && !entry_recorded[job_idx_t'(rec.job)];
