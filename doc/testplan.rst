@@ -942,7 +942,7 @@ assertion and bound into the unit testbench in the ``formal_*`` tests, which
        ``make formal-deep``. Neighbours as free inputs, MIGRATE allowed.
        Covers to 17 cycles, and to 22 cycles in ``make formal-deep``.
      - no failure found
-     - formal_sched_sva_1 to 4
+     - formal_sched_sva_1 to 7
 
 The proofs of mel_prof and mel_csr_cq close by induction only with lemmas
 that tie the unit's registers to the checker's own count of references,
@@ -976,10 +976,11 @@ The assertion tests of the two newest proofs:
        completion per request, no reuse of a request or burst entry before
        its last beat, at most eight FILL and COPY bursts in flight, and the
        turn of a due copy.
-   * - formal_sched_sva_1 to 4
-     - The mel_sched unit testbench in the multi, migrate_mix and reset
-       tests.
+   * - formal_sched_sva_1 to 7
+     - The mel_sched unit testbench in the multi, migrate_mix, reset,
+       record_order, errors and cmd_errors tests.
      - Admission and lookups in fetch order, one holder per page, no pages
        for two entries of one context, pages only for entries that hold a
-       cache line, one record per allocation, and no table update or record
-       while a copy read of the entry is open.
+       cache line, one record per allocation, no table update or record
+       while a copy read of the entry is open, and the records of one
+       context in admission order.
