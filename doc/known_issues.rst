@@ -129,9 +129,11 @@ yet a release. No test is listed as a known failure.
        takes several hundred cycles, so that case is shown by the unit
        tests. No trace yet shows an entry taking a page after waiting for an
        older entry of its context, because the deep cover run for it has
-       not been finished. The order of the records of one context is not a
-       formal property, and is checked by the scheduler unit tests
-       (sched_record_order_1 and _2) and top_cache_churn_failed_starts.
+       not been finished. The order of the records of one context is proved
+       by the same induction, for every entry but one refused at admission
+       or aborted before its start, which the design lets give its record at
+       once. The scheduler unit tests (sched_record_order_1 and _2) and
+       top_cache_churn_failed_starts check that order as well.
    * - One migration at a time
      - The copy engine serves one MIGRATE at a time through its two buffer
        halves. Several heads of that migration are in flight at once, and
