@@ -937,11 +937,11 @@ assertion and bound into the unit testbench in the ``formal_*`` tests, which
      - no failure found
      - formal_rd_sva_1 to 3
    * - mel_sched
-     - Bounded, 13 cycles with four jobs and four pages, 16 cycles with two
-       jobs and two pages, and 20 cycles with two jobs and two pages in
-       ``make formal-deep``. Neighbours as free inputs, MIGRATE allowed.
-       Covers to 17 cycles, and to 22 cycles in ``make formal-deep``.
-     - no failure found
+     - Unbounded, k-induction at depth 3, with four jobs and four pages and
+       with two jobs and two pages. Neighbours as free inputs, MIGRATE
+       allowed. Covers to 24 cycles, the record order of one context among
+       them.
+     - proved
      - formal_sched_sva_1 to 7
 
 The proofs of mel_prof and mel_csr_cq close by induction only with lemmas
