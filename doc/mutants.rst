@@ -133,7 +133,7 @@ named test fails when that line is wrong. None of them is a change to the design
      - Test
    * - M01
      - mel_wr
-     - rtl/mel_wr.sv:426
+     - rtl/mel_wr.sv:437
      - control
      - ``if (!rst_n) begin``
      - ``if (!(!rst_n)) begin``
@@ -175,7 +175,7 @@ named test fails when that line is wrong. None of them is a change to the design
      - fmap_basic
    * - M08
      - mel_wr
-     - rtl/mel_wr.sv:421
+     - rtl/mel_wr.sv:432
      - control
      - ``assign b_fire   = b_valid && b_ready;``
      - ``assign b_fire   = b_valid || b_ready;``
@@ -259,7 +259,7 @@ named test fails when that line is wrong. None of them is a change to the design
      - fp_random_1
    * - M21
      - mel_wr
-     - rtl/mel_wr.sv:478
+     - rtl/mel_wr.sv:489
      - data
      - ``for (int unsigned j = 0; j < Jobs; j++) begin``
      - ``for (int unsigned j = 0; j <= Jobs; j++) begin``

@@ -78,6 +78,7 @@ module mel_top
   logic wr_progress;
   logic sched_idle;
   logic array_busy;
+  logic perf_w_beat;
   logic [MEL_NUM_SQ-1:0] sq_halted;
 
   // job-table allocation
@@ -259,7 +260,7 @@ module mel_top
       .sched_idle       (sched_idle && ctx_idle),
       .perf_array_busy  (array_busy),
       .perf_r_beat      (r_valid && r_ready),
-      .perf_w_beat      (w_valid && w_ready),
+      .perf_w_beat      (perf_w_beat),
       .irq              (irq),
       .alloc_ready      (alloc_ready),
       .alloc_idx        (alloc_idx),
@@ -485,6 +486,7 @@ module mel_top
       .job_clear_job  (job_clear_job),
       .idle           (wr_idle),
       .progress       (wr_progress),
+      .perf_beat      (perf_w_beat),
       .aw_valid       (aw_valid),
       .aw_ready       (aw_ready),
       .aw             (aw),

@@ -30,6 +30,7 @@ module mel_wr
     input  logic      [     MEL_JOB_W-1:0] job_clear_job,
     output logic                           idle,
     output logic                           progress,
+    output logic                           perf_beat,
     // axi write channels
     output logic                           aw_valid,
     input  logic                           aw_ready,
@@ -383,6 +384,15 @@ module mel_wr
       .count     ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  // beat strobe for the performance counter
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      perf_beat <= 1'b0;
+    end else begin
+      perf_beat <= w_valid && w_ready;
+    end
+  end
 
   // b tracking, in order per id
   track_t issue_track;

@@ -87,6 +87,7 @@ module tb_wr;
   logic [MEL_JOB_W-1:0] job_clear_job;
   logic idle;
   logic progress;
+  logic perf_beat;
   logic aw_valid;
   logic aw_ready;
   mel_axi_a_t aw;
@@ -115,6 +116,7 @@ module tb_wr;
       .job_clear_job  (job_clear_job),
       .idle           (idle),
       .progress       (progress),
+      .perf_beat      (perf_beat),
       .aw_valid       (aw_valid),
       .aw_ready       (aw_ready),
       .aw             (aw),
@@ -194,6 +196,7 @@ module tb_wr;
   bevt_rec_t bevt_expect[$];
   int b_id_driven;
   bit b_fire_q = 1'b0;
+  bit w_fire_q = 1'b0;
   bit kick = 1'b0;
   bit kick_held = 1'b0;
   bit hold_b = 1'b0;
@@ -250,6 +253,7 @@ module tb_wr;
     w_expect.delete();
     bevt_expect.delete();
     b_fire_q = 1'b0;
+    w_fire_q = 1'b0;
     owed_beats = 0;
     stat_copy_run = 0;
   endfunction
@@ -304,6 +308,7 @@ module tb_wr;
   mel_axi_a_t s_aw;
   logic s_w_valid;
   mel_axi_w_t s_w;
+  logic s_perf_beat;
   logic s_b_ready;
   logic s_bevt_valid;
   mel_wr_bevt_t s_bevt;
@@ -315,6 +320,7 @@ module tb_wr;
     s_aw = aw;
     s_w_valid = w_valid;
     s_w = w;
+    s_perf_beat = perf_beat;
     s_b_ready = b_ready;
     s_bevt_valid = bevt_valid;
     s_bevt = bevt;
@@ -555,7 +561,10 @@ module tb_wr;
   always @(posedge clk) begin
     if (!rst_n) begin
       w_ready <= 1'b0;
+      w_fire_q = 1'b0;
     end else begin
+      if (s_perf_beat !== w_fire_q) fail("perf_beat not one cycle after a w beat");
+      w_fire_q = s_w_valid && w_ready;
       if (s_w_valid && w_ready) begin
         last_activity = cycle;
         stat_beats++;
