@@ -29,6 +29,7 @@ module mel_rd
     output logic      [              15:0] page_busy,
     output logic                           idle,
     output logic                           progress,
+    output logic                           perf_beat,
     // axi read channels
     output logic                           ar_valid,
     input  logic                           ar_ready,
@@ -393,6 +394,15 @@ module mel_rd
   assign r_ready  = live;
   assign r_take   = r_valid && r_ready;
   assign progress = r_take;
+
+  // beat strobe for the performance counter
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      perf_beat <= 1'b0;
+    end else begin
+      perf_beat <= r_take;
+    end
+  end
 
   // the beat is registered before its id looks up the burst, which keeps the two chained
   // table reads off the input port

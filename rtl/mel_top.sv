@@ -78,6 +78,7 @@ module mel_top
   logic wr_progress;
   logic sched_idle;
   logic array_busy;
+  logic perf_r_beat;
   logic perf_w_beat;
   logic [MEL_NUM_SQ-1:0] sq_halted;
 
@@ -259,7 +260,7 @@ module mel_top
       .wr_idle          (wr_idle),
       .sched_idle       (sched_idle && ctx_idle),
       .perf_array_busy  (array_busy),
-      .perf_r_beat      (r_valid && r_ready),
+      .perf_r_beat      (perf_r_beat),
       .perf_w_beat      (perf_w_beat),
       .irq              (irq),
       .alloc_ready      (alloc_ready),
@@ -457,6 +458,7 @@ module mel_top
       .page_busy (page_rd_busy),
       .idle      (rd_idle),
       .progress  (rd_progress),
+      .perf_beat (perf_r_beat),
       .ar_valid  (ar_valid),
       .ar_ready  (ar_ready),
       .ar        (ar),

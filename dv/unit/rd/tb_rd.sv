@@ -76,6 +76,7 @@ module tb_rd;
   logic [15:0] page_busy;
   logic idle;
   logic progress;
+  logic perf_beat;
   logic ar_valid;
   logic ar_ready;
   mel_axi_a_t ar;
@@ -98,6 +99,7 @@ module tb_rd;
       .page_busy (page_busy),
       .idle      (idle),
       .progress  (progress),
+      .perf_beat (perf_beat),
       .ar_valid  (ar_valid),
       .ar_ready  (ar_ready),
       .ar        (ar),
@@ -376,6 +378,7 @@ module tb_rd;
   logic s_ar_valid;
   mel_axi_a_t s_ar;
   logic s_r_ready;
+  logic s_perf_beat;
   logic s_beat_valid;
   mel_rd_beat_t s_beat;
   logic s_done_valid;
@@ -386,6 +389,7 @@ module tb_rd;
     s_ar_valid = ar_valid;
     s_ar = ar;
     s_r_ready = r_ready;
+    s_perf_beat = perf_beat;
     s_beat_valid = beat_valid;
     s_beat = beat;
     s_done_valid = done_valid;
@@ -556,6 +560,7 @@ module tb_rd;
       fired = r_valid && s_r_ready;
       if (s_r_ready !== 1'b1 && since_reset > 0) fail("s_r_ready low outside reset");
       if (s_beat_valid !== r_fire_q2) fail("beat bus not two cycles after r");
+      if (s_perf_beat !== r_fire_q) fail("perf_beat not one cycle after r");
       if (s_beat_valid && s_beat.data !== r_data_q2) fail("beat data differs from r");
       r_fire_q2 = r_fire_q;
       r_data_q2 = r_data_q;
