@@ -213,6 +213,11 @@ Global registers
 CTX_BASE may be changed only while STATUS.IDLE is set and no context is
 cached, which holds after reset.
 
+PERF_CYCLES and PERF_ARRAY_BUSY count a cycle in that cycle, while
+PERF_R_BEATS and PERF_W_BEATS count a beat in the cycle after its transfer.
+The window of the beat counters therefore lags the other two by one cycle,
+both at a clear and at a read.
+
 Submission rings
 ~~~~~~~~~~~~~~~~
 
