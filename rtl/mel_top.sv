@@ -78,6 +78,8 @@ module mel_top
   logic wr_progress;
   logic sched_idle;
   logic array_busy;
+  logic perf_r_beat;
+  logic perf_w_beat;
   logic [MEL_NUM_SQ-1:0] sq_halted;
 
   // job-table allocation
@@ -258,8 +260,8 @@ module mel_top
       .wr_idle          (wr_idle),
       .sched_idle       (sched_idle && ctx_idle),
       .perf_array_busy  (array_busy),
-      .perf_r_beat      (r_valid && r_ready),
-      .perf_w_beat      (w_valid && w_ready),
+      .perf_r_beat      (perf_r_beat),
+      .perf_w_beat      (perf_w_beat),
       .irq              (irq),
       .alloc_ready      (alloc_ready),
       .alloc_idx        (alloc_idx),
@@ -456,6 +458,7 @@ module mel_top
       .page_busy (page_rd_busy),
       .idle      (rd_idle),
       .progress  (rd_progress),
+      .perf_beat (perf_r_beat),
       .ar_valid  (ar_valid),
       .ar_ready  (ar_ready),
       .ar        (ar),
@@ -485,6 +488,7 @@ module mel_top
       .job_clear_job  (job_clear_job),
       .idle           (wr_idle),
       .progress       (wr_progress),
+      .perf_beat      (perf_w_beat),
       .aw_valid       (aw_valid),
       .aw_ready       (aw_ready),
       .aw             (aw),
