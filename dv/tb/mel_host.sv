@@ -821,14 +821,17 @@ module mel_host;
              tb_top.mon.table_checks);
     $display("%s: read busy %0d, write busy %0d of %0d cycles", name, tb_top.mem.r_busy_cycles,
              tb_top.mem.w_busy_cycles, tb_top.mem.stat_cycles);
+    tb_top.fetch_mon.report(name);
     if (errors == 0 && mismatches == 0 && tb_top.mon.violations == 0 &&
-        tb_top.mem.protocol_errors == 0 && tb_top.axil.errors == 0) begin
+        tb_top.fetch_mon.violations == 0 && tb_top.mem.protocol_errors == 0 &&
+        tb_top.axil.errors == 0) begin
       $display("TEST PASSED");
       $finish;
     end else begin
       $display("TEST FAILED");
       $fatal(1, "%s: %0d errors, %0d mismatches, %0d monitor violations, %0d protocol errors",
-             name, errors, mismatches, tb_top.mon.violations, tb_top.mem.protocol_errors);
+             name, errors, mismatches, tb_top.mon.violations + tb_top.fetch_mon.violations,
+             tb_top.mem.protocol_errors);
     end
   endtask
 

@@ -2,6 +2,7 @@ dv/tb/mel_model_dpi.sv
 dv/tb/mel_tb_pkg.sv
 dv/tb/mel_axi_mem.sv
 dv/tb/mel_axi_mon.sv
+dv/tb/mel_fetch_mon.sv
 dv/tb/mel_axil_drv.sv
 dv/tb/mel_host.sv
 dv/tb/mel_tests.sv

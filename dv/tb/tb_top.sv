@@ -200,6 +200,40 @@ module tb_top;
       .rlast  (m_axi_rlast)
   );
 
+  mel_fetch_mon fetch_mon (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .lite_awvalid(s_axil_awvalid),
+      .lite_awready(s_axil_awready),
+      .lite_awaddr (s_axil_awaddr),
+      .lite_wvalid (s_axil_wvalid),
+      .lite_wready (s_axil_wready),
+      .lite_wdata  (s_axil_wdata),
+      .lite_bvalid (s_axil_bvalid),
+      .lite_bready (s_axil_bready),
+      .lite_bresp  (s_axil_bresp),
+      .lite_arvalid(s_axil_arvalid),
+      .lite_arready(s_axil_arready),
+      .lite_araddr (s_axil_araddr),
+      .lite_rvalid (s_axil_rvalid),
+      .lite_rready (s_axil_rready),
+      .lite_rdata  (s_axil_rdata),
+      .arvalid     (m_axi_arvalid),
+      .arready     (m_axi_arready),
+      .arid        (m_axi_arid),
+      .araddr      (m_axi_araddr),
+      .arlen       (m_axi_arlen),
+      .rvalid      (m_axi_rvalid),
+      .rready      (m_axi_rready),
+      .rid         (m_axi_rid),
+      .rresp       (m_axi_rresp),
+      .rlast       (m_axi_rlast),
+      .bvalid      (m_axi_bvalid),
+      .bready      (m_axi_bready),
+      .bid         (m_axi_bid),
+      .bresp       (m_axi_bresp)
+  );
+
   mel_axil_drv axil (
       .clk    (clk),
       .rst_n  (rst_n),
