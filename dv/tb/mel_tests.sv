@@ -16,6 +16,11 @@ module mel_tests;
   localparam int GateNone = 0;
   localparam int GateScalar = 1;
   localparam int GateVector = 2;
+  localparam int unsigned NumRings = 4;
+  localparam bit [15:0] RegConfig = 16'h004;
+  localparam bit [15:0] RegSqBase = 16'h100;
+  localparam bit [15:0] SqWeight = 16'h14;
+  localparam bit [15:0] SqStatus = 16'h1C;
 
   string name = "";
   int unsigned dim = 128;
@@ -197,6 +202,193 @@ module mel_tests;
     close();
   endtask
 
+  function automatic int unsigned weight_sum(input int unsigned weights[NumRings]);
+    int unsigned total = 0;
+    foreach (weights[n]) total += weights[n];
+    return total;
+  endfunction
+
+  // Whole rounds from fetch start on, each with exactly the weights sampled at its start: some
+  // rounds of the early weights, then rounds of the late ones. A round that starts at or before
+  // fetch early_end began before the weight write and takes the early weights, one that starts
+  // after late_start the late ones, and one between may take either. Returns the most rounds
+  // matched before the order runs out, or -1. Since the order within a round is free, the write
+  // is placed to within a round, not to one fetch.
+  function automatic int fit_rounds(
+      input int order[$], input int unsigned start, input int unsigned early[NumRings],
+      input int unsigned late[NumRings], input int early_end, input int late_start);
+    int best = -1;
+    for (
+        int early_rounds = 0;
+        early_rounds == 0 || int'(start + (early_rounds - 1) * weight_sum(early)) <= late_start;
+        early_rounds++
+    ) begin
+      int unsigned at = start;
+      int matched = 0;
+      bit fits = 1'b1;
+      for (int round = 0; fits; round++) begin
+        bit use_late = round >= early_rounds;
+        int unsigned weights[NumRings];
+        int unsigned count[NumRings] = '{0, 0, 0, 0};
+        if ((use_late && int'(at) <= early_end) || (!use_late && int'(at) > late_start)) begin
+          fits = 1'b0;
+          break;
+        end
+        foreach (weights[n]) weights[n] = use_late ? late[n] : early[n];
+        if (at + weight_sum(weights) > order.size()) break;
+        for (int unsigned i = at; i < at + weight_sum(weights); i++) count[order[i]]++;
+        foreach (count[n]) if (count[n] != weights[n]) fits = 1'b0;
+        if (fits) matched++;
+        at += weight_sum(weights);
+      end
+      if (fits && matched > best) best = matched;
+    end
+    return best;
+  endfunction
+
+  // The fetches before the first whole round are what is left of the round under way at the
+  // doorbell, at most the early weights of each ring. Every such split is tried, since the
+  // specification orders neither the rings nor the fetches within a round.
+  function automatic int round_phase(input int order[$], input int unsigned early[NumRings],
+                                     input int unsigned late[NumRings], input int early_end,
+                                     input int late_start, input int unsigned rounds);
+    for (int unsigned phase = 0; phase < weight_sum(early); phase++) begin
+      int unsigned count[NumRings] = '{0, 0, 0, 0};
+      bit fits = order.size() >= phase;
+      for (int unsigned i = 0; i < phase && fits; i++) count[order[i]]++;
+      foreach (count[n]) if (count[n] > early[n]) fits = 1'b0;
+      if (fits && fit_rounds(order, phase, early, late, early_end, late_start) >= int'(rounds))
+        return int'(phase);
+    end
+    return -1;
+  endfunction
+
+  function automatic string weight_text(input int unsigned weights[NumRings]);
+    return $sformatf("%0d %0d %0d %0d", weights[0], weights[1], weights[2], weights[3]);
+  endfunction
+
+  // Rings 1 to 3 fill the job table with jobs whose q reads are held back, then every ring is
+  // given work for the round under way and the rounds checked after it. Each entry that frees is
+  // then one arbitration among four rings with work and credit. With a change, ring 0's weight
+  // is written after ring 0's first fetch that follows another ring's, past the first round.
+  // Each ring has contexts of its own, so that the records of a context come in submission order.
+  task automatic ring_fair_phase(input int unsigned early[NumRings],
+                                 input int unsigned late[NumRings], input int unsigned table_jobs,
+                                 input int contexts_per_ring);
+    localparam int unsigned HoldCycles = 1000;
+    localparam int unsigned Rounds = 3;
+    bit change = 1'b0;
+    int unsigned supply[NumRings];
+    int unsigned entries;
+    int unsigned first;
+    int early_end = -1;
+    int late_start = -1;
+    int order[$];
+    int phase;
+    string text = "";
+    string described = weight_text(early);
+    int unsigned early_total = weight_sum(early);
+    bit [31:0] status;
+    longint unsigned start;
+
+    foreach (early[n]) if (early[n] != late[n]) change = 1'b1;
+    for (int n = 0; n < NumRings; n++) begin
+      host.sq_weight[n] = early[n];
+      host.reg_write(RegSqBase + 16'(32 * n) + SqWeight, early[n]);
+      supply[n] = (Rounds + 1) * early[n] + (change ? Rounds * late[n] : 0) + 1;
+    end
+
+    // the fill
+    for (int unsigned j = 0; j < table_jobs; j++) begin
+      int ring = 1 + j % 3;
+      job_t job = host.make_job(ring * contexts_per_ring + (j / 3) % contexts_per_ring, 0, 0, 1, 1);
+      tb_top.mem.add_read_delay(host.job_addr(job, 4), host.job_addr(job, 4) + 128, HoldCycles);
+      host.queue_job(job, ring);
+    end
+    for (int n = 1; n < NumRings; n++) host.doorbell(n);
+    start = tb_top.cycle;
+    do begin
+      entries = 0;
+      for (int n = 1; n < NumRings; n++) begin
+        host.reg_read(RegSqBase + 16'(32 * n) + SqStatus, status);
+        entries += status[15:8];
+      end
+    end while (entries != table_jobs && tb_top.cycle - start < HoldCycles / 2);
+    if (entries != table_jobs)
+      host.fail($sformatf("%0d of %0d job-table entries taken by the fill", entries, table_jobs));
+
+    // every ring rung while the table is full
+    first = tb_top.fetch_mon.fetch_ring.size();
+    for (int n = 0; n < NumRings; n++)
+      for (int unsigned j = 0; j < supply[n]; j++) begin
+        job_t job = host.make_job(n * contexts_per_ring + j % contexts_per_ring, 0, 0, 1, 1);
+        host.queue_job(job, n);
+      end
+    for (int n = 0; n < NumRings; n++) host.doorbell(n);
+    if (tb_top.fetch_mon.fetch_ring.size() != first)
+      host.fail("a descriptor was fetched before every ring was rung, so the table was not full");
+
+    // the weight write, between two fetches
+    if (change) begin
+      start = tb_top.cycle;
+      while (early_end < 0 && tb_top.cycle - start < 100_000) begin
+        int unsigned seen;
+        @(posedge tb_top.clk);
+        seen = tb_top.fetch_mon.fetch_ring.size();
+        if (seen > first + early_total && tb_top.fetch_mon.fetch_ring[seen-1] == 0 &&
+            tb_top.fetch_mon.fetch_ring[seen-2] != 0)
+          early_end = int'(seen - first) - 1;
+      end
+      if (early_end < 0) host.fail("ring 0 was not fetched after another ring");
+      host.sq_weight[0] = late[0];
+      host.reg_write(RegSqBase + SqWeight, late[0]);
+      late_start = int'(tb_top.fetch_mon.fetch_ring.size() - first);
+      described = {
+        described, " then ", weight_text(late), $sformatf(" after fetch %0d", early_end)
+      };
+    end
+    host.wait_done();
+    tb_top.mem.clear_errors();
+
+    // the order while every ring still had work
+    for (int i = first; i < tb_top.fetch_mon.fetch_ring.size(); i++) begin
+      int n = tb_top.fetch_mon.fetch_ring[i];
+      if (supply[n] == 1) break;
+      supply[n]--;
+      order.push_back(n);
+    end
+    foreach (order[i]) text = {text, $sformatf("%0d", order[i])};
+    phase = round_phase(order, early, late, early_end, late_start, change ? Rounds + 1 : Rounds);
+    if (phase < 0)
+      host.fail(
+          $sformatf(
+          "weights %s: fetch order %s is not in rounds of exactly the weights", described, text));
+    else
+      $display(
+          "%s: weights %s, fetch order %s, first whole round at fetch %0d",
+          name,
+          described,
+          text,
+          phase
+      );
+  endtask
+
+  task automatic test_ring_fair();
+    int unsigned static_weights[NumRings] = '{3, 1, 2, 1};
+    int unsigned early[NumRings] = '{2, 1, 3, 1};
+    int unsigned late[NumRings] = '{1, 1, 3, 1};
+    int contexts_per_ring = 2;
+    bit [31:0] config_value;
+    bring_up(NumRings);
+    host.profile_commit(0, host.param0(1'b0, FmapElu1, GateScalar, 1'b1), Eps);
+    for (int c = 0; c < NumRings * contexts_per_ring; c++)
+      host.ctx_create(c, 1, 1'b0, c / contexts_per_ring);
+    host.reg_read(RegConfig, config_value);
+    ring_fair_phase(static_weights, static_weights, config_value[31:24], contexts_per_ring);
+    ring_fair_phase(early, late, config_value[31:24], contexts_per_ring);
+    close();
+  endtask
+
   task automatic test_random();
     bring_up(2);
     tb_top.mem.set_latency(60, 55);
@@ -288,7 +480,7 @@ module mel_tests;
                        "mig_reset_commit", "mig_reset_copy", "mig_two",
                        "mig_behind_invalidate_all", "mig_starve", "mig_overlap", "ab_overlap",
                        "invalidate_younger", "invalidate_evict", "invalidate_all_commit",
-                       "profile_supersede", "irq", "case",
+                       "profile_supersede", "irq", "case", "ring_fair",
                        "stress", "cache_churn"})) begin
       $display("TEST FAILED");
       $fatal(1, "unknown test '%s'", name);
@@ -308,5 +500,6 @@ module mel_tests;
   initial if (selected("random")) test_random();
   initial if (selected("reset_traffic")) test_reset_traffic();
   initial if (selected("out_of_order")) test_out_of_order();
+  initial if (selected("ring_fair")) test_ring_fair();
 
 endmodule
