@@ -9,7 +9,12 @@ engine against the AXI memory model, and expected states, outputs and
 records come from the reference model. Every test also checks that each
 fetched descriptor yields exactly one record, that no select in memory
 names an area with a failed or missing write, and that the cycle watchdog
-does not fire. Errors are injected on the named transaction only.
+does not fire. A fetch monitor at the ports also checks that each ring's
+descriptors are fetched in ring order and never past SQ_TAIL, that no fetch
+claims a completion slot the host has not released, and that no ring with
+work and a free completion slot sees more fetches of the other rings go by
+than two rounds of their weights. Errors are injected on the named
+transaction only.
 
 .. list-table::
    :header-rows: 1
@@ -61,6 +66,19 @@ does not fire. Errors are injected on the named transaction only.
    * - multi_ring
      - Jobs of head dimension 64 and 128 interleaved.
      - States and outputs match the model.
+   * - ring_fair_full_table
+     - Rings 1 to 3 fill the job table with jobs whose q reads are held for
+       1,000 cycles, then all four rings are rung with room in every
+       completion ring, at weights 3, 1, 2, 1. The same is repeated at
+       weights 2, 1, 3, 1, with ring 0's weight written to 1 after its
+       first fetch that follows another ring's.
+     - The table is full when the rings are rung. While every ring has
+       work, the fetches fall into rounds that each hold exactly every
+       ring's weight, three at the first setting. At the second, the old
+       weight holds up to the write and the new one from the round after.
+       The specification does not order the fetches within a round, so the
+       write is placed to within a round. Records and states match the
+       model.
    * - cmd_behind_desc_reset, cmd_behind_desc_suspend, cmd_behind_desc_migrate
      - A job of context C whose descriptor read is delayed, then RESET of
        C, SUSPEND of C and MIGRATE of C in three runs.
