@@ -700,10 +700,21 @@ Admission and order
 
 The engine fetches a descriptor only when a job-table entry and a slot of
 the paired completion ring are free. Submission rings share the fetch path
-by weighted round-robin: a round gives each ring with work up to SQ_WEIGHT
-fetches, and weights are sampled at the start of each round, so a weight
-written during a round takes effect in the next. The command queue competes
-with the rings and goes first when it is not empty.
+by weighted round-robin. A ring is eligible when it is enabled and not
+halted, holds a descriptor between SQ_HEAD and SQ_TAIL, and its completion
+ring has a free slot and no fault. A round gives each ring SQ_WEIGHT
+fetches (0 acts as 1). The ring served last keeps the turn while it is
+eligible and has fetches left in the round, and the turn then passes to
+the next eligible ring with fetches left, in ring order after it. A round
+ends when no eligible ring has fetches left. The next round starts at the
+ring after the one served last and takes the weights as they are at that
+moment, so a weight written during a round takes effect in the next. A
+ring that is not eligible keeps the rest of its fetches until the round
+ends, and only then can it get fewer than its weight. While no job-table
+entry is free, one claimed descriptor waits for an entry and nothing else
+is fetched, so a full job table holds the round where it is and passes no
+turn to another ring. The command queue competes with the rings and goes
+first when it is not empty.
 
 Entries are admitted in fetch order. Nothing of an entry is validated or
 acted on until the descriptors of every older entry have arrived or failed.
