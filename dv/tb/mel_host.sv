@@ -647,13 +647,6 @@ module mel_host;
              job.ring,
              job.index
              ));
-      if (ctx_jobs[job.ctx].size() == 0 || ctx_jobs[job.ctx][0] != tag)
-        fail($sformatf(
-             "ctx %0d completed tag %0d ahead of tag %0d",
-             job.ctx,
-             tag,
-             ctx_jobs[job.ctx].size() ? ctx_jobs[job.ctx][0] : 0
-             ));
       for (int i = 0; i < ctx_jobs[job.ctx].size(); i++)
       if (ctx_jobs[job.ctx][i] == tag) begin
         ctx_jobs[job.ctx].delete(i);
@@ -819,6 +812,8 @@ module mel_host;
         words_compared);
     $display("%s: %0d table-entry writes checked for their selected areas", name,
              tb_top.mon.table_checks);
+    $display("%s: record order of %0d records checked against %0d older entries", name,
+             tb_top.tests_stress.board.records_ordered, tb_top.tests_stress.board.older_checked);
     $display("%s: read busy %0d, write busy %0d of %0d cycles", name, tb_top.mem.r_busy_cycles,
              tb_top.mem.w_busy_cycles, tb_top.mem.stat_cycles);
     if (errors == 0 && mismatches == 0 && tb_top.mon.violations == 0 &&

@@ -25,9 +25,15 @@ module mel_scoreboard;
   localparam bit [1:0] CtxInvalid = 2'd0;
   localparam bit [1:0] CtxFaulted = 2'd3;
   localparam bit [31:0] PositionMask = ~32'h0FFF_0E00;
+  localparam bit [15:0] RegSqBase = 16'h100;
+  localparam bit [15:0] SqTail = 16'h0C;
   localparam bit [15:0] RegCqBase = 16'h200;
   localparam bit [15:0] CqTail = 16'h0C;
   localparam bit [15:0] CqHead = 16'h10;
+  localparam bit [15:0] RingStride = 16'h20;
+  localparam bit [15:0] RegCmdCtx = 16'h300;
+  localparam bit [15:0] RegCmdTag = 16'h318;
+  localparam bit [15:0] RegCmdPost = 16'h31C;
   localparam bit [15:0] RegProfStatus = 16'h440;
 
   typedef struct {
@@ -316,6 +322,242 @@ module mel_scoreboard;
     if (started) pass_entered(page, addr);
   endfunction
 
+  // Record order of each context. A descriptor enters at the SQ_TAIL write that covers it and a
+  // command at its CMD_POST write. A record counts from its beat on the W channel, since the host
+  // reads the completion rings in turn and its reads cannot order records of two rings.
+  typedef struct {
+    bit              is_cmd;
+    bit              all;
+    int              ctx;
+    int              ring;
+    longint unsigned posted;
+    longint unsigned queued;
+    bit              queue_first;
+  } entry_t;
+
+  entry_t entries[int unsigned];
+  int unsigned ctx_entries[int][$];
+  int unsigned fences[$];
+  int unsigned ring_slot[int unsigned];
+  bit commands_waiting[int unsigned];
+  longint unsigned fetched_at[int unsigned];
+  bit written[int unsigned];
+  bit [7:0] written_code[int unsigned];
+  int unsigned overtaken_by[int unsigned][$];
+  longint unsigned order_time = 0;
+  int unsigned sq_tail[NumRings];
+  int unsigned cq_head[NumRings];
+  bit [31:0] cmd_ctx = 0;
+  bit [31:0] cmd_tag = 0;
+  bit [15:0] lite_addr[$];
+  bit [31:0] lite_data[$];
+  bit [15:0] lite_open[$];
+  bit post_open = 1'b0;
+  int unsigned post_tag = 0;
+  entry_t post_entry;
+  int unsigned records_ordered = 0;
+  int unsigned older_checked = 0;
+
+  function automatic longint unsigned tick();
+    order_time++;
+    return order_time;
+  endfunction
+
+  function automatic void clear_order();
+    entries.delete();
+    ctx_entries.delete();
+    fences.delete();
+    ring_slot.delete();
+    commands_waiting.delete();
+    fetched_at.delete();
+    written.delete();
+    written_code.delete();
+    overtaken_by.delete();
+    lite_addr.delete();
+    lite_data.delete();
+    lite_open.delete();
+    post_open = 1'b0;
+    cmd_ctx = 0;
+    cmd_tag = 0;
+    for (int n = 0; n < NumRings; n++) begin
+      sq_tail[n] = 0;
+      cq_head[n] = 0;
+    end
+  endfunction
+
+  // A command that waits for a completion slot may let the rings go ahead of it, so the queue
+  // counts as going first only while every posted command can still claim one. Slots held are
+  // bounded by the entries in flight to the ring and the records read but not yet released.
+  function automatic bit commands_go_first();
+    foreach (commands_waiting[tag]) begin
+      int ring = entries[tag].ring;
+      int unsigned size = 1 << host.ring_log2[ring];
+      int unsigned held = (host.cq_count[ring] + size - cq_head[ring]) % size;
+      if (!host.outstanding.exists(tag)) continue;
+      foreach (host.outstanding[other]) if (host.outstanding[other].ring == ring) held++;
+      if (held >= size) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic void publish(input int ring, input int unsigned tail);
+    int unsigned size = 1 << host.ring_log2[ring];
+    bit go_first = commands_go_first();
+    for (int unsigned index = sq_tail[ring]; index != tail % size; index = (index + 1) % size) begin
+      longint unsigned addr = host.sq_base[ring] + 64 * index;
+      bit [31:0] word = tb_top.mem.read32(addr);
+      int unsigned tag = tb_top.mem.read32(addr + 8);
+      entry_t entry;
+      entry.is_cmd = 1'b0;
+      entry.all = 1'b0;
+      entry.ctx = int'(word[15:0]);
+      entry.ring = ring;
+      entry.posted = tick();
+      entry.queued = entry.posted;
+      entry.queue_first = go_first;
+      ring_slot[ring*65536+index] = tag;
+      if (!entries.exists(tag)) begin
+        entries[tag] = entry;
+        ctx_entries[entry.ctx].push_back(tag);
+      end
+    end
+    sq_tail[ring] = tail % size;
+  endfunction
+
+  function automatic void lite_write(input bit [15:0] addr, input bit [31:0] data);
+    if (addr >= RegSqBase && addr < RegSqBase + RingStride * NumRings &&
+        addr % RingStride == SqTail)
+      publish(int'((addr - RegSqBase) / RingStride), data[11:0]);
+    else if (addr >= RegCqBase && addr < RegCqBase + RingStride * NumRings &&
+             addr % RingStride == CqHead)
+      cq_head[(addr-RegCqBase)/RingStride] = data[11:0];
+    else if (addr == RegCmdCtx) cmd_ctx = data;
+    else if (addr == RegCmdTag) cmd_tag = data;
+    else if (addr == RegCmdPost) begin
+      post_open = 1'b1;
+      post_tag = cmd_tag;
+      post_entry.is_cmd = 1'b1;
+      post_entry.all = data[3:0] == CmdInvalidate && data[8];
+      post_entry.ctx = int'(cmd_ctx[15:0]);
+      post_entry.ring = int'(data[5:4]);
+      post_entry.posted = tick();
+      post_entry.queue_first = 1'b0;
+    end
+  endfunction
+
+  // a command answered SLVERR was dropped, and one answered OKAY is in the queue
+  function automatic void lite_answer(input bit [15:0] addr, input bit [1:0] resp);
+    if (addr != RegCmdPost || !post_open) return;
+    post_open = 1'b0;
+    if (resp != 2'b00 || entries.exists(post_tag)) return;
+    post_entry.queued = tick();
+    entries[post_tag] = post_entry;
+    commands_waiting[post_tag] = 1'b1;
+    if (post_entry.all) fences.push_back(post_tag);
+    else ctx_entries[post_entry.ctx].push_back(post_tag);
+  endfunction
+
+  // Older means ahead in fetch order. Jobs of one ring keep ring order, a descriptor read before
+  // a command was posted is older than the command, a command queued before a descriptor was
+  // rung in is older than it, and between rings the descriptor reads give the order. Any other
+  // pair has no order that the ports show.
+  function automatic bit older(input int unsigned first, input int unsigned second);
+    entry_t a = entries[first];
+    entry_t b = entries[second];
+    if (a.is_cmd && b.is_cmd) return a.queued < b.posted;
+    if (a.is_cmd) return b.queue_first && a.queued < b.posted;
+    if (!b.is_cmd && a.ring == b.ring) return a.posted < b.posted;
+    if (!fetched_at.exists(first)) return 1'b0;
+    if (b.is_cmd) return fetched_at[first] < b.posted;
+    return fetched_at.exists(second) && fetched_at[first] < fetched_at[second];
+  endfunction
+
+  // An older entry without a record yet is noted and fails once its record is written. A failed
+  // descriptor read carries no context and a dropped record is never written, so neither fails.
+  function automatic void order_record(input bit [31:0] record[4]);
+    bit [7:0] code = record[1][7:0];
+    bit is_cmd = record[1][13:12] != 0;
+    int unsigned tag = record[0];
+    int unsigned others[$];
+    if (!is_cmd && code == CodeDescRead) begin
+      int unsigned slot = record[1][11:10] * 65536 + record[1][27:16];
+      if (ring_slot.exists(slot)) begin
+        written[ring_slot[slot]] = 1'b1;
+        overtaken_by.delete(ring_slot[slot]);
+      end
+      return;
+    end
+    if (!entries.exists(tag) || entries[tag].is_cmd != is_cmd || written.exists(tag)) return;
+    written[tag] = 1'b1;
+    written_code[tag] = code;
+    commands_waiting.delete(tag);
+    if (overtaken_by.exists(tag)) begin
+      int unsigned younger[$] = overtaken_by[tag];
+      foreach (younger[i])
+      host.fail($sformatf(
+                "ctx %0d: record of tag %0d (code %h) written ahead of older tag %0d (code %h)",
+                entries[tag].ctx,
+                younger[i],
+                written_code[younger[i]],
+                tag,
+                code
+                ));
+      overtaken_by.delete(tag);
+    end
+
+    // a job refused at admission or aborted before its start completes at once
+    if (code inside {[8'h01 : 8'h06], CodeAborted}) return;
+    records_ordered++;
+    if (entries[tag].all) foreach (entries[other]) others.push_back(other);
+    else begin
+      if (ctx_entries.exists(entries[tag].ctx)) others = ctx_entries[entries[tag].ctx];
+      foreach (fences[i]) others.push_back(fences[i]);
+    end
+    foreach (others[i])
+    if (others[i] != tag && older(others[i], tag)) begin
+      older_checked++;
+      if (!written.exists(others[i])) overtaken_by[others[i]].push_back(tag);
+    end
+  endfunction
+
+  // descriptor reads come first in an edge, since a register write of that edge acts later
+  always @(posedge tb_top.clk) begin
+    if (!tb_top.rst_n) clear_order();
+    else begin
+      if (tb_top.m_axi_arvalid && tb_top.m_axi_arready)
+        for (int n = 0; n < NumRings; n++) begin
+          automatic longint unsigned size = 64 << host.ring_log2[n];
+          if (!host.ring_on[n]) continue;
+          for (int unsigned beat = 0; beat <= tb_top.m_axi_arlen; beat++) begin
+            automatic longint unsigned addr = tb_top.m_axi_araddr + 64 * beat;
+            automatic int unsigned slot = n * 65536 + int'((addr - host.sq_base[n]) / 64);
+            if (addr >= host.sq_base[n] && addr < host.sq_base[n] + size &&
+                ring_slot.exists(slot) && !fetched_at.exists(ring_slot[slot]))
+              fetched_at[ring_slot[slot]] = tick();
+          end
+        end
+
+      if (tb_top.s_axil_awvalid && tb_top.s_axil_awready) lite_addr.push_back(tb_top.s_axil_awaddr);
+      if (tb_top.s_axil_wvalid && tb_top.s_axil_wready) lite_data.push_back(tb_top.s_axil_wdata);
+      while (lite_addr.size() != 0 && lite_data.size() != 0) begin
+        automatic bit [15:0] addr = lite_addr.pop_front();
+        lite_write(addr, lite_data.pop_front());
+        lite_open.push_back(addr);
+      end
+      if (tb_top.s_axil_bvalid && tb_top.s_axil_bready && lite_open.size() != 0)
+        lite_answer(lite_open.pop_front(), tb_top.s_axil_bresp);
+
+      // only a record enables part of a beat
+      if (tb_top.m_axi_wvalid && tb_top.m_axi_wready)
+        for (int lane = 0; lane < 4; lane++)
+        if (tb_top.m_axi_wstrb == 64'hFFFF << (16 * lane)) begin
+          automatic bit [31:0] record[4];
+          for (int i = 0; i < 4; i++) record[i] = tb_top.m_axi_wdata[128*lane+32*i+:32];
+          order_record(record);
+        end
+    end
+  end
+
   // records
   function automatic bit others_in_flight(input int ctx);
     foreach (host.outstanding[tag]) if (host.outstanding[tag].ctx == ctx) return 1'b1;
@@ -520,17 +762,6 @@ module mel_scoreboard;
                 ));
     if (!tb_top.mon.claim_descriptor(job.ring, job.index))
       host.fail($sformatf("tag %0d record without a descriptor fetch", tag));
-    // a job that fails admission, is dropped behind a failed descriptor or is aborted before it
-    // starts never runs, and may complete ahead of older jobs of its context
-    if (!(record[1][7:0] inside {[8'h01 : 8'h06], CodeDescRead, CodeSqHalted, CodeAborted}) &&
-        (host.ctx_jobs[job.ctx].size() == 0 || host.ctx_jobs[job.ctx][0] != tag))
-      host.fail($sformatf(
-                "ctx %0d completed tag %0d (code %h) ahead of tag %0d",
-                job.ctx,
-                tag,
-                record[1][7:0],
-                host.ctx_jobs[job.ctx].size() ? host.ctx_jobs[job.ctx][0] : 0
-                ));
     drop_ctx_job(job.ctx, tag);
     check_job(job, record);
   endfunction
