@@ -372,7 +372,7 @@ its host tag to the model and resubmits the rest.
      - the ring faults, and its dropped records plus the failed one equal
        the jobs that lost their record, which are applied to the model
 
-The scoreboard checks the four invariants at the ports:
+The scoreboard checks the five invariants at the ports:
 
 .. list-table::
    :header-rows: 1
@@ -399,6 +399,14 @@ The scoreboard checks the four invariants at the ports:
    * - One record per entry
      - Every record matches one outstanding descriptor or command and one
        descriptor fetch, and at the end no fetch and no entry is left over.
+   * - Record order
+     - In every top-level test, each record written on the W channel must
+       follow the records of the older entries of its context (of every
+       context for INVALIDATE with ALL) unless it carries an admission code
+       or ABORTED, where an entry is older when it lies earlier on the same
+       ring, when its descriptor was read before the other's descriptor read
+       or CMD_POST, or when it is a command queued before the other was
+       posted or rung in.
 
 The runs in ``make test`` (stress_1 to stress_3) take three epochs of 16
 draws with at most 512 tokens. The runs in ``make targets``
