@@ -716,6 +716,7 @@ is fetched, so a full job table holds the round where it is and passes no
 turn to another ring. The command queue competes with the rings and goes
 first when it is not empty.
 
+Descriptor reads are issued on the AXI port in fetch order.
 Entries are admitted in fetch order. Nothing of an entry is validated or
 acted on until the descriptors of every older entry have arrived or failed.
 Jobs and commands of one context therefore take effect in fetch order,
@@ -780,7 +781,8 @@ Context commands
 ~~~~~~~~~~~~~~~~
 
 A command is written through the CMD registers and takes a job-table entry
-in fetch order like a job, so it orders with the jobs of its context. Every
+in fetch order like a job, so it orders with the jobs of its context.
+Posted commands wait in the command queue, which is first in, first out. Every
 command yields one record of kind 1 (kind 2 for INVALIDATE) in the ring
 named by CMD_POST. No command waits for a context to be unpinned.
 

@@ -132,8 +132,9 @@ yet a release. No test is listed as a known failure.
        not been finished. The order of the records of one context is proved
        by the same induction, for every entry but one refused at admission
        or aborted before its start, which the design lets give its record at
-       once. The scheduler unit tests (sched_record_order_1 and _2) and
-       top_cache_churn_failed_starts check that order as well.
+       once. The scheduler unit tests (sched_record_order_1 and _2) check
+       that order as well, and the scoreboard checks it at the record
+       writes of every top-level test.
    * - One migration at a time
      - The copy engine serves one MIGRATE at a time through its two buffer
        halves. Several heads of that migration are in flight at once, and
