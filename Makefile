@@ -78,13 +78,19 @@ model:
 	@command -v rumur >/dev/null || { apt-get update && apt-get install -y rumur; }
 	@models=$$(ls dv/protocol/*.m 2>/dev/null) || { echo "no models in dv/protocol"; exit 1; }; \
 	mkdir -p build/model; \
+	failed=""; \
 	for model in $$models; do \
 	  name=$$(basename $$model .m); \
 	  echo "model $$name"; \
-	  rumur --output build/model/$$name.c $$model; \
-	  cc -std=c11 -O2 -mcx16 -o build/model/$$name build/model/$$name.c -lpthread; \
-	  timeout 300 build/model/$$name | tee build/model/$$name.log; \
-	done
+	  rm -f build/model/$$name.log; \
+	  rumur --threads 2 --output build/model/$$name.c $$model \
+	    && cc -std=c11 -O2 -mcx16 -o build/model/$$name build/model/$$name.c -lpthread \
+	    && timeout 300 build/model/$$name > build/model/$$name.log 2>&1; \
+	  status=$$?; \
+	  grep -E 'cover|error|No error|states,' build/model/$$name.log; \
+	  test $$status -eq 0 || { echo "model $$name failed with status $$status"; failed="$$failed $$name"; }; \
+	done; \
+	test -z "$$failed" || { echo "failed models:$$failed"; exit 1; }
 
 synth:
 	$(call SYNTH,mel_top,rtl/mel_asap7.f,build/synth/mel_top)
