@@ -166,7 +166,9 @@ Host obligations
 Models
 ------
 
-Two Murphi models are kept in ``dv/protocol`` and run by ``make model``.
+Four Murphi models are kept in ``dv/protocol`` and run by ``make model``,
+the two of A/B contexts below and the two of section Ring contexts and
+rollback.
 Each has one boolean constant per fix at its top, true in the shipped
 model. Setting one to false reproduces the case the fix closes.
 
@@ -285,6 +287,331 @@ A model is run with one fix off by editing a copy:
 
    sed 's/^  FIX_RING_HALT: true;/  FIX_RING_HALT: false;/' \
        dv/protocol/ctx_msg.m > build/model/off.m
-   rumur --output build/model/off.c build/model/off.m
+   rumur --threads 2 --output build/model/off.c build/model/off.m
    cc -O2 -mcx16 -o build/model/off build/model/off.c -lpthread
    build/model/off
+
+Ring contexts and rollback
+--------------------------
+
+Ring contexts are specified here ahead of their RTL. The RTL, the C model
+and the testbench do not implement them yet. The rules of this section are
+checked only by the two ring models described at its end.
+
+A ring context has R state areas with 2 <= R <= 10, slot s lying at the
+ring base plus s times the slot stride. For each head the entry holds the
+current slot ``cur`` and the run depth ``run``, at most R-2. Slots
+``cur-1`` to ``cur-run`` (modulo R) hold the states one to ``run`` token
+positions before the current one. A ring of two slots is the A/B pair, and
+its run is always 0.
+
+Jobs and the write-ahead
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A job of T tokens reads slot ``cur`` of each head and writes W = min(T, R-1)
+slots, ``cur+1`` to ``cur+W``. Slot ``cur+i`` receives the state after token
+T-W+i, so the last slot holds the state after the job. The commit write sets
+``cur`` to ``cur+W`` and ``run`` to min(run+T, R-2) when T <= R-2, and to R-2
+otherwise. The first job of a FRESH head sets ``run`` to min(T-1, R-2),
+because the slot it read holds no state.
+
+A spill into a slot of the head's run destroys a position that a ROLLBACK
+may still select, so the entry in memory must stop naming that slot before
+the spill is issued:
+
+* A job needs a write-ahead when a head of its range has run > R-1-W. The
+  write-ahead writes the whole entry with ``run`` set to min(run, R-1-W) for
+  those heads and nothing else changed. FRESH heads and rings of two slots
+  never need one.
+* The write-ahead is issued when the job starts, so its round trip runs
+  beside the fills. Like every entry write it waits while the line fills or
+  while another write of the entry is outstanding.
+* A spill into a slot of the run is issued only after the write-ahead has
+  returned OKAY. Spills into free slots may go earlier.
+* The line takes the shortened run on the OKAY. The commit write and a
+  FAULTED write are built from the line, so a job that fails later keeps
+  the shortened run in memory and in the line.
+* When the write-ahead fails, no spill enters the run. The job waits for the
+  spills it has issued and completes with TABLE_WRITE, and the context
+  becomes FAULTED. The entry in memory may hold either run, and both are
+  safe.
+* The write-ahead is not a commit point. A RESET or DELETE aborts a job
+  whose write-ahead is outstanding, and the job completes with ABORTED once
+  the response has returned.
+* mel_ctx answers an entry write only after the new entry has been copied
+  into the line's RAM, as it does for A/B contexts. An answer at the write
+  response would let the FAULTED write of a failing job read the old run
+  from the RAM while the copy waits behind fill beats.
+
+A failure, an abort or an engine reset leaves ``cur`` and the shortened run
+as they were, whatever part of the job's spills has landed.
+
+ROLLBACK
+~~~~~~~~
+
+ROLLBACK of n positions acts when every older entry of its context has
+completed, as every command does.
+
+* On a context that is not ACTIVE, or whose fault bit is set, it completes
+  with the code of that state and writes nothing.
+* When a head of its range is FRESH or has run < n, it writes the entry
+  FAULTED with every slot unchanged, sets the fault bit and completes with
+  ROLLBACK_RANGE. The jobs behind it complete with CTX_FAULTED.
+* Otherwise it writes the whole entry with ``cur-n``, ``run-n`` and its own
+  host tag, and the line takes the entry on the OKAY. It reads, writes and
+  copies no state.
+* RESET and DELETE abort an older ROLLBACK that has not issued its entry
+  write, as they abort a job.
+
+A command in a submission ring (a descriptor whose opcode is not 0) is
+fetched, credited and ordered with the jobs of that ring. A command posted
+through the CMD registers is ordered only against the entries fetched before
+it, because descriptors of a ring are fetched while the command queue waits
+for a completion slot.
+
+MIGRATE of a ring
+~~~~~~~~~~~~~~~~~
+
+MIGRATE to a ring of R' slots copies slot ``cur-k`` of the old ring to slot
+R'-k (modulo R') of the new ring, for k from 0 to min(run, R'-2), and then
+writes the entry with ``cur`` 0 and ``run`` min(run, R'-2). A copy error
+leaves the context on its old ring and unchanged. With two slots on both
+sides this is the copy into area A of an A/B context.
+
+Host obligations for rings
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These add to the host obligations above. The second and third hold for A/B
+contexts as well, because a failed entry write may still reach memory.
+
+* A command that must act in order with the jobs of its context is placed
+  in their submission ring. A command is posted only when the host holds
+  the records of every entry of the context, and nothing more is sent for
+  the context until its record has arrived.
+* After an error record other than ABORTED, the host waits for the records
+  of the context's other entries and posts RESUME or RESET. After its OK
+  record the host reads the last committed host tag from the entry in
+  memory, not from its own records.
+* The new ring of a MIGRATE is kept apart from every ring that the entry in
+  memory may name. After a MIGRATE completes with TABLE_WRITE, both of its
+  rings stay allocated until a RESUME or RESET of the context completes
+  with OK.
+
+Decisions
+~~~~~~~~~
+
+The rollback design left the following open. The ring models were written
+with the choice on the left, and the models pass with it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Decision
+     - Reason
+   * - A write-ahead only for jobs that write into a run, changing only the run
+     - Short jobs on a long ring cost one entry write, as on an A/B context.
+   * - Spills into free slots may precede the write-ahead's OKAY
+     - Only a slot that the entry names must wait. Holding every spill of
+       the job until the OKAY is a subset of what the model allows, so it
+       is correct too.
+   * - The write-ahead is not a commit point
+     - The entry it leaves names only whole states, so an abort needs no
+       rollback of it.
+   * - Commit and FAULTED writes are built from the line
+     - The line holds the shortened run after the OKAY, and a failed job
+       must not restore the old run.
+   * - ROLLBACK of a FRESH head is refused with ROLLBACK_RANGE
+     - A FRESH head has no position behind it. The first job of the head
+       counts only the states it wrote.
+   * - ROLLBACK writes nothing on a context that is not ACTIVE or is faulted
+     - A command that the state does not allow changes nothing, and the
+       fault bit already holds the jobs behind it.
+   * - RESET and DELETE abort an older ROLLBACK
+     - Case M4 below.
+   * - The new ring of a MIGRATE keeps the current state in slot 0 and the
+       run in slots R'-1, R'-2 and so on
+     - A context moved to two slots then matches an A/B context with every
+       select A.
+   * - A failed entry write may or may not reach memory
+     - Section Errors of the interface specification allows either. The
+       A/B message model lets a failed write leave memory unchanged.
+   * - The host takes the last committed tag from memory after RESUME or RESET
+     - Case M6 below.
+   * - The rings of a MIGRATE that failed its entry write stay allocated
+     - Case M5 below.
+
+Models of ring contexts
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The message model (``ctx_ring_msg.m``) has one context with one head, one
+cache line, a ring of four slots and a ring of three, and three job-table
+entries. It starts on the ring of four at ``cur`` 0 with a run of 2 or with
+the head FRESH. The host sends up to two jobs of 1 to 4 tokens and up to two
+commands (ROLLBACK of 1 or 2, MIGRATE to the other ring, RESET, RESUME and
+INVALIDATE with ALL), each in the submission ring or posted, and RESUME
+always posted. Posted commands
+wait in a queue that the ring can pass. Reads, spills, copies, entry writes
+and fills return in any order, up to two of them fail, a failed entry write
+may or may not reach memory, and one joint engine reset can hit at any
+point and land the entry write in flight or not. Each state is named by the
+job and token that made it, so the model knows the state one position
+before any other. It checks these properties:
+
+* The entry in memory and a VALID line name, for ``cur`` and every slot of
+  the run, only slots whose last write returned OKAY and that no write in
+  flight touches (ownership).
+* Slot ``cur-i`` holds the state i positions before the state in ``cur``,
+  a ROLLBACK of n selects the state n positions back, a job reads a whole
+  state from the slot that the line names, and a copy reads a slot of the
+  run (data).
+* Jobs and commands act in the host's order of their context, and each job
+  or ROLLBACK that commits carries the host tag after the one in memory
+  (order).
+* From every state a state with every entry completed is reachable
+  (deadlock).
+* A VALID line with nothing outstanding equals the entry in memory while
+  the fault bit is clear.
+
+The cycle model (``ctx_ring_pipe.m``) has the update path of mel_ctx for one
+line of a ring of four slots. An update is accepted in one cycle and reads
+the old fields from the line's RAM, which forwards a copy of the same cycle.
+The new entry is built in the next cycle in the job's register, and the
+entry write leaves from that register. On an OKAY the entry is copied into
+the RAM in the first cycle without a fill beat of another line, and the
+read port takes the entry from the job's register until then. mel_sched
+runs one entry at a time: a start that names the line for two cycles, the
+write-ahead, at most one spill per cycle with responses in any order, and
+the commit or FAULTED write, or a ROLLBACK. Three entries run in turn, with
+up to two failed responses and fill beats in any cycle. While the fault
+bit is clear, the model checks that every update is built from the entry in
+memory and that a start sees that entry. It also checks that no spill in
+flight targets a slot named by memory or the line, and that every entry is
+answered.
+
+What the ring models leave out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The message model ran past five minutes with four entries, and both were
+cut to the sizes above. They leave out:
+
+* more than one head, and jobs or ROLLBACKs over part of the heads (the
+  runs of all heads are fields of one entry write, so one head shows the
+  same races),
+* rings other than four and three slots, ROLLBACK of more than 2, jobs of
+  more than 4 tokens and more than three entries per run,
+* a second context, eviction, fill errors, SUSPEND, DELETE and INVALIDATE
+  of one context, which the A/B message model covers and rings do not
+  change,
+* descriptor fetch latency, descriptor errors and ring halts, completion
+  records and credits, and the watchdog, whose outcome for the entry is
+  that of an engine reset,
+* the hold of a head's next pass until its snapshot spill has read the page
+  out, and the z spill, which order data within a page rather than the
+  entry,
+* in the cycle model, a refill of the line itself (covered by the A/B cycle
+  model), MIGRATE, and failed entry writes that reach memory.
+
+Results of the ring models
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make model`` runs the ring models beside the A/B models, on two threads
+each:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 15 45
+
+   * - Model
+     - States
+     - Time
+     - Result
+   * - ctx_ring_msg
+     - 2,226,960
+     - 175 s
+     - no error, every cover point hit
+   * - ctx_ring_pipe
+     - 11,846
+     - below 1 s
+     - no error, every cover point hit
+
+Each ring model has one boolean constant per rule at its top, true in the
+shipped model, and is run with one of them false as shown for the A/B
+models. Each then fails as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Constant set to false
+     - Case
+     - Failure
+   * - FIX_WRITE_AHEAD (ctx_ring_msg)
+     - RB1
+     - a job of 2 tokens at ``cur`` 0 with run 2 spills into slots 1 and
+       2 while the entry still names slot 2. Were its commit write to fail,
+       ROLLBACK 2 after RESUME would select the state after the job
+   * - FIX_WAIT_FOR_WRITE_AHEAD (ctx_ring_msg)
+     - RB1
+     - the spill into slot 2 leaves while the write-ahead is in flight, so
+       the entry in memory still names slot 2
+   * - FIX_LINE_TAKES_WRITE_AHEAD (ctx_ring_msg)
+     - RB1
+     - the write-ahead returns OKAY but the line keeps run 2 while the
+       spill into slot 2 is in flight, and a FAULTED write built from the
+       line would put run 2 back into memory
+   * - FIX_FRESH_RUN (ctx_ring_msg)
+     - M3
+     - the first job of a FRESH head, of 1 token, commits run 1, which
+       names slot 0, where no state was ever written
+   * - FIX_ROLLBACK_FAULT (ctx_ring_msg)
+     - RB2
+     - ROLLBACK 1 of a FRESH head is refused with the context left ACTIVE,
+       and the job behind it commits tag 2 over tag 0
+   * - FIX_RING_COMMANDS (ctx_ring_msg)
+     - RB3
+     - the host posts ROLLBACK and writes its next job to the ring, the
+       job is fetched first and starts ahead of the ROLLBACK
+   * - FIX_ANSWER_AT_COPY (ctx_ring_pipe)
+     - P2
+     - the write-ahead is answered at its response while fill beats defer
+       the copy, a spill fails, and the FAULTED update reads run 2 from the
+       RAM while memory holds run 1
+   * - FIX_HOLD_SPILL_FOR_AHEAD (ctx_ring_pipe)
+     - P3
+     - the spill into slot 2 leaves while the write-ahead still waits in
+       the job's register
+
+The message model also failed three times with every constant true, and
+each failure changed a rule above:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 64 30
+
+   * - Case
+     - Trace
+     - Rule
+   * - M4
+     - Job 1 (tag 1), ROLLBACK 1 (tag 2) and RESET (tag 3) in one ring.
+       RESET aborts job 1 before it starts, ROLLBACK then acts on the entry
+       without job 1 and writes tag 2, and an engine reset lands that
+       write. The entry claims tag 2 while job 1 never ran, so recovery
+       would skip job 1.
+     - RESET and DELETE abort an older ROLLBACK that has not issued its
+       entry write.
+   * - M5
+     - MIGRATE to ring 1 copies every slot, its entry write fails but
+       reaches memory, and the FAULTED write fails without reaching it.
+       Memory names ring 1 and the line ring 0. A second MIGRATE into
+       ring 1 copies over the slots that memory names.
+     - The rings of a MIGRATE that completes with TABLE_WRITE stay
+       allocated until RESUME or RESET completes with OK.
+   * - M6
+     - The commit write of job 1 fails but reaches memory, the FAULTED
+       write fails without reaching it, and INVALIDATE with ALL drops the
+       unpinned line while the fault bit stays set. RESUME refills the
+       line from memory, with job 1 committed, and the host, counting from
+       its records, sends job 1 again. It commits a second time.
+     - After RESUME or RESET the host reads the last committed tag from
+       memory.
