@@ -5,6 +5,9 @@ The architecture was reviewed against the requirements before design work
 started. Rows R1 to R10 are the first review, S1 to S6 the second review of
 the consistency protocol, M1, M2 and P1 were found by the protocol
 models, and C1 to C3 come from the review of the migration copy buffer.
+RB1 to RB4 come from the review of ring contexts and rollback, and M3 to
+M6, P2 and P3 were found by the ring models. Ring contexts are not in the
+RTL yet, so their rows are covered by the model runs alone.
 The tests are specified in the test plan. The model runs are
 described in the consistency protocol page.
 
@@ -201,3 +204,81 @@ described in the consistency protocol page.
        the context on its old areas, with its state and fault bit
        unchanged.
      - mig_read_error, mig_read_error_d128, mig_write_error_h32, ctx_msg run
+   * - RB1
+     - A job on a ring of 10 with run 8 writes slots 1 to 9, every write
+       returns OKAY, and its commit write fails. The entry keeps run 8, and
+       after RESUME a ROLLBACK 1 selects a slot that holds the state 512
+       tokens on. An engine reset in the middle of the spills leaves the
+       same run.
+     - high
+     - Write-ahead. Before a spill enters a slot of a head's run, the entry
+       is written with the run shortened to min(run, R-1-W) and that write
+       has returned OKAY. If it fails, the job fails with TABLE_WRITE.
+     - ctx_ring_msg and ctx_ring_pipe runs
+   * - RB2
+     - A MIGRATE drops the run to 0, the host's ROLLBACK 3 is refused with
+       the context left ACTIVE, and the next verify job commits on a state
+       that holds three rejected tokens.
+     - high
+     - A refused ROLLBACK faults the context, so the jobs behind it
+       complete with CTX_FAULTED, and MIGRATE copies the run.
+     - ctx_ring_msg run
+   * - RB3
+     - The host posts ROLLBACK while the command queue waits for a full
+       completion ring and rings the doorbell of the next job, which is
+       fetched and commits first.
+     - high
+     - Context commands may be placed in a submission ring as descriptors
+       and are ordered with the ring's jobs.
+     - ctx_ring_msg run
+   * - RB4
+     - Under the verify load the entry beat and the record beat of a
+       ROLLBACK each wait behind a queued 64-beat burst on W.
+     - low
+     - The bound is 64 + 2 x 128 cycles plus one entry write round trip.
+     - none yet, the rollback target run needs the ring RTL
+   * - M3
+     - The first job of a FRESH head counts the slot it read in its run,
+       so the entry names a slot that never held a state.
+     - high
+     - The first job of a FRESH head sets run to min(T-1, R-2).
+     - ctx_ring_msg run
+   * - M4
+     - RESET aborts a job, but a ROLLBACK between them acts on the entry
+       without the job and writes its tag. After an engine reset the entry
+       claims the ROLLBACK's tag while the job never ran.
+     - medium
+     - RESET and DELETE abort an older ROLLBACK that has not issued its
+       entry write.
+     - ctx_ring_msg run
+   * - M5
+     - A MIGRATE's entry write fails but reaches memory and the FAULTED
+       write fails without reaching it. A second MIGRATE into the same new
+       ring copies over the slots that memory names.
+     - medium
+     - Both rings of a MIGRATE that completes with TABLE_WRITE stay
+       allocated until RESUME or RESET completes with OK.
+     - ctx_ring_msg run
+   * - M6
+     - A commit write fails but reaches memory, the FAULTED write fails
+       without reaching it, and INVALIDATE with ALL drops the line. RESUME
+       refills the committed entry, and the host, counting from its
+       records, sends the job again.
+     - medium
+     - After RESUME or RESET the host reads the last committed tag from
+       the entry in memory.
+     - ctx_ring_msg run
+   * - P2
+     - A write-ahead is answered at its response while fill beats defer the
+       copy into the line's RAM, and the FAULTED write of the failing job
+       reads the old run.
+     - high
+     - An entry write is answered only after the copy into the RAM.
+     - ctx_ring_pipe run
+   * - P3
+     - A spill into the run leaves while the write-ahead still waits in
+       mel_ctx.
+     - high
+     - mel_sched holds a spill into the run until the write-ahead is
+       answered with OKAY.
+     - ctx_ring_pipe run
