@@ -557,9 +557,10 @@ models. Each then fails as follows:
        the entry in memory still names slot 2
    * - FIX_LINE_TAKES_WRITE_AHEAD (ctx_ring_msg)
      - RB1
-     - the write-ahead returns OKAY but the line keeps run 2 while the
-       spill into slot 2 is in flight, and a FAULTED write built from the
-       line would put run 2 back into memory
+     - the write-ahead returns OKAY but the line keeps run 2 against run 1
+       in memory. Without that check the line names slot 2 while the spill
+       into it is in flight, and a FAULTED write built from the line would
+       put run 2 back into memory
    * - FIX_FRESH_RUN (ctx_ring_msg)
      - M3
      - the first job of a FRESH head, of 1 token, commits run 1, which
