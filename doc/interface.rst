@@ -956,6 +956,15 @@ writes the cached entry with that write's own change, so the fault code in
 memory is still the code the entry had before the failed write. TABLE_WRITE
 appears only in the record of the job or command whose write failed.
 
+A table entry write that returns an error may still have reached memory,
+and a later refill of the line (after an eviction or an INVALIDATE) then
+reads it. A job or command with TABLE_WRITE may therefore have taken
+effect. The host learns which from the host tag of the entry in memory,
+read after the RESUME or RESET that clears the fault has completed OK, as
+after an engine reset, and resubmits only what that tag does not cover.
+After a MIGRATE with TABLE_WRITE the entry may name either the old or the
+new areas until then, so the host keeps both.
+
 Other contexts keep running through every case but the watchdog fault. A
 failed job writes its context's table entry with state FAULTED and the
 code, and leaves the selects unchanged. Its output tensor, the areas it
