@@ -211,12 +211,23 @@ issued writes drain, and leaves full and failed halves undrained.
 Read and write arbitration
 --------------------------
 
-mel_rd accepts one request per cycle from its five clients in round-robin
-order and splits each into bursts. One burst is issued per cycle, with
-token inputs first, then descriptors and context entries in turn, then state
-fills, and copy reads last. Fill and copy bursts share a cap of eight in
-flight, which keeps a backlog of fills from delaying token inputs by more
-than a few bursts.
+mel_rd accepts one request per cycle from its five clients and splits each
+into bursts. The ready of every client is a register, so no client's
+handshake waits on the burst issue. In each cycle the engine picks, in
+round-robin order, one client whose request is waiting and whose split and
+a request entry will be free in the next cycle, and raises that client's
+ready for the next cycle. A waiting client holds its request, so a raised
+ready is always taken. A request is accepted at the earliest in the cycle
+after its valid rises, and the next request of a client at the earliest in
+the cycle after its split issued its last burst, so one client has at most
+one request accepted in two cycles. A quiesce or fatal error clears every
+ready from the next cycle on. A request taken in the first stopped cycle
+waits in its split like one taken before the stop.
+
+One burst is issued per cycle, with token inputs first, then descriptors
+and context entries in turn, then state fills, and copy reads last. Fill and
+copy bursts share a cap of eight in flight, which keeps a backlog of fills
+from delaying token inputs by more than a few bursts.
 
 A copy read that has been passed by seven bursts is due. A due copy is
 issued ahead of every other client whenever the cap has room. While the cap
@@ -249,7 +260,7 @@ into the page's raw buffer. A round-robin pick over the pages chooses a
 gate beat (scalar gating) or a token group. A group holds up to half the
 page's token slots when the rows are packed (a token stride of 2d bytes)
 and one token otherwise, and it issues one read per region (q, k, v, and g
-with vector gating) in consecutive cycles.
+with vector gating) in turn.
 
 A read address is the region base plus the group's token offset, which is
 the issue count times 2d bytes for packed rows and a running sum of the
@@ -258,7 +269,8 @@ the reads. The first step selects the region base, and the second sums the
 lower 32 bits of base and offset and registers the carry. The upper half of
 the base, the upper offset bits and the carry are added as the read is
 loaded. The pipe fills in two cycles before the q read of a group and then
-gives one read per cycle.
+can load one read per cycle, of which the read engine takes one in two
+cycles at most (see Read and write arbitration).
 
 Array and wavefront
 -------------------

@@ -312,19 +312,29 @@ module mel_rd
   /* verilator lint_on PINCONNECTEMPTY */
 
   // request acceptance, one per cycle
-  logic [Clients-1:0] slot_open;
-  logic [Clients-1:0] accept_want;
-  logic [Clients-1:0] accept_last;
+  logic [Clients-1:0] slot_free;
+  logic [Clients-1:0] offer_want;
+  logic [Clients-1:0] offer_next;
+  logic [Clients-1:0] offer;
+  logic [Clients-1:0] offer_last;
+  logic [RequestW:0] request_spare;
+  logic [RequestW:0] request_spare_next;
   logic accept_fire;
   /* verilator lint_off UNUSEDSIGNAL */  // address and length go to the split state directly
   rd_req_t accept_req;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign slot_open = ~active | (issue_grant & split_last);
-  assign accept_want = req_valid & slot_open & {Clients{live && !stop && request_available}};
-  assign accept_grant = rr_pick(accept_want, accept_last);
+  // The readies are registers, which keeps the burst issue off every client's ready. One
+  // waiting client is picked a cycle ahead, when its split and a request entry will be free by
+  // then, and because a waiting client holds its request the pick is always taken.
+  assign slot_free = ~accept_grant & (~active | (issue_grant & split_last));
+  assign request_spare_next = request_spare - (RequestW + 1)'(accept_fire)
+      + (RequestW + 1)'(request_free);
+  assign offer_want = req_valid & slot_free & {Clients{!stop && request_spare_next != '0}};
+  assign offer_next = rr_pick(offer_want, offer_last);
+  assign accept_grant = req_valid & offer;
   assign accept_fire = |accept_grant;
-  assign req_ready = accept_grant;
+  assign req_ready = offer;
   assign request_alloc = accept_fire;
 
   always_comb begin
@@ -338,13 +348,17 @@ module mel_rd
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      accept_last <= Clients'(1);
+      offer <= '0;
+      offer_last <= Clients'(1);
+      request_spare <= (RequestW + 1)'(Requests);
       ctrl_rr <= 1'b0;
       copy_passed <= '0;
       next_id <= FirstId;
     end else begin
-      if (accept_fire) begin
-        accept_last <= accept_grant;
+      offer <= offer_next;
+      request_spare <= request_spare_next;
+      if (offer_next != '0) begin
+        offer_last <= offer_next;
       end
       if (issue_grant[MEL_RDC_DESC] || issue_grant[MEL_RDC_CTXE]) begin
         ctrl_rr <= issue_grant[MEL_RDC_CTXE];
@@ -702,6 +716,24 @@ module mel_rd
   ))
   else $error("mel_rd: two grants in one cycle");
 
+  a_ready_free :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      req_ready
+  ) && (req_ready & active) == '0)
+  else $error("mel_rd: ready raised for a client whose split is busy");
+
+  a_ready_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) (req_ready & ~req_valid) == '0)
+  else $error("mel_rd: ready raised for a client with no request waiting");
+
+  a_ready_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) req_ready != '0 |-> request_available)
+  else $error("mel_rd: ready raised with no request entry free");
+
+  a_request_spare :
+  assert property (@(posedge clk) disable iff (!rst_n) request_available == (request_spare != '0))
+  else $error("mel_rd: spare request count %0d disagrees with the free list", request_spare);
+
   a_page_idx :
   assert property (@(posedge clk) disable iff (!rst_n) accept_page |-> 32'(accept_req.dst_idx) < Pages)
   else $error("mel_rd: page index out of range");
@@ -711,8 +743,12 @@ module mel_rd
   else $error("mel_rd: page count underflow");
 
   a_quiesce :
-  assert property (@(posedge clk) disable iff (!rst_n) stop |-> !issue_fire && !accept_fire)
+  assert property (@(posedge clk) disable iff (!rst_n) stop |-> !issue_fire)
   else $error("mel_rd: issue while stopped");
+
+  a_quiesce_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) stop |=> req_ready == '0)
+  else $error("mel_rd: ready raised after a stop");
 
   a_copy_turn :
   assert property (@(posedge clk) disable iff (!rst_n) copy_due && issue_fire |-> issue_grant[MEL_RDC_COPY]

@@ -175,6 +175,7 @@ module tb_rd;
   mel_beat_t r_data_q2;
   bit kick = 1'b0;
   bit kick_held = 1'b0;
+  bit stopped_before = 1'b0;
   int quiesce_ar_count = 0;
   bit hold_capped = 1'b0;
   int capped_release = 0;
@@ -396,6 +397,7 @@ module tb_rd;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     since_reset <= rst_n ? since_reset + 1 : 0;
+    stopped_before <= ctrl.quiesce || fatal;
     if (!rst_n) begin
       mel_rd_req_t first;
       int first_serial;
@@ -415,7 +417,8 @@ module tb_rd;
       kick_held = 1'b0;
       for (int c = 0; c < Clients; c++) begin
         if (req_valid[c] && s_req_ready[c]) begin
-          if (ctrl.quiesce || fatal) fail($sformatf("client %0d accepted while stopped", c));
+          // a ready raised before the stop may still be taken in its first cycle
+          if (stopped_before) fail($sformatf("client %0d accepted after a stop", c));
           requests[drive_serial[c]].accept_cycle = cycle;
           ar_order[c].push_back(drive_serial[c]);
           client_outstanding[c]++;
