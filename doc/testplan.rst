@@ -933,7 +933,7 @@ assertion and bound into the unit testbench in the ``formal_*`` tests, which
      - formal_wr_sva_1, formal_wr_sva_2
    * - mel_rd
      - Bounded, 9 cycles with all five clients and 11 cycles with the FILL
-       and COPY clients. Covers to 15 cycles.
+       and COPY clients. Covers to 17 cycles.
      - no failure found
      - formal_rd_sva_1 to 3
    * - mel_sched
@@ -974,8 +974,9 @@ The assertion tests of the two newest proofs:
        IDs reordered by the memory model.
      - Burst order and addresses per client, the place of every beat, one
        completion per request, no reuse of a request or burst entry before
-       its last beat, at most eight FILL and COPY bursts in flight, and the
-       turn of a due copy.
+       its last beat, at most eight FILL and COPY bursts in flight, the
+       turn of a due copy, and a ready raised only for one waiting client
+       with a free split and a free request entry, and not after a stop.
    * - formal_sched_sva_1 to 4
      - The mel_sched unit testbench in the multi, migrate_mix and reset
        tests.

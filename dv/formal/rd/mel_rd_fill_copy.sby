@@ -6,7 +6,7 @@ cover
 bmc: mode bmc
 bmc: depth 11
 cover: mode cover
-cover: depth 15
+cover: depth 17
 cover: vcd off
 
 [engines]

@@ -249,6 +249,32 @@ module mel_rd_formal
   a_copy_turn :
   assert property (@(posedge clk) !rst_n || copy_turn_kept);
 
+  // ready from registers
+  logic stopped;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stopped <= 1'b0;
+    end else begin
+      stopped <= quiesce || fatal;
+    end
+  end
+
+  a_ready_one :
+  assert property (@(posedge clk) !rst_n || (req_ready & (req_ready - 1'b1)) == '0);
+
+  a_ready_free :
+  assert property (@(posedge clk) !rst_n || (req_ready & dut.active) == '0);
+
+  a_ready_taken :
+  assert property (@(posedge clk) !rst_n || (req_ready & ~req_valid) == '0);
+
+  a_ready_entry :
+  assert property (@(posedge clk) !rst_n || req_ready == '0 || dut.request_available);
+
+  a_ready_stopped :
+  assert property (@(posedge clk) !rst_n || !stopped || req_ready == '0);
+
   // reachability, for the clients that are on
   c_request_reuse :
   cover property (@(posedge clk) rst_n && dut.request_alloc && dut.request_recycled);

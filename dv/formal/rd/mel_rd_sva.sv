@@ -8,6 +8,8 @@ module mel_rd_sva
 ) (
     input logic clk,
     input logic rst_n,
+    input mel_ctrl_t ctrl,
+    input logic fatal,
     input logic [MEL_RD_CLIENTS-1:0] req_valid,
     input logic [MEL_RD_CLIENTS-1:0] req_ready,
     input mel_rd_req_t req[MEL_RD_CLIENTS],
@@ -25,7 +27,9 @@ module mel_rd_sva
     input logic request_alloc,
     input logic [$clog2(ENTRIES)-1:0] request_alloc_idx,
     input logic burst_alloc,
-    input logic [$clog2(ENTRIES)-1:0] burst_alloc_idx
+    input logic [$clog2(ENTRIES)-1:0] burst_alloc_idx,
+    input logic [MEL_RD_CLIENTS-1:0] active,
+    input logic request_available
 );
 
   // the client of each burst in the AR queue, in issue order
@@ -152,6 +156,29 @@ module mel_rd_sva
   assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> done_matches)
   else $error("mel_rd_sva: done for dst %0d index %0d job %0d does not match its request",
               done.dst, done.dst_idx, done.job);
+
+  // ready from registers
+  a_ready_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(req_ready))
+  else $error("mel_rd_sva: ready raised for two clients");
+
+  a_ready_free :
+  assert property (@(posedge clk) disable iff (!rst_n) req_ready != '0 |->
+                   (req_ready & active) == '0)
+  else $error("mel_rd_sva: ready raised for a client whose split is busy");
+
+  a_ready_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) req_ready != '0 |->
+                   (req_ready & req_valid) != '0)
+  else $error("mel_rd_sva: ready raised for a client with no request waiting");
+
+  a_ready_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) req_ready != '0 |-> request_available)
+  else $error("mel_rd_sva: ready raised with no request entry free");
+
+  a_ready_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl.quiesce || fatal |=> req_ready == '0)
+  else $error("mel_rd_sva: ready raised after a stop");
 
   // entries
   a_request_reuse :
