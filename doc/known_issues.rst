@@ -36,6 +36,15 @@ yet a release. No test is listed as a known failure.
        the period, so it is not comparable with the estimates of earlier
        runs. mel_fmap had +98.6 ps in the run before the slice products,
        with the same mel_rd and mel_fmap RTL.
+
+       Since that run the read engine raises the ready of every client
+       from a register (Melonite-SSM design notes, Read and write
+       arbitration), so the path above ends inside mel_rd. In
+       ``make synth-unit TOP=mel_rd`` the token client's ready is that
+       register through one inverter (138.7 ps), and in
+       ``make synth-unit TOP=mel_fmap_fetch`` the request select takes
+       948.6 ps from that ready. ``make gates`` has not been run on this
+       RTL, so the item stays open until the whole design is timed again.
    * - Larger FMA
      - The rebuilt mel_fp_fma took 570.6 um2 (4,012 cells) in
        ``make synth-unit`` against 466.1 um2 (3,324 cells) before, chiefly
