@@ -170,61 +170,65 @@ for wide nets and is timed with them in place. Beside that figure stands
 synthesis's own layout estimate, which lists the four latest paths of each
 kind for the whole of mel_top, so a unit with no listed path shows the
 bound that the listed ones give. The array cell is built once for its 256
-places, and the estimate does not time paths across its ports, so its
-latest paths are now those between units. How both are formed is described
-in [tools/README.rst](tools/README.rst). The figures come from the synthesis
+places, and the estimate does not time paths across the ports of kept
+modules, so its latest paths are those between units, timed with guessed
+shares of the period. How both are formed is described in
+[tools/README.rst](tools/README.rst). The figures come from the synthesis
 step of `make gates`, which runs the recipe of `make synth`:
 
 | Design | Target | Worst slack | Total negative slack | Estimate | Cells | Make target |
 |---|---|---|---|---|---|---|
-| mel_top (default build, macro mapping) | 0 ps or more | -18.0 ps | -175.2 ps | -109.9 ps | 4,730,049 | `make gates` |
-| mel_fmap within mel_top | 0 ps or more | -18.0 ps | -175.2 ps | +52.1 ps or more | 321,279 | `make gates` |
-| mel_sched within mel_top | 0 ps or more | +74.8 ps | 0 | +52.1 ps or more | 110,917 | `make gates` |
-| mel_ctx within mel_top | 0 ps or more | +193.6 ps | 0 | -17.9 ps | 77,831 | `make gates` |
-| mel_norm within mel_top | 0 ps or more | +287.0 ps | 0 | +52.1 ps or more | 414,194 | `make gates` |
-| mel_rd within mel_top | 0 ps or more | +301.2 ps | 0 | +8.7 ps | 20,378 | `make gates` |
-| mel_wr within mel_top | 0 ps or more | +483.1 ps | 0 | +9.6 ps | 14,464 | `make gates` |
-| mel_prof within mel_top | 0 ps or more | +660.3 ps | 0 | +52.1 ps or more | 9,296 | `make gates` |
-| mel_array within mel_top | 0 ps or more | +700.4 ps | 0 | +52.1 ps or more | 3,597,647 | `make gates` |
-| mel_csr within mel_top | 0 ps or more | +721.2 ps | 0 | -109.9 ps | 13,687 | `make gates` |
-| mel_err within mel_top | 0 ps or more | +1,081.3 ps | 0 | +52.1 ps or more | 3,602 | `make gates` |
-| mel_sbuf within mel_top | 0 ps or more | +1,226.0 ps | 0 | +52.1 ps or more | 146,032 | `make gates` |
+| mel_top (default build, macro mapping) | 0 ps or more | +61.2 ps | 0 | -22.3 ps | 4,731,771 | `make gates` |
+| mel_sched within mel_top | 0 ps or more | +61.2 ps | 0 | +49.4 ps or more | 110,939 | `make gates` |
+| mel_rd within mel_top | 0 ps or more | +108.5 ps | 0 | +13.1 ps | 20,391 | `make gates` |
+| mel_fmap within mel_top | 0 ps or more | +112.9 ps | 0 | +49.4 ps or more | 321,563 | `make gates` |
+| mel_ctx within mel_top | 0 ps or more | +205.1 ps | 0 | -13.7 ps | 77,506 | `make gates` |
+| mel_norm within mel_top | 0 ps or more | +357.1 ps | 0 | +49.4 ps or more | 414,100 | `make gates` |
+| mel_wr within mel_top | 0 ps or more | +483.1 ps | 0 | -7.5 ps | 14,467 | `make gates` |
+| mel_csr within mel_top | 0 ps or more | +605.2 ps | 0 | +49.4 ps or more | 13,692 | `make gates` |
+| mel_prof within mel_top | 0 ps or more | +660.3 ps | 0 | +49.4 ps or more | 9,296 | `make gates` |
+| mel_array within mel_top | 0 ps or more | +670.8 ps | 0 | +49.4 ps or more | 3,599,465 | `make gates` |
+| mel_err within mel_top | 0 ps or more | +977.8 ps | 0 | +49.4 ps or more | 3,593 | `make gates` |
+| mel_sbuf within mel_top | 0 ps or more | +1,175.3 ps | 0 | +49.4 ps or more | 146,032 | `make gates` |
 | mel_fp_mul, mel_fp_add, mel_fp_fma alone | 0 ps or more | +1,479.8, +1,095.6, +1,060.5 ps | 0 | +1,553.7 ps (mel_fp_mul), +1,176.5 ps (mel_fp_add), +1,176.8 ps (mel_fp_fma) | 3,375 (mel_fp_mul), 1,467 (mel_fp_add), 5,730 (mel_fp_fma) | `make synth-unit TOP=...` |
 | mel_array_cell alone | 0 ps or more | +1,115.2 ps | 0 | +1,213.0 ps | 12,417 | `make synth-unit TOP=mel_array_cell` |
 | mel_csr alone | 0 ps or more | +972.1 ps | 0 | +773.9 ps | 13,826 | `make synth-unit TOP=mel_csr` |
+| mel_rd alone | 0 ps or more | +350.0 ps | 0 | +457.1 ps | 20,202 | `make synth-unit TOP=mel_rd` |
+| mel_wr alone | 0 ps or more | +657.4 ps | 0 | +513.8 ps | 14,566 | `make synth-unit TOP=mel_wr` |
 
-The mel_top rows come from the final RTL, in which each group
-of 16 cache lines compares the held lookup against its own copy of the
-context, each group of four rows, columns or output lanes takes its own copy
-of a broadcast operand, and each 24-by-4 slice of the multipliers' partial
-products is summed in kept compressors and a prefix adder. After the run
-the rows of that slice were given a signal of their own width for the lint,
-which a SAT proof of the module shows to be the same logic. The unit rows
-below mel_top come from `make synth-unit` on the final RTL, whose ports
-carry the constraints' 600 ps input and output delays. mel_fp_add is
-unchanged since its row was measured, and mel_csr gave the same figures
-on the final RTL.
+Every row comes from the final RTL. The unit rows below mel_top come from
+`make synth-unit`, whose ports carry the constraints' 600 ps input and
+output delays. mel_fp_mul and mel_fp_fma gave the same figures, cell for
+cell, before and after their 3:2 compressors became one module, and
+mel_fp_add and mel_array_cell are unchanged since their rows were measured.
+The mel_rd unit row was measured with the registered beat strobe and
+before the registered readies.
 
-The design misses the clock by 18.0 ps at ten endpoints, the token read
-request register of the mel_fmap fetch (`u_fmap/u_fetch.rd_req`), on a
-path that starts at the free-burst count of mel_rd, forms the read
-engine's ready for the token client through its arbitration, and then
-selects the fetch's next request (see
-[doc/known_issues.rst](doc/known_issues.rst)). The cache-line pin counts
-that missed by 72.9 ps before now have +193.6 ps, and the multiplier
-stages behind the broadcast operands, which missed by up to 171.0 ps in the
-run before the slice products, have +287.0 ps in mel_norm and +700.4 ps in
-mel_array. The estimate's latest paths are the performance counter strobes
-from mel_wr and mel_rd into mel_csr and a control bit from mel_csr into
-mel_ctx, all across unit ports.
+The worst endpoint is the spill address of the normalizer in the dispatch
+of mel_sched (`u_sched/u_jobs.u_disp.disp_spill_z_addr[63]`), a 64-bit
+address sum that synthesis built as a ripple chain. The token read request
+of the mel_fmap fetch, which missed the clock by 18.0 ps in the run before,
+now has +112.9 ps, because the read engine raises its readies from
+registers a cycle ahead of the acceptance. None of the 50 worst endpoints
+lies on a path that crosses a unit port. The estimate's latest paths are
+those from registers to the ports of kept units (the record and error
+outputs of the scheduler's retirement, the control bits of mel_csr into
+mel_ctx), whose share of the period synthesis guesses. Every one of them
+starts at a register.
 
-The synthesized mel_top passes the reset check from unknown state (60 s of
-CPU time) and decode_d128_h1 (300 s) in `make gates`.
+The synthesized mel_top passes the reset check from unknown state and
+decode_d128_h1 in `make gates`.
 
 Layout of single units at 333 MHz, slack after extraction at the slow (WC)
-and fast (BC) corners. `make pnr` passed every unit of `PNR_UNITS` on the
-final RTL (`make -j3 pnr PNR_CORES=2` on six cores, 49 minutes for the 25 units beside a CI run on the other two):
-every net routed, no router DRC violation, setup and hold met at both
+and fast (BC) corners. `make pnr` passes every unit of `PNR_UNITS` on the
+final RTL. The nine units whose RTL changed in the release work (mel_fp_mul,
+mel_fp_fma, mel_array_cell, mel_array_slice, mel_norm_recip, mel_norm_slice,
+mel_fmap_lane, mel_rd and mel_wr) were laid out again on it, one at a time
+(`make pnr UNIT=... PNR_CORES=2`), and the other sixteen passed on the same
+RTL of their own in the last whole run (`make -j3 pnr PNR_CORES=2`). The
+shells of mel_array, mel_norm and mel_fmap list the new compressor module
+but replace every module that holds it with a stand-in, so their logic is
+the same. In each unit every net is routed, no router DRC violation, setup and hold met at both
 corners, no slew, capacitance or fanout violation at either corner, and
 each routed netlist proved equal to its RTL. Cells are counted after timing
 repair, and every unit was laid out with the port timing of the virtual
@@ -234,27 +238,27 @@ count is zero by construction.
 | Unit | Cells | Setup WC / BC | Hold WC / BC | Slew, capacitance and fanout violations WC / BC | Make target |
 |---|---|---|---|---|---|
 | mel_rst_sync | 28 | +2,295.2 / +2,579.3 ps | +83.7 / +11.1 ps | 0 | `make pnr UNIT=mel_rst_sync PNR_CORES=2` |
-| mel_fp_fma | 6,047 | +1,449.3 / +1,669.9 ps | +50.8 / +6.2 ps | 0 | `make pnr UNIT=mel_fp_fma PNR_CORES=2` |
-| mel_fp_mul | 3,372 | +1,580.9 / +1,736.8 ps | +49.5 / +7.4 ps | 0 | `make pnr UNIT=mel_fp_mul PNR_CORES=2` |
+| mel_fp_fma | 6,036 | +1,471.7 / +1,681.3 ps | +38.9 / +6.0 ps | 0 | `make pnr UNIT=mel_fp_fma PNR_CORES=2` |
+| mel_fp_mul | 3,353 | +1,590.6 / +1,740.6 ps | +54.1 / +7.2 ps | 0 | `make pnr UNIT=mel_fp_mul PNR_CORES=2` |
 | mel_fp_add | 1,605 | +1,349.6 / +1,627.8 ps | +43.5 / +6.0 ps | 0 | `make pnr UNIT=mel_fp_add PNR_CORES=2` |
-| mel_array_cell | 12,447 | +1,465.2 / +1,674.6 ps | +51.5 / +6.7 ps | 0 | `make pnr UNIT=mel_array_cell PNR_CORES=2` |
+| mel_array_cell | 12,466 | +1,465.4 / +1,679.2 ps | +45.5 / +6.7 ps | 0 | `make pnr UNIT=mel_array_cell PNR_CORES=2` |
 | mel_array_tree | 23,006 | +1,303.0 / +1,606.3 ps | +64.9 / +5.1 ps | 0 | `make pnr UNIT=mel_array_tree PNR_CORES=2` |
-| mel_array_slice | 48,387 | +1,304.6 / +1,615.0 ps | +71.4 / +5.7 ps | 0 | `make pnr UNIT=mel_array_slice PNR_CORES=2` |
+| mel_array_slice | 48,774 | +1,338.8 / +1,622.1 ps | +67.2 / +4.8 ps | 0 | `make pnr UNIT=mel_array_slice PNR_CORES=2` |
 | mel_array (cells and trees as stand-ins) | 132,520 | +1,362.2 / +1,892.1 ps | +55.5 / +2.3 ps | 0 | `make pnr UNIT=mel_array PNR_CORES=2` |
-| mel_norm_recip | 26,074 | +1,662.2 / +1,777.7 ps | +71.0 / +2.8 ps | 0 | `make pnr UNIT=mel_norm_recip PNR_CORES=2` |
-| mel_norm_slice | 72,716 | +1,349.5 / +1,635.6 ps | +63.2 / +4.9 ps | 0 | `make pnr UNIT=mel_norm_slice PNR_CORES=2` |
+| mel_norm_recip | 26,031 | +1,686.2 / +1,790.0 ps | +66.8 / +6.0 ps | 0 | `make pnr UNIT=mel_norm_recip PNR_CORES=2` |
+| mel_norm_slice | 72,769 | +1,293.2 / +1,603.2 ps | +68.3 / +5.9 ps | 0 | `make pnr UNIT=mel_norm_slice PNR_CORES=2` |
 | mel_norm (multipliers and FMAs as stand-ins) | 280,365 | +1,020.4 / +1,474.6 ps | +48.1 / +1.3 ps | 0 | `make pnr UNIT=mel_norm PNR_CORES=2` |
 | mel_csr | 18,403 | +894.1 / +1,447.2 ps | +39.6 / +7.3 ps | 0 | `make pnr UNIT=mel_csr PNR_CORES=2` |
 | mel_err | 5,248 | +919.2 / +1,433.0 ps | +58.9 / +7.7 ps | 0 | `make pnr UNIT=mel_err PNR_CORES=2` |
-| mel_wr | 22,839 | +735.1 / +1,462.3 ps | +42.5 / +7.9 ps | 0 | `make pnr UNIT=mel_wr PNR_CORES=2` |
-| mel_rd | 27,623 | +1,003.2 / +1,438.7 ps | +53.0 / +8.0 ps | 0 | `make pnr UNIT=mel_rd PNR_CORES=2` |
+| mel_wr | 22,787 | +734.7 / +1,444.1 ps | +54.0 / +7.5 ps | 0 | `make pnr UNIT=mel_wr PNR_CORES=2` |
+| mel_rd | 27,516 | +662.1 / +1,519.9 ps | +43.9 / +7.7 ps | 0 | `make pnr UNIT=mel_rd PNR_CORES=2` |
 | mel_ctx (256 contexts, 4 jobs) | 42,451 | +730.5 / +1,314.7 ps | +67.2 / +6.8 ps | 0 | `make pnr UNIT=mel_ctx PNR_CORES=2` |
 | mel_sched_jobs (256 contexts, 4 jobs) | 36,176 | +528.6 / +1,388.9 ps | +54.9 / +7.2 ps | 0 | `make pnr UNIT=mel_sched_jobs PNR_CORES=2` |
 | mel_sched_pages | 31,811 | +484.5 / +1,143.9 ps | +66.1 / +5.6 ps | 0 | `make pnr UNIT=mel_sched_pages PNR_CORES=2` |
 | mel_sched_copy | 12,013 | +1,215.4 / +1,502.7 ps | +71.5 / +7.6 ps | 0 | `make pnr UNIT=mel_sched_copy PNR_CORES=2` |
 | mel_sched (256 contexts, 4 jobs) | 76,567 | +466.2 / +1,135.3 ps | +57.6 / +7.0 ps | 0 | `make pnr UNIT=mel_sched PNR_CORES=2` |
 | mel_prof | 14,090 | +855.3 / +1,317.9 ps | +73.9 / +8.7 ps | 0 | `make pnr UNIT=mel_prof PNR_CORES=2` |
-| mel_fmap_lane | 21,813 | +907.2 / +1,412.4 ps | +58.0 / +4.7 ps | 0 | `make pnr UNIT=mel_fmap_lane PNR_CORES=2` |
+| mel_fmap_lane | 21,957 | +764.3 / +1,351.0 ps | +58.9 / +6.0 ps | 0 | `make pnr UNIT=mel_fmap_lane PNR_CORES=2` |
 | mel_fmap_fetch | 14,408 | +729.9 / +1,277.3 ps | +45.4 / +6.1 ps | 0 | `make pnr UNIT=mel_fmap_fetch PNR_CORES=2` |
 | mel_fmap (lanes as stand-ins) | 111,442 | +607.2 / +1,320.8 ps | +22.6 / +16.6 ps | 0 | `make pnr UNIT=mel_fmap PNR_CORES=2` |
 | mel_sbuf (2 pages) | 102,078 | +1,112.3 / +1,486.8 ps | +66.5 / +4.4 ps | 0 | `make pnr UNIT=mel_sbuf PNR_CORES=2` |
