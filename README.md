@@ -228,9 +228,9 @@ mel_fmap_lane, mel_rd and mel_wr) were laid out again on it, one at a time
 RTL of their own in the last whole run (`make -j3 pnr PNR_CORES=2`). The
 shells of mel_array, mel_norm and mel_fmap list the new compressor module
 but replace every module that holds it with a stand-in, so their logic is
-the same. In each unit every net is routed, no router DRC violation, setup and hold met at both
-corners, no slew, capacitance or fanout violation at either corner, and
-each routed netlist proved equal to its RTL. Cells are counted after timing
+the same. Each unit has every net routed, no router DRC violation, setup
+and hold met at both corners and no slew, capacitance or fanout violation
+at either corner, and its routed netlist is proved equal to its RTL. Cells are counted after timing
 repair, and every unit was laid out with the port timing of the virtual
 clock. No fanout limit is set by the libraries or the constraints, so that
 count is zero by construction.
