@@ -154,11 +154,11 @@ Performance, accuracy and coverage:
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Prefill array busy (8 contexts of 8 heads, 512 tokens, d = 128, 150-cycle latency) | at least 85% | 98.16% | `make targets` (target_prefill) |
-| Prefill array busy, the same load at d = 64 | none, for information | 97.15% | `make targets` (target_prefill_d64) |
-| Decode R channel busy (64 contexts of 32 heads, one-token jobs) | at least 80% | 99.85% (W 98.99%, no WREADY backpressure) | `make targets` (target_decode) |
-| Throughput loss of the prefill contexts with commits every 2,000 cycles to a held slot and nine migrations during the load | at most 1% | 0.07%, every migration done before the load's last record | `make targets` (target_reconfig) |
-| Commit retirement after the old bank drains, under that load | within 32 cycles | at most 23 cycles (61 commits measured) | `make targets` (target_reconfig) |
+| Prefill array busy (8 contexts of 8 heads, 512 tokens, d = 128, 150-cycle latency) | at least 85% | 98.14% | `make targets` (target_prefill) |
+| Prefill array busy, the same load at d = 64 | none, for information | 97.11% | `make targets` (target_prefill_d64) |
+| Decode R channel busy (64 contexts of 32 heads, one-token jobs) | at least 80% | 99.84% (W 98.98%, no WREADY backpressure) | `make targets` (target_decode) |
+| Throughput loss of the prefill contexts with commits every 2,000 cycles to a held slot and nine migrations during the load | at most 1% | 0.11%, every migration done before the load's last record | `make targets` (target_reconfig) |
+| Commit retirement after the old bank drains, under that load | within 32 cycles | at most 22 cycles (1,046 commits, 15 of them waiting for a drain) | `make targets` (target_reconfig) |
 | Commit retirement with a second commit queued behind the held bank | within 32 cycles | at most 10 cycles | `make test` (top_commit_held_queued) |
 | Outputs within 1 BF16 ulp of a float64 recurrence over 2,048 tokens, decays in [0.9, 1) | at least 99.9% | 99.995% to 100% | `make test` (model_numpy) |
 | Line and branch coverage of the RTL over all 233 tests of an earlier RTL (top_migrate_starve at 128 tokens a job instead of 512, full length in `make test`) | at least 90% of each, every cover point hit | 98.5% of lines, 98.2% of branches, 8 of 8 cover points | `make coverage` |
