@@ -127,7 +127,7 @@ yet a release. No test is listed as a known failure.
        entries, a cap of two and a copy turn of two, is proved to 13 cycles
        for the cap, the copy turn and entry reuse, and to 12 for every
        property in ``make formal-deep``. It reaches the cap and a due copy at
-       step 7 with all five clients, and a due copy at step 11 with three.
+       step 7 with all five clients, and a due copy at step 8 with three.
        In the shipped build of mel_rd the cap of eight FILL and COPY bursts
        (reached at step 13) and a due copy (step 14) lie beyond every proof,
        so they are checked there only by their assertions in simulation. No
