@@ -3,8 +3,9 @@ Known issues
 
 Every item below is open. A release needs all features, every target met,
 ``make pnr`` passing and no known data corruption or hang. The whole design
-still misses 333 MHz in ``make gates`` (the first item), so the block is not
-yet a release. No test is listed as a known failure.
+meets 333 MHz in ``make gates``, ``make pnr`` passes and every target is met,
+so none of the items below holds the release back. No test is listed as a
+known failure.
 
 .. list-table::
    :header-rows: 1
@@ -12,39 +13,25 @@ yet a release. No test is listed as a known failure.
 
    * - Item
      - Reason
-   * - Whole design misses the clock
-     - ``make gates`` misses 333 MHz by 18.0 ps (total negative slack
-       -175.2 ps over ten endpoints) with the buffer trees in place, against
-       a target of 0 ps and an aim of 100 ps. The failing endpoints are the
-       token read request register of the mel_fmap fetch
-       (``u_fmap/u_fetch.rd_req[68]`` and others). The path starts at the
-       free-burst count of mel_rd (``u_rd/u_burst_free.count[1]``), forms
-       the read engine's ready for the token client through its client
-       arbitration (1,655 ps, ending in one net of 108 loads), and then
-       selects the fetch's next request in mel_fmap (1,270 ps). The
-       mend is to register that ready, or to give the fetch a skid
-       register, so that no path crosses from mel_rd into the fetch's
-       request select. Two whole-design runs gave timing figures on the
-       changed RTL: -171.0 ps before the slice products of the multipliers,
-       at the output scaling of mel_norm and the array cells behind the
-       broadcast operands, and -18.0 ps on the final RTL. A third run, the
-       flat build with the slice products, was stopped by the machine's
-       memory limit, and the synthesis script now builds the array cell
-       once for its 256 places. The layout estimate is -109.9 ps on the
-       performance counter strobes from mel_wr and mel_rd into mel_csr,
-       paths across unit ports that synthesis times with guessed shares of
-       the period, so it is not comparable with the estimates of earlier
-       runs. mel_fmap had +98.6 ps in the run before the slice products,
-       with the same mel_rd and mel_fmap RTL.
-
-       Since that run the read engine raises the ready of every client
-       from a register (Melonite-SSM design notes, Read and write
-       arbitration), so the path above ends inside mel_rd. In
-       ``make synth-unit TOP=mel_rd`` the token client's ready is that
-       register through one inverter (138.7 ps), and in
-       ``make synth-unit TOP=mel_fmap_fetch`` the request select takes
-       948.6 ps from that ready. ``make gates`` has not been run on this
-       RTL, so the item stays open until the whole design is timed again.
+   * - Timing margin below the aim
+     - ``make gates`` meets 333 MHz with +61.2 ps of worst slack and no
+       negative slack, with the buffer trees in place, against a target of
+       0 ps and an aim of 100 ps. The worst endpoint is the z spill address
+       in the dispatch of mel_sched
+       (``u_sched/u_jobs.u_disp.disp_spill_z_addr[63]``), a 64-bit sum
+       that synthesis built as a ripple chain. Summing it in two halves
+       registered a cycle apart, as the descriptor address of the fetch is
+       summed, would be the mend. The next endpoints are the free-burst
+       count of mel_rd into its per-id counts (+108.5 ps) and the gating
+       request address of the mel_fmap fetch (+112.9 ps). One whole-design
+       run was made on this RTL, so the two-run rule was not reached. The
+       layout estimate is -22.3 ps, on paths from registers of the
+       scheduler's retirement to the unit's ports, whose share of the
+       period synthesis guesses. ``make synth-unit TOP=mel_fmap_fetch``
+       misses by 62.9 ps on a path from its ``task_info`` input, timed with
+       the constraints' 600 ps input delay. That input comes from
+       registers of mel_fmap, and mel_fmap has +112.9 ps within mel_top
+       and +607.2 ps in its layout.
    * - Larger FMA
      - The rebuilt mel_fp_fma took 570.6 um2 (4,012 cells) in
        ``make synth-unit`` against 466.1 um2 (3,324 cells) before, chiefly
