@@ -161,7 +161,7 @@ named test fails when that line is wrong. None of them is a change to the design
      - ctx_directed
    * - M06
      - mel_rd
-     - rtl/mel_rd.sv:180
+     - rtl/mel_rd.sv:186
      - control
      - ``if (request_alloc && !request_recycled) begin``
      - ``if (request_alloc || !request_recycled) begin``
@@ -203,7 +203,7 @@ named test fails when that line is wrong. None of them is a change to the design
      - norm_random_1
    * - M12
      - mel_rd
-     - rtl/mel_rd.sv:149
+     - rtl/mel_rd.sv:155
      - control
      - ``.pop_ready (request_alloc && request_recycled),``
      - ``.pop_ready (request_alloc || request_recycled),``
@@ -231,7 +231,7 @@ named test fails when that line is wrong. None of them is a change to the design
      - norm_basic
    * - M16
      - mel_rd
-     - rtl/mel_rd.sv:416
+     - rtl/mel_rd.sv:450
      - data
      - ``id_pop[i]  = r_pop && (r_beat.id == MEL_AXI_ID_W'(i));``
      - ``id_pop[i]  = r_pop || (r_beat.id == MEL_AXI_ID_W'(i));``
