@@ -140,21 +140,21 @@ named test fails when that line is wrong. None of them is a change to the design
      - wr_random_1
    * - M02
      - mel_ctx
-     - rtl/mel_ctx_lines.sv:475
+     - rtl/mel_ctx_lines.sv:519
      - control
      - ``wait_ptr <= (wait_job == job_t'(Jobs - 1)) ? '0 : wait_job + 1'b1;``
      - ``wait_ptr <= (wait_job == job_t'(Jobs + 1)) ? '0 : wait_job + 1'b1;``
      - ctx_random_1
    * - M03
      - mel_csr
-     - rtl/mel_csr_fetch.sv:241
+     - rtl/mel_csr_fetch.sv:263
      - control
      - ``&& job_ring[done_job] == 2'(n);``
      - ``|| job_ring[done_job] == 2'(n);``
      - csr_traffic_1
    * - M04
      - mel_ctx
-     - rtl/mel_ctx_lines.sv:171
+     - rtl/mel_ctx_lines.sv:183
      - control
      - ``tag_hit[line] = (line_state[line] != LINE_INVALID) && (line_tag[line] == held_ctx[group]);``
      - ``tag_hit[line] = (line_state[line] != LINE_INVALID) || (line_tag[line] == held_ctx[group]);``
@@ -245,7 +245,7 @@ named test fails when that line is wrong. None of them is a change to the design
      - fmap_maps_1
    * - M19
      - mel_err
-     - rtl/mel_err.sv:184
+     - rtl/mel_err.sv:186
      - data
      - ``assign write_fire    = rec_fire && !drop;``
      - ``assign write_fire    = rec_fire;``
@@ -266,7 +266,7 @@ named test fails when that line is wrong. None of them is a change to the design
      - wr_random_1
    * - M22
      - mel_sched
-     - rtl/mel_sched_admit.sv:217
+     - rtl/mel_sched_admit.sv:223
      - data
      - ``.DEPTH(2)``
      - ``.DEPTH(3)``
@@ -280,7 +280,7 @@ named test fails when that line is wrong. None of them is a change to the design
      - array_d128
    * - M25
      - mel_csr
-     - rtl/mel_csr_fetch.sv:203
+     - rtl/mel_csr_fetch.sv:225
      - data
      - ``search_start = new_round ? last_pick + 2'd1 : last_pick;``
      - ``search_start = new_round ? last_pick - 2'd1 : last_pick;``
@@ -294,7 +294,7 @@ named test fails when that line is wrong. None of them is a change to the design
      - fmap_maps_1
    * - M28
      - mel_array
-     - rtl/mel_array.sv:202
+     - rtl/mel_array.sv:216
      - data
      - ``q_delay[0] <= cell_q;``
      - ``q_delay[1] <= cell_q;``
@@ -315,7 +315,7 @@ named test fails when that line is wrong. None of them is a change to the design
      - fmap_maps_1
    * - M31
      - mel_sched
-     - rtl/mel_sched_pages.sv:273
+     - rtl/mel_sched_pages.sv:278
      - control
      - ``if (!rst_n) begin``
      - ``if (!(!rst_n)) begin``
@@ -329,14 +329,14 @@ named test fails when that line is wrong. None of them is a change to the design
      - array_d128
    * - M33
      - mel_fp
-     - rtl/mel_fp_fma.sv:67
+     - rtl/mel_fp_fma.sv:77
      - data
      - ``assign b_nan = (b[30:23] == 8'hFF) && (b[22:0] != 23'd0);``
      - ``assign b_nan = (b[30:23] == 8'hFF) && (b[22:0] == 23'd0);``
      - fp_random_1
    * - M34
      - mel_fp
-     - rtl/mel_fp_fma.sv:114
+     - rtl/mel_fp_fma.sv:134
      - data
      - ``for (int i = 0; i < SliceCount; i++) begin``
      - ``for (int i = 1; i < SliceCount; i++) begin``
