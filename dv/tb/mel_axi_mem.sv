@@ -63,6 +63,7 @@ module mel_axi_mem #(
     int unsigned       len;
     longint unsigned   due;
     bit [1:0]          resp;
+    bit                lands;
     int unsigned       beat;
     longint unsigned   serial;
   } burst_t;
@@ -72,6 +73,15 @@ module mel_axi_mem #(
     longint unsigned hi;
     bit [1:0]        resp;
   } error_range_t;
+
+  typedef struct {
+    longint unsigned lo;
+    longint unsigned hi;
+    bit [1:0]        resp;
+    bit              lands;
+    int unsigned     count;
+    int unsigned     used;
+  } write_error_t;
 
   typedef struct {
     line_t data;
@@ -96,7 +106,7 @@ module mel_axi_mem #(
   bit stop_on_protocol_error = 1'b1;
 
   error_range_t read_errors[$];
-  error_range_t write_errors[$];
+  write_error_t write_errors[$];
   error_range_t read_delays[$];
   int unsigned read_delay_cycles[$];
   int unsigned read_fail_countdown = 0;
@@ -179,9 +189,12 @@ module mel_axi_mem #(
     read_delay_cycles.push_back(cycles);
   endtask
 
+  // A write that lands is answered with the error but stores its data all the same. A range
+  // with a count answers only that many writes and then lets later ones pass to the next range.
   task automatic add_write_error(input longint unsigned lo, input longint unsigned hi,
-                                 input bit [1:0] resp);
-    write_errors.push_back('{lo, hi, resp});
+                                 input bit [1:0] resp, input bit lands = 1'b0,
+                                 input int unsigned count = 0);
+    write_errors.push_back('{lo, hi, resp, lands, count, 0});
   endtask
 
   // the n-th read or write burst accepted from now on fails, n counting from 1
@@ -275,16 +288,31 @@ module mel_axi_mem #(
     return longint'($urandom_range(mean + spread, low));
   endfunction
 
+  function automatic bit spent(input write_error_t range);
+    return range.count != 0 && range.used >= range.count;
+  endfunction
+
+  function automatic int write_error_at(input longint unsigned lo, input longint unsigned hi);
+    foreach (write_errors[i])
+    if (lo < write_errors[i].hi && write_errors[i].lo < hi && !spent(write_errors[i])) return i;
+    return -1;
+  endfunction
+
   function automatic bit [1:0] range_resp(input bit is_read, input longint unsigned lo,
                                           input longint unsigned hi);
+    int pick;
     if (is_read) begin
       foreach (read_errors[i])
       if (lo < read_errors[i].hi && read_errors[i].lo < hi) return read_errors[i].resp;
-    end else begin
-      foreach (write_errors[i])
-      if (lo < write_errors[i].hi && write_errors[i].lo < hi) return write_errors[i].resp;
+      return RespOkay;
     end
-    return RespOkay;
+    pick = write_error_at(lo, hi);
+    return pick < 0 ? RespOkay : write_errors[pick].resp;
+  endfunction
+
+  function automatic bit range_lands(input longint unsigned lo, input longint unsigned hi);
+    int pick = write_error_at(lo, hi);
+    return pick >= 0 && write_errors[pick].lands;
   endfunction
 
   function automatic bit stall(input int unsigned pct);
@@ -333,7 +361,7 @@ module mel_axi_mem #(
       protocol_error(
           $sformatf(
           "wlast %0d on beat %0d of %0d at %h", beat.last, burst.beat, burst.len + 1, burst.addr));
-    if (burst.resp == RespOkay) begin
+    if (burst.resp == RespOkay || burst.lands) begin
       line_t line = storage.exists(key) ? storage[key] : '0;
       for (int b = 0; b < LineBytes; b++) if (beat.strb[b]) line[8*b+:8] = beat.data[8*b+:8];
       storage[key] = line;
@@ -382,6 +410,7 @@ module mel_axi_mem #(
         burst.len = arlen;
         burst.due = cycle + draw_latency(read_latency_mean, read_latency_spread);
         burst.beat = 0;
+        burst.lands = 1'b0;
         burst.serial = read_serial++;
         check_request("read", araddr, arlen, arsize, arburst);
         foreach (read_delays[i])
@@ -411,10 +440,16 @@ module mel_axi_mem #(
         burst.beat = 0;
         burst.serial = write_serial++;
         check_request("write", awaddr, awlen, awsize, awburst);
-        burst.resp = range_resp(1'b0, awaddr, awaddr + (awlen + 1) * LineBytes);
+        pick = write_error_at(awaddr, awaddr + (awlen + 1) * LineBytes);
+        burst.resp = pick < 0 ? RespOkay : write_errors[pick].resp;
+        burst.lands = pick >= 0 && write_errors[pick].lands;
+        if (pick >= 0) write_errors[pick].used++;
         if (write_fail_countdown != 0) begin
           write_fail_countdown--;
-          if (write_fail_countdown == 0) burst.resp = write_fail_resp;
+          if (write_fail_countdown == 0) begin
+            burst.resp  = write_fail_resp;
+            burst.lands = 1'b0;
+          end
         end
         if (burst.resp != RespOkay) write_errors_sent++;
         writes_wait_data.push_back(burst);

@@ -22,6 +22,7 @@ module tb_axi_mem;
     longint unsigned  addr;
     int unsigned      len;
     bit [1:0]         resp;
+    bit               lands;
   } request_t;
 
   logic clk = 1'b0;
@@ -139,6 +140,7 @@ module tb_axi_mem;
     room = (4096 - request.addr % 4096) / LineBytes;
     request.len = $urandom_range((room > 64 ? 64 : room) - 1);
     request.resp = 2'b00;
+    request.lands = 1'b0;
     return request;
   endfunction
 
@@ -174,7 +176,7 @@ module tb_axi_mem;
         wvalid = 1'b0;
         repeat ($urandom_range(3)) @(negedge clk);
       end
-      if (request.resp == 2'b00) begin
+      if (request.resp == 2'b00 || request.lands) begin
         for (int b = 0; b < 64; b++) if (strobes[b]) line[8*b+:8] = data[8*b+:8];
         expected[addr/LineBytes] = line;
       end
@@ -384,6 +386,32 @@ module tb_axi_mem;
       drain(10_000);
     end
     if (error_reads_seen != 1 || error_writes_seen != 1) fail("counted errors");
+
+    // errors that land: two SLVERR writes store their data, and the next DECERR one does not
+    begin
+      request_t landed[3];
+      error_writes_seen = 0;
+      mem.add_write_error(Window, Window + WindowBytes, 2'b10, 1'b1, 2);
+      mem.add_write_error(Window, Window + WindowBytes, 2'b11);
+      for (int i = 0; i < 3; i++) begin
+        landed[i] = random_request(Window, WindowBytes);
+        landed[i].resp = i < 2 ? 2'b10 : 2'b11;
+        landed[i].lands = i < 2;
+        if (mem.range_lands(landed[i].addr, landed[i].addr + 64) != landed[i].lands)
+          fail($sformatf("write %0d of the landing range reports lands %0d", i, !landed[i].lands));
+        write_burst(landed[i], 1'b0);
+        drain(10_000);
+      end
+      mem.clear_errors();
+      if (error_writes_seen != 3)
+        fail($sformatf("%0d of 3 landing writes failed", error_writes_seen));
+      for (int i = 0; i < 3; i++) begin
+        request = landed[i];
+        request.resp = 2'b00;
+        read_burst(request);
+      end
+      drain(10_000);
+    end
 
     // reset drops what is in flight
     mem.set_latency(200, 10);
