@@ -54,6 +54,9 @@ typedef struct {
   uint64_t lo;
   uint64_t hi;
   int resp;
+  int lands;
+  int count;
+  int used;
 } error_range_t;
 
 typedef struct {
@@ -102,6 +105,11 @@ static uint32_t num_contexts = 4096;
 
 /* the engine's fault bit per context, kept apart from the entry */
 static uint8_t fault_bit[MAX_CONTEXTS];
+
+/* The engine's copy of an entry whose memory holds a failed write that landed. The engine
+   acts on this copy until an INVALIDATE or an engine reset drops it. */
+static ctx_entry_t held_entry[MAX_CONTEXTS];
+static uint8_t held[MAX_CONTEXTS];
 
 /* sparse memory */
 
@@ -246,12 +254,14 @@ void mel_model_reset(void)
   profile_capacity = 0;
 
   memset(fault_bit, 0, sizeof fault_bit);
+  memset(held, 0, sizeof held);
   mel_model_clear_errors();
 }
 
 void mel_model_engine_reset(void)
 {
   memset(fault_bit, 0, sizeof fault_bit);
+  memset(held, 0, sizeof held);
 }
 
 void mel_model_set_ctx_table_base(uint64_t base)
@@ -305,24 +315,36 @@ void mel_model_profile_set_table(int slot, int version, int index, uint32_t valu
     profile_entry(slot, version)->table[index] = value;
 }
 
-static void add_range(error_range_t *list, int *count, uint64_t lo, uint64_t hi, int resp)
+static void add_range(error_range_t *list, int *count, uint64_t lo, uint64_t hi, int resp,
+                      int lands, int writes)
 {
   if (*count < MAX_ERROR_RANGES) {
     list[*count].lo = lo;
     list[*count].hi = hi;
     list[*count].resp = resp;
+    list[*count].lands = lands;
+    list[*count].count = writes;
+    list[*count].used = 0;
     (*count)++;
   }
 }
 
 void mel_model_inject_read_error(uint64_t addr_lo, uint64_t addr_hi, int resp)
 {
-  add_range(read_errors, &read_error_count, addr_lo, addr_hi, resp);
+  add_range(read_errors, &read_error_count, addr_lo, addr_hi, resp, 0, 0);
 }
 
 void mel_model_inject_write_error(uint64_t addr_lo, uint64_t addr_hi, int resp)
 {
-  add_range(write_errors, &write_error_count, addr_lo, addr_hi, resp);
+  add_range(write_errors, &write_error_count, addr_lo, addr_hi, resp, 0, 0);
+}
+
+/* Only entry writes take the count, one per write, because an entry write is one burst
+   while the state of a head is written in many. */
+void mel_model_inject_entry_write_error(uint64_t addr_lo, uint64_t addr_hi, int resp, int lands,
+                                        int count)
+{
+  add_range(write_errors, &write_error_count, addr_lo, addr_hi, resp, lands, count);
 }
 
 void mel_model_clear_errors(void)
@@ -331,14 +353,35 @@ void mel_model_clear_errors(void)
   write_error_count = 0;
 }
 
+static int range_spent(const error_range_t *range)
+{
+  return range->count != 0 && range->used >= range->count;
+}
+
 static int touches_error(const error_range_t *list, int count, uint64_t lo, uint64_t bytes)
 {
   int i;
 
   for (i = 0; i < count; i++)
-    if (lo < list[i].hi && list[i].lo < lo + bytes && list[i].resp >= 2)
+    if (lo < list[i].hi && list[i].lo < lo + bytes && list[i].resp >= 2 && !range_spent(&list[i]))
       return 1;
   return 0;
+}
+
+/* the first live range that answers one write, which it then counts */
+static error_range_t *take_write_error(uint64_t lo, uint64_t bytes)
+{
+  int i;
+
+  for (i = 0; i < write_error_count; i++) {
+    error_range_t *range = &write_errors[i];
+
+    if (lo < range->hi && range->lo < lo + bytes && range->resp >= 2 && !range_spent(range)) {
+      range->used++;
+      return range;
+    }
+  }
+  return NULL;
 }
 
 /* context table entries */
@@ -384,15 +427,31 @@ static void store_entry(uint32_t ctx, const ctx_entry_t *entry)
     mel_model_mem_write32(addr + offset, 0);
 }
 
-/* a failed table write leaves the shadow on the entry as it was and sets the fault bit,
-   which only a RESET, DELETE or RESUME written OKAY clears */
+/* the entry the engine acts on */
+static ctx_entry_t engine_entry(uint32_t ctx)
+{
+  return held[ctx] ? held_entry[ctx] : read_entry(ctx);
+}
+
+/* A failed table write leaves the engine's entry as it was and sets the fault bit, which only
+   a RESET, DELETE or RESUME written OKAY clears. A failed write that lands still changes
+   memory, so the engine's entry is then held apart from it. */
 static int commit_entry(uint32_t ctx, const ctx_entry_t *entry, int clears_fault)
 {
-  if (touches_error(write_errors, write_error_count, entry_addr(ctx), ENTRY_BYTES)) {
+  const error_range_t *error = take_write_error(entry_addr(ctx), ENTRY_BYTES);
+
+  if (error) {
+    if (error->lands) {
+      if (!held[ctx])
+        held_entry[ctx] = read_entry(ctx);
+      held[ctx] = 1;
+      store_entry(ctx, entry);
+    }
     fault_bit[ctx] = 1;
     return CODE_TABLE_WRITE;
   }
   store_entry(ctx, entry);
+  held[ctx] = 0;
   if (clears_fault)
     fault_bit[ctx] = 0;
   return CODE_OK;
@@ -660,7 +719,7 @@ int mel_model_run_job(const uint32_t desc[16], int version, uint32_t record[4])
   }
 
   /* start */
-  entry = read_entry(job.ctx);
+  entry = engine_entry(job.ctx);
   code = start_check(&job, &entry, profile);
   if (code != CODE_OK) {
     fill_record(record, &job, code, 0, version);
@@ -779,7 +838,7 @@ int mel_model_run_cmd(const uint32_t cmd[8], uint32_t record[4])
   } else if (!(opcode == CMD_INVALIDATE && all) && ctx >= num_contexts) {
     code = CODE_BAD_CTX;
   } else {
-    entry = read_entry(ctx);
+    entry = engine_entry(ctx);
     state = context_state(ctx, &entry);
     switch (opcode) {
     case CMD_RESET:
@@ -827,6 +886,12 @@ int mel_model_run_cmd(const uint32_t cmd[8], uint32_t record[4])
         break;
       }
       code = migrate(ctx, entry, new_a, new_b);
+      break;
+    case CMD_INVALIDATE:
+      if (all)
+        memset(held, 0, sizeof held);
+      else
+        held[ctx] = 0;
       break;
     default:
       break;

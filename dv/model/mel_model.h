@@ -23,6 +23,9 @@ void mel_model_profile_set(int slot, int version, uint32_t param0, uint32_t eps_
 void mel_model_profile_set_table(int slot, int version, int index, uint32_t value);
 void mel_model_inject_read_error(uint64_t addr_lo, uint64_t addr_hi, int resp);
 void mel_model_inject_write_error(uint64_t addr_lo, uint64_t addr_hi, int resp);
+/* an entry write error that may land in memory and answers only count writes (0 for every) */
+void mel_model_inject_entry_write_error(uint64_t addr_lo, uint64_t addr_hi, int resp, int lands,
+                                        int count);
 void mel_model_clear_errors(void);
 
 /* jobs and context commands */

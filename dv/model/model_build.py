@@ -65,6 +65,8 @@ def load_library():
     lib.mel_model_profile_set_table.argtypes = [ctypes.c_int, ctypes.c_int, ctypes.c_int, u32]
     lib.mel_model_inject_read_error.argtypes = [u64, u64, ctypes.c_int]
     lib.mel_model_inject_write_error.argtypes = [u64, u64, ctypes.c_int]
+    lib.mel_model_inject_entry_write_error.argtypes = [u64, u64, ctypes.c_int, ctypes.c_int,
+                                                       ctypes.c_int]
     lib.mel_model_clear_errors.argtypes = []
     lib.mel_model_run_job.argtypes = [ctypes.POINTER(u32), ctypes.c_int, ctypes.POINTER(u32)]
     lib.mel_model_run_job.restype = ctypes.c_int

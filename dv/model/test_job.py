@@ -399,6 +399,44 @@ def main():
     lib.mel_model_clear_errors()
     run_and_compare(bench, "after faults", good, elu, 1)
 
+    # A failed entry write that lands changes memory but not the entry the engine acts on,
+    # until INVALIDATE rereads memory. RESUME writes back the entry the engine holds.
+    entry_lo = CTX_BASE + 64 * 5
+    for invalidate in (0, 1):
+        label = "landed commit after invalidate" if invalidate else "landed commit"
+        before = bench.entry(5)
+        lib.mel_model_inject_entry_write_error(entry_lo, entry_lo + 64, 2, 1, 1)
+        lib.mel_model_inject_write_error(entry_lo, entry_lo + 64, 2)
+        desc = list(good)
+        desc[2] = 0x2100 + invalidate
+        code, _ = bench.job(desc, 1)
+        landed = bench.entry(5)
+        check.equal(f"{label} code", code, 0x16)
+        check.equal(f"{label} tag in memory", landed["tag"], desc[2])
+        check.equal(f"{label} commits in memory", landed["commits"], before["commits"] + 1)
+        check.equal(f"{label} select in memory", landed["select"], before["select"] ^ 3)
+        check.equal(f"{label} faulted", bench.job(good, 1)[0], 0x0A)
+        check.equal(f"{label} memory kept by the failed write", bench.entry(5) == landed, True)
+        lib.mel_model_clear_errors()
+        if invalidate:
+            check.equal(f"{label} invalidate", bench.command(INVALIDATE, 0, all_contexts=1)[0], 0)
+            check.equal(f"{label} faulted after invalidate", bench.job(good, 1)[0], 0x0A)
+        check.equal(f"{label} resume", bench.command(RESUME, 5)[0], 0)
+        expected = dict(landed if invalidate else before, state=1)
+        check.equal(f"{label} entry after resume", bench.entry(5) == expected, True)
+    run_and_compare(bench, "after landed commits", good, elu, 1)
+
+    # a MIGRATE whose entry write lands leaves the engine on the old areas
+    before = bench.entry(5)
+    lib.mel_model_inject_entry_write_error(entry_lo, entry_lo + 64, 2, 1, 1)
+    code, _ = bench.command(MIGRATE, 5, 0x3A000000, 0x3A400000, tag=0x63)
+    check.equal("landed migrate code", code, 0x16)
+    check.equal("landed migrate areas in memory", bench.entry(5)["area"], (0x3A000000, 0x3A400000))
+    lib.mel_model_clear_errors()
+    check.equal("resume after landed migrate", bench.command(RESUME, 5)[0], 0)
+    check.equal("entry after landed migrate", bench.entry(5) == before, True)
+    run_and_compare(bench, "after landed migrate", good, elu, 1)
+
     # a fresh head is never read, so an error on its area is not seen
     lib.mel_model_inject_read_error(area_a + HEAD_BYTES * 9, area_a + HEAD_BYTES * 10, 2)
     code, _ = bench.command(RESET, 11, area_a + 0x2000000, area_b + 0x2000000, config=4 | 1 << 9)

@@ -745,10 +745,14 @@ module mel_host;
     mel_model_inject_read_error(addr, addr + bytes, int'(resp));
   endtask
 
+  // lands and count serve table entries only, each written in one burst
   task automatic inject_write_error(input longint unsigned addr, input longint unsigned bytes,
-                                    input bit [1:0] resp);
-    tb_top.mem.add_write_error(addr, addr + bytes, resp);
-    mel_model_inject_write_error(addr, addr + bytes, int'(resp));
+                                    input bit [1:0] resp, input bit lands = 1'b0,
+                                    input int unsigned count = 0);
+    tb_top.mem.add_write_error(addr, addr + bytes, resp, lands, count);
+    if (lands || count != 0)
+      mel_model_inject_entry_write_error(addr, addr + bytes, int'(resp), int'(lands), int'(count));
+    else mel_model_inject_write_error(addr, addr + bytes, int'(resp));
   endtask
 
   task automatic clear_injected();

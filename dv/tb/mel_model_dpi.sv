@@ -39,6 +39,13 @@ package mel_model_dpi;
     input longint unsigned addr_hi,
     input int resp
   );
+  import "DPI-C" function void mel_model_inject_entry_write_error(
+    input longint unsigned addr_lo,
+    input longint unsigned addr_hi,
+    input int resp,
+    input int lands,
+    input int count
+  );
   import "DPI-C" function void mel_model_clear_errors();
 
   // execution
