@@ -478,7 +478,8 @@ module mel_tests;
                        "target_reconfig", "cmd_sequence", "cmd_behind_desc",
                        "mig_read_error", "mig_write_error", "mig_reset_fill",
                        "mig_reset_commit", "mig_reset_copy", "mig_two",
-                       "mig_behind_invalidate_all", "mig_starve", "mig_overlap", "ab_overlap",
+                       "mig_behind_invalidate_all", "mig_starve", "mig_overlap", "mig_landed",
+                       "ab_overlap",
                        "invalidate_younger", "invalidate_evict", "invalidate_all_commit",
                        "profile_supersede", "irq", "case", "ring_fair",
                        "stress", "cache_churn"})) begin

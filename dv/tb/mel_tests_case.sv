@@ -51,7 +51,8 @@ module mel_tests_case;
                                                    "small_denominator", "interleave",
                                                    "reset_recovery", "fault_write_error",
                                                    "table_write_resume", "fault_engine_reset",
-                                                   "prefill_d64", "long_2048"})) begin
+                                                   "table_write_landed", "prefill_d64",
+                                                   "long_2048"})) begin
       $display("TEST FAILED");
       $fatal(1, "unknown case '%s'", chosen);
     end
@@ -756,6 +757,154 @@ module mel_tests_case;
     tests.close();
   endtask
 
+  // writes of one table entry at the port, and how many were answered with an error
+  bit entry_watch_on = 1'b0;
+  longint unsigned entry_watched = 0;
+  int unsigned entry_writes = 0;
+  int unsigned entry_write_errors = 0;
+  bit entry_aw[16][$];
+
+  always @(posedge tb_top.clk or negedge tb_top.rst_n) begin
+    if (!tb_top.rst_n) begin
+      for (int id = 0; id < 16; id++) entry_aw[id].delete();
+    end else begin
+      if (tb_top.m_axi_awvalid && tb_top.m_axi_awready) begin
+        automatic bit hit = entry_watch_on && tb_top.m_axi_awaddr <= entry_watched &&
+            entry_watched < tb_top.m_axi_awaddr + 64 * (tb_top.m_axi_awlen + 1);
+        entry_aw[tb_top.m_axi_awid].push_back(hit);
+        if (hit) entry_writes++;
+      end
+      if (tb_top.m_axi_bvalid && tb_top.m_axi_bready && entry_aw[tb_top.m_axi_bid].size() != 0)
+        if (entry_aw[tb_top.m_axi_bid].pop_front() && tb_top.m_axi_bresp != 2'b00)
+          entry_write_errors++;
+    end
+  end
+
+  function automatic void count_entry_writes(input int ctx);
+    entry_watched = entry_addr(ctx);
+    entry_writes = 0;
+    entry_write_errors = 0;
+    entry_watch_on = 1'b1;
+  endfunction
+
+  function automatic bit [511:0] model_line(input int ctx);
+    bit [511:0] line;
+    for (int w = 0; w < 16; w++) line[32*w+:32] = mel_model_mem_read32(entry_addr(ctx) + 4 * w);
+    return line;
+  endfunction
+
+  // entry in memory and the selected state of each head in use, against the model
+  task automatic expect_model_ctx(input string what, input int ctx);
+    bit [511:0] seen = host.entry_line(ctx);
+    bit [511:0] expected = model_line(ctx);
+    int unsigned dim = expected[208] ? 128 : 64;
+    $display("table_write_landed: %s: state %0d host tag %0d commits %0d select %h", what,
+             seen[193:192], seen[255:224], seen[287:256], seen[159:128]);
+    if (seen != expected)
+      host.fail($sformatf("%s: ctx %0d table entry\n  seen     %h\n  expected %h", what, ctx,
+                          seen, expected));
+    for (int h = 0; h < expected[205:200] && h < 32; h++) begin
+      longint unsigned area = expected[128+h] ? expected[127:64] : expected[63:0];
+      if (expected[160+h]) continue;
+      host.compare($sformatf("%s head %0d state", what, h), area + h * HeadBytes, dim * dim * 4);
+      host.compare($sformatf("%s head %0d z", what, h), area + NormOffset + h * 512, dim * 4);
+    end
+  endtask
+
+  // A commit write lands in memory but is answered SLVERR, and a later write of the entry
+  // would fail without landing. INVALIDATE with ALL (none under +cached) and RESUME follow,
+  // and the host resubmits the job only when the tag in memory does not cover it.
+  task automatic test_table_write_landed();
+    bit invalidate = !$test$plusargs("cached");
+    job_t job;
+    job_t failed;
+    bit [511:0] kept;
+    bit [511:0] landed;
+    bit [511:0] resumed;
+    bit [511:0] entry;
+    int unsigned failed_tag;
+    int unsigned last_tag;
+    tests.bring_up(2);
+    host.profile_commit(0, host.param0(1'b0, FmapElu1, GateVector, 1'b1), Eps);
+    host.ctx_create(0, 2, 1'b0, 0, '0);
+    host.ctx_create(1, 2, 1'b0, 1, '0);
+
+    // mixed selects, so that the flip of either head shows
+    tests.run_job(0, 0, 0, 1, 2);
+    tests.run_job(1, 0, 0, 2, 2, 1);
+    host.wait_done();
+    expect_model_ctx("before the failed commit", 0);
+    kept = model_line(0);
+
+    // the failed commit, with the other context running
+    host.inject_write_error(entry_addr(0), 64, RespSlvErr, 1'b1, 1);
+    host.inject_write_error(entry_addr(0), 64, RespSlvErr);
+    count_entry_writes(0);
+    tests.run_job(1, 0, 0, 2, 2, 1);
+    failed = host.make_job(0, 0, 0, 2, 3);
+    host.submit(failed, 0);
+    failed_tag = failed.tag;
+    tests.run_job(1, 0, 0, 2, 1, 1);
+    host.wait_done();
+    host.clear_injected();
+    expect_code(failed_tag, CodeTableWrite);
+    landed = host.entry_line(0);
+    $display("table_write_landed: %0d writes of the entry, %0d answered with an error",
+             entry_writes, entry_write_errors);
+    if (entry_writes != 1 || entry_write_errors != 1)
+      host.fail($sformatf("%0d writes of the entry, expected the failed commit alone",
+                          entry_writes));
+    if (landed[255:224] != failed_tag || landed[159:128] != (kept[159:128] ^ 32'h3))
+      host.fail("the failed commit did not land in memory");
+    expect_model_ctx("after the landed commit", 0);
+    landed = model_line(0);
+
+    // the fault bit holds, also over a line reread from the landed ACTIVE entry
+    if (invalidate) begin
+      host.post_cmd(CmdInvalidate, 0, 0, 0, 0, 0, 1);
+      host.wait_done();
+    end
+    job = host.make_job(0, 0, 0, 2, 1);
+    host.submit(job, 0);
+    host.wait_done();
+    expect_code(job.tag, CodeCtxFaulted);
+    if (host.entry_line(0) != landed) host.fail("a refused job changed the entry");
+
+    // RESUME writes the entry the engine holds, which INVALIDATE took from memory
+    host.post_cmd(CmdResume, 0, 0);
+    host.wait_done();
+    expect_code(host.last_tag(), 8'h00);
+    resumed = host.entry_line(0);
+    entry = invalidate ? landed : kept;
+    if (resumed != entry)
+      host.fail($sformatf("entry after RESUME %h, expected the %s entry %h", resumed,
+                          invalidate ? "landed" : "cached", entry));
+    expect_model_ctx("after RESUME", 0);
+
+    // the host resubmits the job unless the tag in memory covers it
+    last_tag = failed_tag;
+    if (resumed[255:224] != failed_tag) begin
+      host.submit(failed, 0);
+      host.wait_done();
+      last_tag = failed.tag;
+    end
+    $display("table_write_landed: tag %0d in memory after RESUME, failed job %0d %s",
+             resumed[255:224], failed_tag,
+             last_tag == failed_tag ? "taken as done" : $sformatf("resubmitted as %0d", last_tag));
+    entry = host.entry_line(0);
+    if (entry[255:224] != last_tag || entry[287:256] != kept[287:256] + 1)
+      host.fail($sformatf("ctx 0 holds tag %0d and %0d commits, expected tag %0d and %0d commits",
+                          entry[255:224], entry[287:256], last_tag, kept[287:256] + 1));
+    expect_model_ctx("with the job applied once", 0);
+
+    // the next jobs compute from that state
+    tests.run_job(0, 0, 0, 2, 2);
+    tests.run_job(1, 0, 0, 2, 1, 1);
+    host.wait_done();
+    expect_model_ctx("after a later job", 0);
+    tests.close();
+  endtask
+
   // state and entry reads of two contexts after an engine reset
   bit watch_on = 1'b0;
   int watch_ctx[2];
@@ -1056,6 +1205,7 @@ module mel_tests_case;
   initial if (selected("fault_write_error")) test_fault_write_error();
   initial if (selected("table_write_resume")) test_table_write_resume();
   initial if (selected("fault_engine_reset")) test_fault_engine_reset();
+  initial if (selected("table_write_landed")) test_table_write_landed();
   initial if (selected("prefill_d64")) test_prefill_d64();
   initial if (selected("long_2048")) test_long_2048();
 

@@ -14,9 +14,12 @@ module mel_tests_mig;
   localparam int GateVector = 2;
   localparam bit [3:0] CmdReset = 4'd1;
   localparam bit [3:0] CmdDelete = 4'd2;
+  localparam bit [3:0] CmdResume = 4'd4;
   localparam bit [3:0] CmdMigrate = 4'd5;
   localparam bit [3:0] CmdInvalidate = 4'd6;
   localparam bit [7:0] CodeOk = 8'h00;
+  localparam bit [7:0] CodeCtxFaulted = 8'h0A;
+  localparam bit [7:0] CodeTableWrite = 8'h16;
   localparam bit [7:0] CodeAborted = 8'h18;
   localparam bit [1:0] RespSlvErr = 2'b10;
   localparam longint unsigned HeadBytes = 65536;
@@ -526,6 +529,86 @@ module mel_tests_mig;
     tests.close();
   endtask
 
+  function automatic bit [7:0] recorded_code(input int unsigned tag);
+    if (host.record_code.exists(tag)) return host.record_code[tag];
+    host.fail($sformatf("tag %0d has no record", tag));
+    return 8'hFF;
+  endfunction
+
+  // A MIGRATE whose table write lands in memory but is answered SLVERR, while a later write
+  // of the entry would fail without landing, then RESUME (after INVALIDATE with ALL under
+  // +invalidate). The entry may then name the old or the new areas.
+  task automatic test_migrate_landed();
+    bit invalidate = $test$plusargs("invalidate");
+    bit [511:0] kept;
+    bit [511:0] landed;
+    bit [511:0] resumed;
+    longint unsigned new_area;
+    longint unsigned new_b;
+    int unsigned migrate_tag;
+    job_t job;
+    tests.bring_up(1);
+    host.profile_commit(0, param(), Eps);
+    host.ctx_create(0, 4, tests.is128(), 0, unused_heads(4) | 32'h8);
+    host.ctx_create(1, 2, tests.is128(), 0, unused_heads(2));
+
+    // heads 0 and 1 in area B, head 2 in area A, head 3 FRESH
+    tests.run_job(0, 0, 0, 2, 2);
+    host.wait_done();
+    kept = host.entry_line(0);
+    check_ctx(0, "before the MIGRATE");
+
+    host.inject_write_error(host.table_base, 64, RespSlvErr, 1'b1, 1);
+    host.inject_write_error(host.table_base, 64, RespSlvErr);
+    migrate(0, 0, new_area);
+    migrate_tag = host.last_tag();
+    new_b = host.contexts[0].area_b;
+    tests.run_job(1, 0, 0, 2, 1);
+    host.wait_done();
+    host.clear_injected();
+    landed = host.entry_line(0);
+    $display("mig_landed: %0d copy lines written OKAY, %0d failed, %0d table writes, MIGRATE completed with %h",
+             copy_lines_ok, copy_lines_failed, table_writes, recorded_code(migrate_tag));
+    if (recorded_code(migrate_tag) != CodeTableWrite)
+      host.fail("the MIGRATE whose table write failed did not complete with TABLE_WRITE");
+    if (copy_lines_ok != 3 * head_lines() || copy_lines_failed != 0)
+      host.fail("the copy did not write the three heads in use");
+    if (table_writes != 1)
+      host.fail($sformatf("%0d writes of the entry, expected the MIGRATE's alone", table_writes));
+    if (landed[63:0] != new_area || landed[127:64] != new_b || landed[159:128] != 0)
+      host.fail("the MIGRATE's table write did not land in memory");
+    check_ctx(0, "after the landed MIGRATE");
+
+    if (invalidate) begin
+      host.post_cmd(CmdInvalidate, 0, 0, 0, 0, 0, 1);
+      host.wait_done();
+    end
+    job = host.make_job(0, 0, 0, 4, 1);
+    host.submit(job, 0);
+    host.wait_done();
+    if (recorded_code(job.tag) != CodeCtxFaulted)
+      host.fail("a job after the failed MIGRATE was not refused with CTX_FAULTED");
+
+    host.post_cmd(CmdResume, 0, 0);
+    host.wait_done();
+    if (recorded_code(host.last_tag()) != CodeOk) host.fail("RESUME did not complete with OK");
+    resumed = host.entry_line(0);
+    $display("mig_landed: the entry names the %s areas after RESUME",
+             resumed[127:0] == kept[127:0] ? "old" : resumed[127:0] == landed[127:0] ? "new" :
+             "neither pair of");
+    if (resumed[127:0] != kept[127:0] && resumed[127:0] != landed[127:0])
+      host.fail($sformatf("the entry names areas %h and %h after RESUME", resumed[63:0],
+                          resumed[127:64]));
+    check_ctx(0, "after RESUME");
+
+    // a job on every head computes from the state that the entry names
+    tests.run_job(0, 0, 0, 4, 2);
+    tests.run_job(1, 0, 0, 2, 1);
+    host.wait_done();
+    check_ctx(0, "after a job behind RESUME");
+    tests.close();
+  endtask
+
   // the prefill load of the prefill target with a migration posted early in it
   task automatic test_starve();
     job_t batch[$];
@@ -939,5 +1022,6 @@ module mel_tests_mig;
   initial if (selected("mig_starve")) test_starve();
   initial if (selected("mig_overlap")) test_overlap();
   initial if (selected("ab_overlap")) test_ab_overlap();
+  initial if (selected("mig_landed")) test_migrate_landed();
 
 endmodule
