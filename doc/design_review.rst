@@ -7,7 +7,8 @@ the consistency protocol, M1, M2 and P1 were found by the protocol
 models, and C1 to C3 come from the review of the migration copy buffer.
 RB1 to RB4 come from the review of ring contexts and rollback, and M3 to
 M6, P2 and P3 were found by the ring models. Ring contexts are not in the
-RTL yet, so their rows are covered by the model runs alone.
+RTL yet, so their rows are covered by the model runs, and M5 and M6, which
+hold for A/B contexts as well, also by top-level tests on A/B contexts.
 The tests are specified in the test plan. The model runs are
 described in the consistency protocol page.
 
@@ -258,7 +259,7 @@ described in the consistency protocol page.
      - medium
      - Both rings of a MIGRATE that completes with TABLE_WRITE stay
        allocated until RESUME or RESET completes with OK.
-     - ctx_ring_msg run
+     - ctx_ring_msg run, ab_migrate_landed, ab_migrate_landed_invalidate
    * - M6
      - A commit write fails but reaches memory, the FAULTED write fails
        without reaching it, and INVALIDATE with ALL drops the line. RESUME
@@ -267,7 +268,7 @@ described in the consistency protocol page.
      - medium
      - After RESUME or RESET the host reads the last committed tag from
        the entry in memory.
-     - ctx_ring_msg run
+     - ctx_ring_msg run, ab_table_write_landed, ab_table_write_landed_cached
    * - P2
      - A write-ahead is answered at its response while fill beats defer the
        copy into the line's RAM, and the FAULTED write of the failing job

@@ -228,6 +228,36 @@ transaction only.
        step the entry in memory equals the model's, so the RESUME writes
        the entry as it was before the failed write, with its old fault
        code, and the fault bit no longer blocks the jobs after it.
+   * - ab_table_write_landed, ab_table_write_landed_cached
+     - A one-head job leaves the selects of a 2-head context mixed. A
+       commit of the context then gets SLVERR on its table write, which the
+       memory model still stores, beside traffic of another context, and a
+       later write of the entry would get SLVERR without being stored.
+       INVALIDATE with ALL follows in the first run only, then a job,
+       RESUME, the failed job again only when the host tag in memory does
+       not cover it, and a last job.
+     - The failed job carries TABLE_WRITE, its commit is the only write of
+       the entry and holds the job's host tag in memory. The next job
+       completes with CTX_FAULTED, also after INVALIDATE has reread the
+       landed ACTIVE entry. RESUME writes the landed entry in the first run,
+       so the job counts as done, and the entry from before the failed
+       write in the second, so the job is resubmitted. Either way the entry
+       ends one commit past the one before the failed write, and the
+       entry, the selected state and the last job match the model, which
+       keeps the engine's copy of the entry apart from memory after a
+       failed write that was stored.
+   * - ab_migrate_landed, ab_migrate_landed_invalidate
+     - A 4-head context at d = 64, with heads 0 and 1 in area B, head 2 in
+       area A and head 3 FRESH, is migrated. The MIGRATE's table write gets
+       SLVERR but is stored, and a later write of the entry would get SLVERR
+       without being stored. INVALIDATE with ALL follows in the second run
+       only, then a job, RESUME and a job over all four heads.
+     - The copy of the three heads in use is written OKAY, and the MIGRATE
+       completes with TABLE_WRITE after one write of the entry, which names
+       the new areas in memory. The next job completes with CTX_FAULTED.
+       After RESUME the entry names the old areas in the first run and the
+       new ones in the second, the selected area of each head in use holds
+       the model's state, and the last job matches the model.
    * - top_fault_engine_reset
      - Five 2-head contexts on two rings. A commit of context 0, whose
        selects are mixed, gets SLVERR on its table write, and a job of
