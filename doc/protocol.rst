@@ -62,15 +62,15 @@ Commit and faults
 When every state, z and output write of a job has returned, mel_ctx writes
 the whole 64-byte entry with the job's heads' selects flipped, their FRESH
 bits cleared, the job's host tag and the commit count plus one. On OKAY the
-line takes the new value. On an error the line keeps the old selects and
-the context becomes FAULTED.
+line takes the new value. On an error the line keeps the old entry and the
+context's fault bit is set, and no other write of the entry follows, so
+memory keeps whatever the failed write left there. A failed command write
+is handled in the same way.
 
-Making a context FAULTED is itself a table write. If that write fails too,
-the line shows FAULTED and the table still holds the old selects and state.
 A read or write error on state, z, token inputs or outputs leaves every
-select as it was and makes the context FAULTED in the same way. A failed
-command write also leaves the entry as it was and makes the context
-FAULTED.
+select as it was, and the job writes the entry with state FAULTED and its
+code. That write is a table write of its own. If it fails too, the line
+keeps the old entry and the fault bit still marks the context.
 
 mel_ctx keeps one fault bit per context on chip (4,096 bits). The bit is
 set when the context becomes FAULTED, whether or not the FAULTED write
