@@ -51,9 +51,12 @@ class Result:
     detail: str
     seconds: float
     cpu: float
+    where: str = ""
 
     def times(self):
-        return f"{self.cpu:.1f} s CPU, {self.seconds:.1f} s wall"
+        if self.cpu is None:
+            return self.where
+        return (self.where + ", " if self.where else "") + f"{self.cpu:.1f} s CPU, {self.seconds:.1f} s wall"
 
 
 @dataclass
@@ -121,6 +124,54 @@ def read_known(path):
                 name, _, reason = line.partition(" ")
                 known[name] = reason.strip()
     return known
+
+
+# A test that ran under coverage is recorded with its status, its CPU and wall seconds and
+# its fields, and a run given that record takes the result instead of running the test again.
+# The fields must match, so that a record of another definition of the test is refused.
+COVERED_STATUS = ("pass", "fail", "timeout", "nobuild")
+
+
+def fields_of(test):
+    words = [test.kind, test.filelist, test.top, str(test.seed), *test.c_files, *test.plusargs]
+    if test.random_init:
+        words.append("@random_init=" + test.random_init)
+    return " ".join(words)
+
+
+def write_covered(path, rows):
+    # written whole under another name and then renamed, so that a cut-off run leaves no record
+    lines = ["# test\tstatus\tCPU s\twall s\tfields"]
+    for test, status, usage in rows:
+        times = [f"{usage.cpu:.1f}", f"{usage.wall:.1f}"] if usage else ["-", "-"]
+        lines.append("\t".join([test.name, status, *times, fields_of(test)]))
+    partial = path.with_name(path.name + ".part")
+    partial.write_text("\n".join(lines) + "\n")
+    partial.replace(path)
+
+
+def read_covered(path):
+    if not path.exists():
+        sys.exit(f"{path} is missing, so the tests that ran under coverage have no result")
+    rows = {}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        if not line or line.startswith("#"):
+            continue
+        words = line.split("\t")
+        if len(words) != 5 or words[1] not in COVERED_STATUS:
+            sys.exit(f"{path}:{number}: expected test, status, CPU and wall seconds and fields")
+        name, status, cpu, wall, fields = words
+        rows[name] = (status, None if cpu == "-" else float(cpu), None if wall == "-" else float(wall),
+                      fields)
+    return rows
+
+
+def take_covered(test, row):
+    status, cpu, wall, fields = row
+    if fields != fields_of(test):
+        return Result(test, "fail", f"ran with other fields: {fields}", wall, cpu, "under coverage")
+    detail = {"pass": "", "fail": "failed", "timeout": "timed out", "nobuild": "did not build"}[status]
+    return Result(test, status, detail, wall, cpu, "under coverage")
 
 
 # command templates come from the Makefile, so the tool and its options live in one place
@@ -279,35 +330,48 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--out", default=str(ROOT / "build" / "test"))
     parser.add_argument("--known", default=str(ROOT / "dv" / "tests" / "known_failures.list"))
+    parser.add_argument("--covered", default="",
+                        help="record of a coverage run, whose tests are taken from it and not run")
     args = parser.parse_args()
 
     tests = select(parse_list((ROOT / args.list).resolve()) if args.list else collect(), args)
     known = read_known(Path(args.known))
     out = Path(args.out)
+    covered = read_covered(Path(args.covered)) if args.covered else {}
+
+    def report(result):
+        name = result.test.name
+        log = "" if result.where else f", log {out / name}"
+        if result.status == "pass":
+            note = "  (listed as a known failure, can be removed)" if name in known else ""
+            print(f"PASS   {name}  {result.times()}{note}", flush=True)
+        elif name in known:
+            print(f"KNOWN  {name}  {result.detail} ({result.times()}): {known[name]}", flush=True)
+        else:
+            print(f"FAIL   {name}  {result.detail}  ({result.times()}{log})", flush=True)
+
+    results = [take_covered(t, covered[t.name]) for t in tests if t.name in covered]
+    for result in results:
+        report(result)
+    tests = [t for t in tests if t.name not in covered]
 
     # longest first, so that the last tests end together: the top-level tests by their time
     # limits, then the rest
     tests.sort(key=lambda t: (t.kind != "top", -t.timeout_s))
-    results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = [pool.submit(run_test, t, args, out / t.name) for t in tests]
         for future in concurrent.futures.as_completed(futures):
             result = future.result()
             results.append(result)
-            name = result.test.name
-            if result.status == "pass":
-                note = "  (listed as a known failure, can be removed)" if name in known else ""
-                print(f"PASS   {name}  {result.times()}{note}", flush=True)
-            elif name in known:
-                print(f"KNOWN  {name}  {result.detail} ({result.times()}): {known[name]}", flush=True)
-            else:
-                print(f"FAIL   {name}  {result.detail}  ({result.times()}, log {out / name})", flush=True)
+            report(result)
 
     passed = sum(r.status == "pass" for r in results)
     known_failed = sum(r.status != "pass" and r.test.name in known for r in results)
     failed = len(results) - passed - known_failed
     if not results:
         print("no tests selected")
+    if covered:
+        print(f"{sum(bool(r.where) for r in results)} results taken from the coverage run in {args.covered}")
     print(f"{known_failed} known failures")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed or not results else 0
