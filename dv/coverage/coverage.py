@@ -36,11 +36,6 @@ RANDOM_INIT = "+verilator+rand+reset+0"
 MERGE = "verilator_coverage --write {merged} {inputs}"
 ANNOTATE = "verilator_coverage --annotate {folder} {merged}"
 
-# Plusargs that replace a test's own of the same name in this build only. top_migrate_starve
-# runs its prefill load at 128 tokens a job instead of 512, because at full length it ran past
-# an hour here. make test still runs it whole.
-SHORTER = {"top_migrate_starve": ["+tokens=128"]}
-
 # cover points, each bound into every build that holds its unit
 COVER_FILES = {"dv/coverage/mel_cover_cq.sv": "rtl/mel_csr_cq.sv",
                "dv/coverage/mel_cover_prof.sv": "rtl/mel_prof.sv"}
@@ -60,6 +55,11 @@ TESTBENCH_VLT = """`verilator_config
 coverage_off -file "dv/*"
 coverage_off -file "{root}/dv/*"
 """
+
+# The record of the tests whose run here is the check that make test makes, which make test
+# then takes instead of running them (run_tests.py --covered). A test that make test starts
+# from a random state runs here from zero, so it is left out and make test runs it.
+RECORD = "tests.tsv"
 
 KEY_SPLIT = "\x01"
 VALUE_SPLIT = "\x02"
@@ -212,12 +212,6 @@ def sources_read(binary):
     return files
 
 
-def plusargs_of(test):
-    replaced = SHORTER.get(test.name, [])
-    names = {word.partition("=")[0] for word in replaced}
-    return [word for word in test.plusargs if word.partition("=")[0] not in names] + replaced
-
-
 def passed_before(command, log_path, data, binary):
     # the log of the last run starts with its command, and its data must be newer than the binary
     if not log_path.exists() or not data.exists() or data.stat().st_mtime < binary.stat().st_mtime:
@@ -234,7 +228,7 @@ def run_one(test, binary, scale, resume):
     # every run starts from zero, see RANDOM_INIT
     command = shlex.split(RUN.format(binary=binary, seed=test.seed, data=data,
                                      random_init=RANDOM_INIT if test.random_init else "",
-                                     plusargs=" ".join(plusargs_of(test))))
+                                     plusargs=" ".join(test.plusargs)))
     log_path = workdir / "sim.log"
     if resume and passed_before(command, log_path, data, binary):
         return test, "pass", data, None, True
@@ -366,6 +360,9 @@ def main():
     rules, cover_waived = read_exclusions(ROOT / "dv" / "coverage" / "exclusions.txt")
     shutil.rmtree(RUNTIME, ignore_errors=True)
     RUNTIME.mkdir(parents=True)
+    record = OUT / RECORD
+    record.unlink(missing_ok=True)
+    outcomes = {}
 
     # a build whose file list holds no product source adds nothing to the figures
     groups = defaultdict(list)
@@ -405,19 +402,19 @@ def main():
                     print(f"{'BUILT  ' if good else 'NOBUILD'} {build_name(item)}  {note}", flush=True)
                     if not good:
                         problems += [(test.name, "build failed") for test in groups[item]]
+                        outcomes.update((test.name, (test, "nobuild", None)) for test in groups[item])
                         continue
                     binaries[item] = OUT / "build" / build_name(item) / "sim"
                     ready += [((-1, -test.timeout_s), "run", (test, item)) for test in groups[item]]
                     continue
                 test, status, data, usage, reused = future.result()
+                outcomes[test.name] = (test, status, usage)
                 note = "  (passed in an earlier run)" if reused else ""
                 if usage and usage.limit:
                     note += f"  ({usage.describe()})"
                 if test.name in known:
                     note += (f"  (known: {known[test.name]})" if status != "pass"
                             else "  (listed as a known failure, can be removed)")
-                if test.name in SHORTER:
-                    note += "  (shortened: " + " ".join(SHORTER[test.name]) + ")"
                 times = f"  {usage.times()}" if usage else ""
                 print(f"{status.upper():7} {test.name}{times}{note}", flush=True)
                 # only passing tests count, so a test that fails half way adds nothing
@@ -429,6 +426,9 @@ def main():
                     problems.append((test.name, "wrote no coverage data"))
                 elif test.name not in known:
                     problems.append((test.name, status))
+
+    run_tests.write_covered(record, [outcomes[test.name] for test in tests
+                                     if test.name in outcomes and not test.random_init])
 
     if not data_files:
         sys.exit("coverage: no passing test produced coverage data")
@@ -494,9 +494,6 @@ def main():
                  f"wall time {time.monotonic() - wall_start:.0f} s, CPU time of the steps {steps_cpu():.0f} s")
     if reused_count:
         lines.append(f"tests that passed in an earlier run and were not run again: {reused_count}")
-    for test in tests:
-        if test.name in SHORTER:
-            lines.append(f"run shorter than in make test: {test.name} " + " ".join(SHORTER[test.name]))
     report = "\n".join(lines)
     (OUT / "summary.txt").write_text(report + "\n")
     (OUT / "missed.txt").write_text("\n".join(missed) + "\n")
