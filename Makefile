@@ -19,6 +19,8 @@ FILELIST ?= rtl/mel_asap7.f
 JOBS ?= $(shell nproc)
 TESTS ?=
 UNIT ?=
+# a record of make coverage or make coverage-ci, whose tests make test then takes from it
+COVERED ?=
 PROOFS ?=
 PYTHON ?= python3
 PNR_UNITS ?= mel_rst_sync mel_fp_fma mel_fp_mul mel_fp_add mel_array_cell mel_array_tree mel_array_slice mel_array mel_norm_recip mel_norm_slice mel_norm mel_csr mel_err mel_wr mel_rd mel_ctx mel_sched_jobs mel_sched_pages mel_sched_copy mel_sched mel_prof mel_fmap_lane mel_fmap_fetch mel_fmap mel_sbuf
@@ -55,7 +57,7 @@ $(LINT_BUILDS): lint-%:
 	@$(if $(filter $(SHIPPED_BUILDS),$(call build_list,$*)),verilator --lint-only -Wall --top-module $(TOP) -Mdir build/lint/$* dv/verilator.vlt -f $(call build_list,$*),true)
 
 test:
-	$(RUNNER) --tests '$(TESTS)'
+	$(RUNNER) --tests '$(TESTS)' $(if $(COVERED),--covered '$(COVERED)')
 
 targets:
 	$(RUNNER) --list dv/tb/targets.list --out build/targets --tests '$(TESTS)'
