@@ -73,9 +73,9 @@ reports the move.
 Results
 -------
 
-The last full run used ``make mutants JOBS=2`` and took 420 s of wall time,
-of which the M11 proof takes about five minutes. It passed with every row
-accounted for. M32 was run alone after it was drawn and was killed by
+The last full run was the one in a clean-clone CI run on two cores, with
+``JOBS`` = 1 beside the other CI lane (see the test plan, CI). It took 395 s
+of wall time and 244 s of CPU time and passed with every row accounted for. M32 was run alone after it was drawn and was killed by
 array_d128. After M33 and M34 were drawn, the rows of mel_fp (M20, M33 and
 M34) were run alone and each was killed by fp_random_1. After the adder was
 rebuilt with a near and a far path, M20 was run alone on its new line and
@@ -101,8 +101,11 @@ was killed by fp_random_1.
 The reasons for the equivalent and waived rows are kept in
 ``equivalent.tsv`` and ``waivers.tsv``. The M02 proof holds for the 16-job
 build only, because at 32 jobs the fault changes the order among waiting
-answers. The M11 proof groups the slot, count and page vectors of mel_norm
-into one partition each, and ``run.py`` gives a proof up to 15 minutes.
+answers. The M11 proof reads mel_norm_den alone, where its line is, because
+mel_norm instances it with its default parameters, and groups its vectors
+into one partition each. It took 6 s of CPU time against 222 s on the whole
+of mel_norm, and it fails on a copy whose shift line reads the first stage
+instead of the one before. ``run.py`` gives a proof up to 15 minutes.
 
 M31 holds the pass arbiter pointer of mel_sched_pages at zero, which turns
 the round-robin order into a fixed priority. Every pass still carries the
