@@ -98,19 +98,17 @@ yet a release. No test is listed as a known failure.
        limits were still wall time.
    * - CI time
      - CI aims at 60 minutes on two cores and 30 on eight, and must stay well
-       inside its limit of 120 minutes. ``.ci/run`` was measured once on a
-       clean clone with an empty home folder, held to two cores
-       (``taskset``) while layouts and simulations ran on the other six, on the code before
-       the last testbench mend (the state compare of heads without state
-       and one 30-second test). It passed in 5,828 s (97.1 minutes):
-       ``make lint`` 321 s, ``make elab`` 28 s, ``make mutants`` 363 s,
-       ``make formal`` 675 s, ``make coverage-ci`` 1,214 s and ``make test``
-       (246 tests) the remaining 3,227 s. That is 81% of the limit, not well
-       inside it, and later features add tests. The last two-core run
-       before this round also took 97 minutes. The simulator keeps
-       two threads busy in each run, so two runs at a time on two cores
-       share four busy threads. ``make test`` on the final code passed 247
-       tests in 21 minutes with six jobs on six cores.
+       inside its limit of 120 minutes. ``.ci/run`` now runs two lanes side
+       by side, takes the unit tests that passed under coverage from the
+       coverage record instead of running them again in ``make test``, and
+       runs top_migrate_starve at 128 tokens a job. It was measured once, on
+       a clean clone of the code that made these changes, with an empty home
+       folder, held to two cores (``taskset``) while other work ran on the
+       machine (one-minute load of 2 to 32 on eight cores, median 12). It
+       passed in 2,490 s (41.5 minutes) against 5,828 s before, with 4,732 s
+       of CPU time. The steps' figures are in the test plan (CI). Neither a
+       machine of two cores alone nor eight cores have been measured on this
+       code. A further short top-level test adds about 10 s on two cores.
    * - Formal proofs bounded
      - The context cache is proved to 12 cycles, the write engine to 11 and
        its copy client to 10, mel_rd to 9 with every client and to 11 with

@@ -79,9 +79,11 @@ does not fire. Errors are injected on the named transaction only.
      - B's commit (or FAULTED state) is in the table and the line, and the
        next job of B sees it.
    * - top_migrate_starve
-     - The prefill load (8 contexts of 8 heads, 512-token jobs, d = 128,
-       latency 150) with a MIGRATE of an idle 8-head context posted
-       20,000 cycles into it.
+     - The prefill load (8 contexts of 8 heads, d = 128, latency 150) at
+       128-token jobs, with a MIGRATE of an idle 8-head context posted
+       20,000 cycles into it. The MIGRATE needs about 21,000 cycles and the
+       load runs for about 560,000, so a MIGRATE that waits for the load to
+       drain still fails.
      - The MIGRATE record precedes the last record of the load, and the
        new areas hold the model's state.
    * - mig_read_error, mig_read_error_d128
@@ -711,12 +713,15 @@ pass, and its data is newer than its binary. Its data is merged as before, and
 the summary gives the number of tests taken over. A test that failed, timed
 out or was cut off shows no pass and runs again.
 
-top_migrate_starve is the one test that runs shorter here than in ``make
-test``. Its prefill load takes 128 tokens a job instead of 512 (``SHORTER``
-in ``dv/coverage/coverage.py``), because at full length it ran past an hour
-in Verilator. The migration is still posted 20,000 cycles into the load and
-must complete before the load's last record. The runner names the shortened
-test in its output and in the summary.
+The run writes a record of its tests to ``build/coverage/tests.tsv``, one row
+a test with its status, its CPU and wall seconds and its fields from the test
+list. A test that ``make test`` starts from a random state (``@random_init``)
+is left out, because it runs here from zero. ``make test COVERED=<record>``
+takes the tests of the record from it instead of running them: such a test
+passes only when its row shows a pass and its fields match the test list, and
+a missing record fails the run. CI runs ``make test`` in this way after
+``make coverage-ci``. The unit tests with a random start and the two
+top-level tests of ``make coverage-ci`` then run in both.
 
 The builds that hold the array, the top-level builds and the array unit
 build, differ from the others in three settings, all in
@@ -867,8 +872,8 @@ The full ``make coverage`` on the RTL before the last timing changes, with
 parts of 74, 20, 18, 18, 22 and 44 minutes, each continued from the last with
 ``RESUME=1``, and ran every one of its 233 tests: the 131 unit tests with a
 build of their own and the 102 top-level tests of all seven builds, with
-top_migrate_starve at 128 tokens a job instead of 512 (it runs at full length
-in ``make test``). Every test passed. They reached 98.5% of lines (768 of
+top_migrate_starve at 128 tokens a job instead of the 512 that ``make test``
+then ran. Every test passed. They reached 98.5% of lines (768 of
 780) and 98.2% of branches (1,190 of 1,212), with 14 exclusions, and every
 cover point was hit. The unit tests alone reached 98.1% and 98.0%, the same
 as ``make coverage-ci``, and the 23 top-level tests of the c256, j4, j32 and
@@ -983,3 +988,64 @@ The assertion tests of the two newest proofs:
        for two entries of one context, pages only for entries that hold a
        cache line, one record per allocation, and no table update or record
        while a copy read of the entry is open.
+
+CI
+--
+
+``.ci/run`` runs the steps in two lanes that share the machine's cores. The
+main lane runs ``make coverage-ci`` and then ``make test`` with
+``COVERED=build/coverage/tests.tsv``, so a unit test that passed under
+coverage is taken from the coverage record and not run again (see
+Coverage). The side lane runs ``make formal``, ``make lint``, ``make
+mutants`` and ``make elab`` with half the job count. Each lane takes its
+longest step first, and the CPU limits of the tests (see Time limits) keep
+a test that shares its cores with the other lane from timing out. The logs
+are printed at the end in the order lint, elaboration, mutants, proofs,
+coverage and tests, each with its wall and CPU seconds, so that the closing
+line of ``make test`` ends the output.
+
+A clean clone of the code that introduced the lanes, with an empty home
+folder, passed ``.ci/run`` in 2,490 s, held to two cores (``taskset``) of an
+eight-core machine on which other work ran, at a one-minute load of 2 to 32
+(median 12). The steps took 4,732 s of CPU time, so the two cores
+were busy for 95% of the run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 48 20 20
+
+   * - Lane
+     - Step
+     - Wall
+     - CPU
+   * - main
+     - ``make coverage-ci`` (120 tests)
+     - 962 s
+     - 1,204 s
+   * - main
+     - ``make test`` (136 tests run, 111 taken from the record)
+     - 1,528 s
+     - 2,119 s
+   * - side
+     - ``make formal``
+     - 1,222 s
+     - 704 s
+   * - side
+     - ``make lint``
+     - 671 s
+     - 433 s
+   * - side
+     - ``make mutants``
+     - 395 s
+     - 244 s
+   * - side
+     - ``make elab``
+     - 46 s
+     - 28 s
+
+A top-level test took 19.4 s of CPU time on average in that run (107
+tests), so each further short top-level test adds about 10 s to the main
+lane on two cores. The same 135 tests (all but top_migrate_starve) took
+3,378 s of CPU time in a ``make test`` with ``JOBS`` = 3 on all eight cores,
+against 2,024 s on two cores, so the CPU figures of a run that is not held
+to two cores overstate its two-core time.

@@ -78,17 +78,30 @@ in [doc/interface.rst](doc/interface.rst). The units are described in
 
 ## Using it
 
-`make test` runs the unit and top-level tests. CI runs `.ci/run`, which calls
-`make lint`, `make elab`, `make mutants`, `make formal`, `make coverage-ci`
-(line and branch coverage of the unit tests and two top-level tests) and
-then `make test`. `make lint` runs Verilator with `-Wall` on the default
-build and the macro build, and slang on every build. Other targets are `make targets` (the performance
-measurements, about ten minutes), `make model` (the protocol models),
-`make formal-deep` (the longer bounded proofs), `make
-coverage` (every test, over an hour), `make synth`,
+`make test` runs the unit and top-level tests. CI runs `.ci/run`, which
+runs two lanes side by side. One runs `make coverage-ci` (line and branch
+coverage of the unit tests and two top-level tests) and then
+`make test COVERED=build/coverage/tests.tsv`, which takes the tests that
+passed under coverage from the coverage run's record instead of running them
+again. A test that `make test` starts from a random state is not in the
+record and runs in `make test`. The other lane runs `make formal`,
+`make lint`, `make mutants` and `make elab`. `make lint` runs Verilator with
+`-Wall` on the default build and the macro build, and slang on every build.
+Other targets are `make targets` (the performance measurements, about ten
+minutes), `make model` (the protocol models), `make formal-deep` (the longer
+bounded proofs), `make coverage` (every test, over an hour), `make synth`,
 `make synth-unit TOP=module`, `make pnr` and `make gates`. The tools behind
 each target, and their versions, are listed in
 [tools/README.rst](tools/README.rst).
+
+CI runs every test of `make test`, either in `make test` or under coverage.
+The tests below are run only by the make target named:
+
+| Test | Make target | Reason |
+|---|---|---|
+| target_prefill, target_prefill_d64, target_decode, target_reconfig | `make targets` | performance measurements, each over a full prefill or decode load |
+| stress_long_1, stress_long_2, stress_long_3 | `make targets` | long stress runs of nine epochs of 40 draws with up to 4,096 tokens, beside the three-epoch runs in `make test` |
+| decode_d128_h1 and the reset check on the synthesized netlist | `make gates` | whole-design synthesis must run alone on the machine |
 
 ## Layout
 
@@ -161,7 +174,7 @@ Performance, accuracy and coverage:
 | Commit retirement after the old bank drains, under that load | within 32 cycles | at most 23 cycles (61 commits measured) | `make targets` (target_reconfig) |
 | Commit retirement with a second commit queued behind the held bank | within 32 cycles | at most 10 cycles | `make test` (top_commit_held_queued) |
 | Outputs within 1 BF16 ulp of a float64 recurrence over 2,048 tokens, decays in [0.9, 1) | at least 99.9% | 99.995% to 100% | `make test` (model_numpy) |
-| Line and branch coverage of the RTL over all 233 tests of an earlier RTL (top_migrate_starve at 128 tokens a job instead of 512, full length in `make test`) | at least 90% of each, every cover point hit | 98.5% of lines, 98.2% of branches, 8 of 8 cover points | `make coverage` |
+| Line and branch coverage of the RTL over all 233 tests of an earlier RTL (top_migrate_starve at 128 tokens a job instead of the 512 of `make test` then) | at least 90% of each, every cover point hit | 98.5% of lines, 98.2% of branches, 8 of 8 cover points | `make coverage` |
 | Line and branch coverage of the final RTL over the unit tests and two top-level tests | at least 90% of each, every cover point hit | 98.1% of lines (772 of 787), 97.8% of branches (1,195 of 1,222), 8 of 8 cover points | `make coverage-ci` |
 
 Synthesis at 333 MHz, ASAP7 slow corner (memory macros at their only,
