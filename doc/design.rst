@@ -64,6 +64,23 @@ Units
      - the first error of every job, completion record formatting and
        writes, the record drop of a faulted ring, and the response watchdog
 
+Unit boundaries
+---------------
+
+Every control bit of mel_csr, the array's busy flag and the beat strobes of
+the performance counters leave their unit from a register. The strobes of
+the R and W beats are registered in mel_rd and mel_wr, so the counters see
+a beat one cycle after it. The signals that still cross a unit port
+combinationally are handshakes and the data they carry: the readies of the
+write engine's clients, the allocation and context readies into the job
+table, the task, record and spill readies, the start of a pass, which the
+scheduler gives from the operand, array and normalizer readies in the same
+cycle so that passes run back to back, and the outputs of FIFOs, whose
+valids compare registers. The readies of the read engine are registers.
+In the whole-design run of ``make gates`` none of the 50 worst endpoints
+lies on a path across a unit port, so every such path has more than
+142.6 ps of slack.
+
 Job flow
 --------
 
