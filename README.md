@@ -89,7 +89,7 @@ record and runs in `make test`. The other lane runs `make formal`,
 `-Wall` on the default build and the macro build, and slang on every build.
 Other targets are `make targets` (the performance measurements, about ten
 minutes), `make model` (the protocol models), `make formal-deep` (the longer
-bounded proofs), `make coverage` (every test, over an hour), `make synth`,
+bounded proofs), `make coverage` (every simulation test, about 45 minutes on five cores), `make synth`,
 `make synth-unit TOP=module`, `make pnr` and `make gates`. The tools behind
 each target, and their versions, are listed in
 [tools/README.rst](tools/README.rst).
@@ -174,7 +174,7 @@ Performance, accuracy and coverage:
 | Commit retirement after the old bank drains, under that load | within 32 cycles | at most 22 cycles (1,046 commits, 15 of them waiting for a drain) | `make targets` (target_reconfig) |
 | Commit retirement with a second commit queued behind the held bank | within 32 cycles | at most 10 cycles | `make test` (top_commit_held_queued) |
 | Outputs within 1 BF16 ulp of a float64 recurrence over 2,048 tokens, decays in [0.9, 1) | at least 99.9% | 99.995% to 100% | `make test` (model_numpy) |
-| Line and branch coverage of the RTL over all 233 tests of an earlier RTL (top_migrate_starve at 128 tokens a job instead of the 512 of `make test` then) | at least 90% of each, every cover point hit | 98.5% of lines, 98.2% of branches, 8 of 8 cover points | `make coverage` |
+| Line and branch coverage of the final RTL over the 245 simulation tests of the test list it was run with, every one passing (top_migrate_starve at 128 tokens a job, as in `make test`) | at least 90% of each, every cover point hit | 98.5% of lines (775 of 787), 98.0% of branches (1,202 of 1,226), 8 of 8 cover points | `make coverage` |
 | Line and branch coverage of the final RTL over the unit tests and two top-level tests | at least 90% of each, every cover point hit | 98.1% of lines (772 of 787), 97.8% of branches (1,195 of 1,222), 8 of 8 cover points | `make coverage-ci` |
 
 Synthesis at 333 MHz, ASAP7 slow corner (memory macros at their only,
@@ -303,10 +303,11 @@ The performance figures come from the testbench's own AXI memory model,
 measured by `make targets` on the final RTL. The same target runs three
 long stress seeds, and all three pass.
 
-The full coverage figure was measured on the RTL before the last timing
-changes of the round before (the mel_csr credit and work flags and the
-product sums of the multipliers) and before every change of this release
-work. The figure of `make coverage-ci` comes from the final RTL.
+The full coverage figure comes from the final RTL, in one run of 44
+minutes with five jobs. The four tests of failed table writes that still
+reach memory (ab_table_write_landed, ab_migrate_landed and their variants)
+were added to the test list after that run and change no RTL, so they are
+not in it. They run in `make test`.
 
 ## Status
 
