@@ -81,17 +81,6 @@ known failure.
        eight pages, and mel_array, mel_norm and mel_fmap whole. Their
        product modules are laid out alone and in the slices, and their own
        logic with stand-ins for the product modules.
-   * - Full coverage measured on earlier RTL
-     - The full ``make coverage`` ran all 233 tests, every one passing, and
-       reached 98.5% of lines and 98.2% of branches, but on the RTL before
-       the mel_csr credit, work flags and counter clear, the product sum
-       shared by the multiplier and the FMA, and every change of the release
-       work (the grouped held context of the context cache, the broadcast
-       operand copies, the slice products and the record order of the
-       scheduler). It has not been run on the final RTL, whose line and
-       branch figures come from ``make coverage-ci`` alone. It took six
-       parts continued with ``RESUME=1`` on a shared machine, when test
-       limits were still wall time.
    * - CI time
      - CI aims at 60 minutes on two cores and 30 on eight, and must stay well
        inside its limit of 120 minutes. ``.ci/run`` now runs two lanes side
