@@ -136,3 +136,18 @@ known failure.
        qualifier (the collision check of mel_ram_1r1w, the burst alignment
        check of mel_top) then fire at that edge. Coverage runs start from
        zero, and ``make test`` keeps the random start in the simulator.
+   * - Features of later releases not built
+     - Rollback to any of the last 8 token positions for speculative
+       decoding, a chunked parallel prefill path, FP8 E4M3 activations with
+       per-token scales, BF16 spill of idle states with stochastic rounding
+       and head dimension 256 are not in the RTL. For rollback, the ring
+       contexts and the ROLLBACK command have protocol models
+       (``make model``) whose rules are given in the consistency protocol
+       page, and nothing else of them is built.
+   * - Unit tests taken from coverage in CI
+     - ``.ci/run`` takes the unit tests that passed under coverage from the
+       coverage record, so in CI those tests run only in Verilator, in two
+       states and from zero, and not in the simulator's four states.
+       ``make test`` alone runs them in the simulator. The tests that start
+       from a random state are left out of the record and run in the
+       simulator in CI as well.
