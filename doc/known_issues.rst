@@ -81,19 +81,6 @@ known failure.
        eight pages, and mel_array, mel_norm and mel_fmap whole. Their
        product modules are laid out alone and in the slices, and their own
        logic with stand-ins for the product modules.
-   * - CI time
-     - CI aims at 60 minutes on two cores and 30 on eight, and must stay well
-       inside its limit of 120 minutes. ``.ci/run`` now runs two lanes side
-       by side, takes the unit tests that passed under coverage from the
-       coverage record instead of running them again in ``make test``, and
-       runs top_migrate_starve at 128 tokens a job. It was measured once, on
-       a clean clone of the code that made these changes, with an empty home
-       folder, held to two cores (``taskset``) while other work ran on the
-       machine (one-minute load of 2 to 32 on eight cores, median 12). It
-       passed in 2,490 s (41.5 minutes) against 5,828 s before, with 4,732 s
-       of CPU time. The steps' figures are in the test plan (CI). Neither a
-       machine of two cores alone nor eight cores have been measured on this
-       code. A further short top-level test adds about 10 s on two cores.
    * - Formal proofs bounded
      - The context cache is proved to 12 cycles, the write engine to 11 and
        its copy client to 10, mel_rd to 9 with every client and to 11 with

@@ -1062,11 +1062,10 @@ are printed at the end in the order lint, elaboration, mutants, proofs,
 coverage and tests, each with its wall and CPU seconds, so that the closing
 line of ``make test`` ends the output.
 
-A clean clone of the code that introduced the lanes, with an empty home
-folder, passed ``.ci/run`` in 2,490 s, held to two cores (``taskset``) of an
-eight-core machine on which other work ran, at a one-minute load of 2 to 32
-(median 12). The steps took 4,732 s of CPU time, so the two cores
-were busy for 95% of the run.
+A clean clone of the release code, with an empty home folder, passed
+``.ci/run`` in 2,374 s, held to two cores (``taskset``) of an eight-core
+machine. For its first two minutes ``make coverage`` was finishing on the
+other six cores, and after that nothing else ran. The steps took 4,745 s of CPU time.
 
 .. list-table::
    :header-rows: 1
@@ -1078,28 +1077,34 @@ were busy for 95% of the run.
      - CPU
    * - main
      - ``make coverage-ci`` (120 tests)
-     - 962 s
-     - 1,204 s
+     - 857 s
+     - 1,184 s
    * - main
-     - ``make test`` (136 tests run, 111 taken from the record)
-     - 1,528 s
-     - 2,119 s
+     - ``make test`` (144 tests run, 111 taken from the record)
+     - 1,517 s
+     - 2,205 s
    * - side
      - ``make formal``
-     - 1,222 s
-     - 704 s
+     - 1,071 s
+     - 701 s
    * - side
      - ``make lint``
-     - 671 s
-     - 433 s
+     - 603 s
+     - 390 s
    * - side
      - ``make mutants``
-     - 395 s
-     - 244 s
+     - 414 s
+     - 236 s
    * - side
      - ``make elab``
-     - 46 s
-     - 28 s
+     - 51 s
+     - 29 s
+
+The same code passed ``.ci/run`` in 783 s on a clean clone with all eight
+cores and nothing else running: ``make coverage-ci`` 244 s and ``make test``
+343 s in the main lane, ``make formal`` 433 s, ``make lint`` 292 s,
+``make mutants`` 49 s and ``make elab`` 8 s in the side lane, with 5,026 s
+of CPU time.
 
 A top-level test took 19.4 s of CPU time on average in that run (107
 tests), so each further short top-level test adds about 10 s to the main

@@ -94,6 +94,11 @@ bounded proofs), `make coverage` (every simulation test, about 45 minutes on fiv
 each target, and their versions, are listed in
 [tools/README.rst](tools/README.rst).
 
+`.ci/run` passed on a clean clone of the release with an empty home folder
+in 2,374 s (39.6 minutes) held to two cores with `taskset`, against an aim of
+60 minutes, and in 783 s (13.1 minutes) on eight cores, against an aim of 30.
+The steps' figures are in the test plan (section CI).
+
 CI runs every test of `make test`, either in `make test` or under coverage.
 The tests below are run only by the make target named:
 
@@ -311,11 +316,9 @@ not in it. They run in `make test`.
 
 ## Status
 
-This is not release 1.0. Every feature is in and tested at the top level,
-every performance and accuracy target is met, `make pnr` passes whole on the
-final RTL, and lint, the elaboration check, the mutants, the proofs,
-coverage and the tests pass in CI. One figure holds the release back: the
-whole design misses 333 MHz in synthesis by 18.0 ps (`make gates`), at the
-token read request of the mel_fmap fetch, behind the read engine's ready
-for that client. The open points are listed in
+This is release 1.0. Every feature is in and tested at the top level, every
+performance and accuracy target is met, the whole design meets 333 MHz in
+synthesis (`make gates`), `make pnr` passes on the final RTL, and lint, the
+elaboration check, the mutants, the proofs, coverage and the tests pass in
+CI. The limits and weaknesses that remain are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
