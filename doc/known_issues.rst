@@ -76,7 +76,7 @@ known failure.
        full only at WC, and a unit whose own tree is longer than 500 ps
        still pads its input paths for the difference at WC.
    * - Parts not laid out
-     - mel_top whole (4,730,049 cells in the last whole-design synthesis),
+     - mel_top whole (4,731,771 cells in the last whole-design synthesis),
        which leaves its own logic between the units unplaced, mel_sbuf at
        eight pages, and mel_array, mel_norm and mel_fmap whole. Their
        product modules are laid out alone and in the slices, and their own

@@ -160,7 +160,7 @@ to ports. Every module under mel_top is laid out in at least one unit of
 mel_ram_1p has no instance under mel_top.
 
 mel_top whole is not laid out on this machine. Its last whole-design
-synthesis gave 4,730,049 cells, so its own logic between the units is
+synthesis gave 4,731,771 cells, so its own logic between the units is
 synthesized and timed (`make synth`) but not placed. `make gates`
 synthesizes mel_top and runs decode_d128_h1 and a
 reset check on the netlist from unknown state, with the cell models of the
