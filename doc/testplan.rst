@@ -923,21 +923,13 @@ excluded, the two new ones being the select-group functions of the adder.
      - 34 of 37
      - 55 of 56
 
-The full ``make coverage`` on the RTL before the last timing changes, with
-``JOBS`` = 3 on a machine shared with layout and synthesis runs, ran in six
-parts of 74, 20, 18, 18, 22 and 44 minutes, each continued from the last with
-``RESUME=1``, and ran every one of its 233 tests: the 131 unit tests with a
-build of their own and the 102 top-level tests of all seven builds, with
-top_migrate_starve at 128 tokens a job instead of the 512 that ``make test``
-then ran. Every test passed. They reached 98.5% of lines (768 of
-780) and 98.2% of branches (1,190 of 1,212), with 14 exclusions, and every
-cover point was hit. The unit tests alone reached 98.1% and 98.0%, the same
-as ``make coverage-ci``, and the 23 top-level tests of the c256, j4, j32 and
-macro builds, run in the last part, added no line or branch. The second to fifth
-parts took at least 126 minutes of CPU time (a stopped part counts only the
-steps that ended), and the first and the last were not timed. The whole of
-``build/`` held at most 2.2 GB, sampled every 30 s, while the three
-top-level builds of the first part compiled.
+The full ``make coverage`` on the release RTL, with ``JOBS`` = 5, ran in one
+part of 44 minutes (11,613 s of CPU time) and ran every one of the 245
+simulation tests of the test list of that time, top_migrate_starve at 128
+tokens a job as in ``make test``. Every test passed. They reached 98.5% of
+lines (775 of 787) and 98.0% of branches (1,202 of 1,226), with 14
+exclusions, and every cover point was hit. The four tests of failed table
+writes that reach memory came into the list after that run.
 
 top_long_2048 timed out at 1,080 s in the first two parts, while the load
 average was 30 to 70 on eight cores and each Verilator model got about a
