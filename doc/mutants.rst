@@ -234,7 +234,7 @@ named test fails when that line is wrong. None of them is a change to the design
      - norm_basic
    * - M16
      - mel_rd
-     - rtl/mel_rd.sv:450
+     - rtl/mel_rd.sv:444
      - data
      - ``id_pop[i]  = r_pop && (r_beat.id == MEL_AXI_ID_W'(i));``
      - ``id_pop[i]  = r_pop || (r_beat.id == MEL_AXI_ID_W'(i));``

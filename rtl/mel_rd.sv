@@ -409,15 +409,6 @@ module mel_rd
   assign r_take   = r_valid && r_ready;
   assign progress = r_take;
 
-  // beat strobe for the performance counter
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      perf_beat <= 1'b0;
-    end else begin
-      perf_beat <= r_take;
-    end
-  end
-
   // the beat is registered before its id looks up the burst, which keeps the two chained
   // table reads off the input port
   always_ff @(posedge clk or negedge rst_n) begin
@@ -427,6 +418,9 @@ module mel_rd
       r_fire <= r_take;
     end
   end
+
+  // beat strobe for the performance counter
+  assign perf_beat = r_fire;
 
   always_ff @(posedge clk) begin
     if (r_take) begin

@@ -220,7 +220,10 @@ output delays. mel_fp_mul and mel_fp_fma gave the same figures, cell for
 cell, before and after their 3:2 compressors became one module, and
 mel_fp_add and mel_array_cell are unchanged since their rows were measured.
 The mel_rd unit row was measured with the registered beat strobe and
-before the registered readies.
+before the registered readies. After every run the R beat strobe of mel_rd
+was taken from the flop that registers each R beat, the same flop that
+synthesis had merged the strobe's own register into, so the logic that was
+synthesized and laid out is unchanged.
 
 The worst endpoint is the spill address of the normalizer in the dispatch
 of mel_sched (`u_sched/u_jobs.u_disp.disp_spill_z_addr[63]`), a 64-bit
