@@ -53,7 +53,7 @@ module mel_rd_sva
   end
   /* verilator lint_on BLKSEQ */
 
-  assign ar_client = (issued_client.size() != 0) ? issued_client[0] : 3'd7;
+  always_comb ar_client = (issued_client.size() != 0) ? issued_client[0] : 3'd7;
 
   logic [MEL_AXI_IDS-1:0] id_open;
   logic [MEL_AXI_IDS-1:0] id_full;
