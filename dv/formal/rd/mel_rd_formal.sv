@@ -87,7 +87,8 @@ module mel_rd_formal
       .ar(ar),
       .r_valid(r_valid),
       .r_ready(r_ready),
-      .r(r)
+      .r(r),
+      .perf_beat()
   );
 
   logic [MEL_AXI_IDS-1:0] id_open;

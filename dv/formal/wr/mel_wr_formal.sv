@@ -92,7 +92,8 @@ module mel_wr_formal
       .w(w),
       .b_valid(b_valid),
       .b_ready(b_ready),
-      .b(b)
+      .b(b),
+      .perf_beat()
   );
 
   logic [JOBS-1:0] job_open;
