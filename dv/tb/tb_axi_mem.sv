@@ -145,7 +145,7 @@ module tb_axi_mem;
   endfunction
 
   // manager channels, driven at the falling edge so ready is settled when sampled
-  task automatic wait_ready(ref logic ready);
+  task automatic wait_ready(const ref logic ready);
     #1;
     while (!ready) begin
       @(negedge clk);
