@@ -227,6 +227,9 @@ module tb_sched;
   int abort_sub = -1;
   int commit_sub = -1;
   longint unsigned rec_cycle[MaxSubs];
+  // with addr_carry the tensor addresses and the state areas sit just below a 4 GiB boundary, so
+  // head offsets carry into the upper 32 bits
+  bit addr_carry = 0;
 
   // runtime bookkeeping per submission
   bit sub_alloc[MaxSubs];
@@ -432,7 +435,7 @@ module tb_sched;
   function automatic int add_job(int sq, int ctx, int slot, int head0, int heads, int tokens);
     sub_t u;
     longint unsigned addr_low;
-    u = '{default: 0, exp_code: MEL_ERR_OK};
+    u = '{default: 0, cmd: '0, start: '0, exp_code: MEL_ERR_OK};
     u.is_cmd = 0;
     u.gate_after = -1;
     u.sq = sq;
@@ -461,7 +464,7 @@ module tb_sched;
 
   function automatic int add_cmd(mel_cmd_op_e op, int ctx, int cq);
     sub_t u;
-    u = '{default: 0, exp_code: MEL_ERR_OK};
+    u = '{default: 0, cmd: '0, start: '0, exp_code: MEL_ERR_OK};
     u.is_cmd = 1;
     u.gate_after = -1;
     u.cq = cq;
@@ -608,9 +611,6 @@ module tb_sched;
   int fill_beats_since_copy = 0;
   int copy_wr_rate = 100;
   bit copy_reorder = 0;
-  // with addr_carry the tensor addresses and the state areas sit just below a 4 GiB boundary, so
-  // head offsets carry into the upper 32 bits
-  bit addr_carry = 0;
   int copy_beats_reordered = 0;
   int copy_dones_with_beat = 0;
 
@@ -1875,6 +1875,8 @@ module tb_sched;
     if (commit_sub >= 0) subs[commit_sub].may_abort = 0;
   endfunction
 
+  int first_sub = 0;
+
   initial begin
     void'($value$plusargs("test=%s", test_name));
     trace = $test$plusargs("trace");
@@ -1984,8 +1986,6 @@ module tb_sched;
     repeat (20) @(posedge clk);
     finish_checks();
   end
-
-  int first_sub = 0;
 
   // every neighbour is reset with the scheduler, so pending responses vanish
   function automatic void reset_models();
