@@ -11,6 +11,7 @@ BUILDS := rtl/mel.f rtl/mel_p4.f rtl/mel_p16.f rtl/mel_c256.f rtl/mel_j4.f rtl/m
 # The test builds differ only in their sizes, and slang and the elaboration check cover them.
 SHIPPED_BUILDS := rtl/mel.f dv/models/asap7/mel_asap7_sim.f
 TOP := mel_top
+SLANG := slang -q -Werror
 BUILD_NAMES := $(basename $(notdir $(BUILDS)))
 LINT_BUILDS := $(addprefix lint-,$(BUILD_NAMES))
 ELAB_BUILDS := $(addprefix elab-,$(BUILD_NAMES))
@@ -46,15 +47,20 @@ GATE_MODELS := $(sort $(wildcard $(GATE_CELLS)/*RVT*.v)) $(GATE_CELLS)/empty.v $
 
 RUNNER := $(PYTHON) dv/run_tests.py --sim '$(SIM_RUN)' --random-init '$(SIM_RANDOM_INIT)' --cpu-scale $(SIM_CPU_SCALE) --jobs $(JOBS)
 
-.PHONY: lint $(LINT_BUILDS) elab $(ELAB_BUILDS) test test-unit targets mutants model synth synth-unit coverage coverage-ci formal formal-deep pnr $(PNR_TARGETS) gates clean
+.PHONY: lint lint-dv $(LINT_BUILDS) elab $(ELAB_BUILDS) test test-unit targets mutants model synth synth-unit coverage coverage-ci formal formal-deep pnr $(PNR_TARGETS) gates clean
 
-lint: $(LINT_BUILDS)
+lint: $(LINT_BUILDS) lint-dv
 
 $(LINT_BUILDS): lint-%:
 	@echo "lint $(call build_list,$*)"
 	@mkdir -p build/lint
-	@slang -q -Werror --top $(TOP) -f $(call build_list,$*)
+	@$(SLANG) --top $(TOP) -f $(call build_list,$*)
 	@$(if $(filter $(SHIPPED_BUILDS),$(call build_list,$*)),verilator --lint-only -Wall --top-module $(TOP) -Mdir build/lint/$* dv/verilator.vlt -f $(call build_list,$*),true)
+
+# The test builds and proof harnesses under dv, each read as its tests or proof read it. A file
+# under dv that none of them reads is a failure.
+lint-dv:
+	@$(PYTHON) dv/lint.py --slang '$(SLANG)' --jobs $(JOBS)
 
 test:
 	$(RUNNER) --tests '$(TESTS)' $(if $(COVERED),--covered '$(COVERED)')
