@@ -1039,6 +1039,51 @@ The assertion tests of the two newest proofs:
        while a copy read of the entry is open, and the records of one
        context in admission order.
 
+Lint
+----
+
+``make lint`` reads the product and the verification code with slang, which
+runs with ``-Werror``, so any warning fails the step. Every build in
+``rtl/`` and the macro build are read with mel_top as the top module.
+Verilator with ``-Wall`` also lints the default build and the macro build.
+
+The verification code is read by ``dv/lint.py`` in the builds that the
+simulator, the coverage run, the gate-level run and the proofs make of it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Sources
+     - How slang reads them
+   * - Testbench, unit testbenches, formal twins, AXI memory bench and DPI
+       model bench
+     - One run for each file list named in a ``tests.list`` or in
+       ``dv/tb/targets.list``, with the top modules of its tests.
+   * - Cover points (``dv/coverage``)
+     - Bound into every test build that holds their unit, as in the coverage
+       run.
+   * - Port monitor of the gate-level run (``dv/gate/mel_top_xmon.sv``)
+     - Bound into every test build that holds mel_top.
+   * - Reset checks of the gate-level run (``dv/gate/*_reset.f``)
+     - With the RTL in place of the netlist, and the macro models.
+   * - Proof harnesses (``*_formal.sv``, ``*_track.sv``, ``*_check.sv``,
+       ``*_inv.sv``)
+     - One run for each distinct ``read_slang`` command of every ``.sby``
+       file, deep runs included, with its defines (SYNTHESIS), parameter
+       overrides, top module and the sources of its ``[files]`` section.
+
+The bound properties (``*_sva.sv``) are read in the formal twins, since no
+proof reads them. The step fails when a run reports a warning or an error,
+when a ``.sby`` file holds no ``read_slang`` command, or when a ``.sv`` file
+under ``dv`` is read by no run. No warning class is waived. A file counts as
+read once slang has parsed it, so a module that no build instantiates or
+binds would pass that check without being elaborated.
+
+The 48 runs of the verification code took 13 s on one core and 6 s on two.
+The whole step (``make -j2 lint JOBS=2``) took 428 s on a shared machine,
+nearly all of it in the two Verilator runs.
+
 CI
 --
 

@@ -86,7 +86,8 @@ passed under coverage from the coverage run's record instead of running them
 again. A test that `make test` starts from a random state is not in the
 record and runs in `make test`. The other lane runs `make formal`,
 `make lint`, `make mutants` and `make elab`. `make lint` runs Verilator with
-`-Wall` on the default build and the macro build, and slang on every build.
+`-Wall` on the default build and the macro build, and slang on every build
+and on every test build and proof harness under `dv`.
 Other targets are `make targets` (the performance measurements, about ten
 minutes), `make model` (the protocol models), `make formal-deep` (the longer
 bounded proofs), `make coverage` (every simulation test, about 45 minutes on five cores), `make synth`,
