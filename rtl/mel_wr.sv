@@ -53,7 +53,13 @@ module mel_wr
   localparam int unsigned LenW = $clog2(MEL_MAX_BURST);
   localparam int unsigned LineW = $clog2(MEL_AXI_DATA_W / 8);
   localparam int unsigned PageBitsW = 12;
-  localparam int unsigned JobCountW = 8;
+  localparam int unsigned RequestBeats = 2 ** (MEL_BEATS_W - 1);
+  localparam int unsigned RequestBursts = RequestBeats / MEL_MAX_BURST + 1;
+  localparam int unsigned BurstCountW = $clog2(RequestBursts + 1);
+  // A job count holds at most a request in every split, a full track queue on every id and
+  // the response reported in the cycle before, however many writes the job makes.
+  localparam int unsigned JobBursts = Clients * RequestBursts + Ids * IdDepth + 1;
+  localparam int unsigned JobCountW = $clog2(JobBursts + 1);
   localparam int unsigned OutstandingW = $clog2(Ids * IdDepth + 1);
   localparam int unsigned JobIdxW = $clog2(Jobs);
   localparam logic [2:0] CopyTurn = 3'd7;
@@ -64,6 +70,7 @@ module mel_wr
 
   typedef logic [LenW-1:0] len_t;
   typedef logic [LenW:0] burst_beats_t;
+  typedef logic [BurstCountW-1:0] burst_count_t;
   typedef logic [JobCountW-1:0] job_count_t;
 
   typedef struct packed {
@@ -202,10 +209,10 @@ module mel_wr
   logic [Clients-1:0] accept_above;
   logic [Clients-1:0] accept_masked;
   logic accept_fire;
-  logic [4:0] client_bursts[Clients];
+  burst_count_t client_bursts[Clients];
   logic counted_valid;
   logic [MEL_JOB_W-1:0] counted_job;
-  logic [4:0] counted_bursts;
+  burst_count_t counted_bursts;
 
   assign slot_open = ~active | (issue_grant & split_last);
   assign accept_want = req_valid & slot_open & {Clients{live && !stop}};
@@ -223,7 +230,7 @@ module mel_wr
     /* verilator lint_on UNUSEDSIGNAL */
     assign last_beat = (MEL_BEATS_W + 1)'(req[c].addr[PageBitsW-1:LineW]) +
         (MEL_BEATS_W + 1)'(req[c].beats) - 1'b1;
-    assign client_bursts[c] = 5'(last_beat[MEL_BEATS_W:PageBitsW-LineW]) + 5'd1;
+    assign client_bursts[c] = BurstCountW'(last_beat[MEL_BEATS_W:PageBitsW-LineW]) + 1'b1;
   end
 
   // the bursts of a request reach its job count one cycle after acceptance, to keep the
@@ -535,7 +542,7 @@ module mel_wr
 
     a_req_shape :
     assert property (@(posedge clk) disable iff (!rst_n) req_valid[c] |-> client_req.addr[LineW-1:0] == '0
-        && client_req.beats != '0 && client_req.beats <= MEL_BEATS_W'(1024)
+        && client_req.beats != '0 && client_req.beats <= MEL_BEATS_W'(RequestBeats)
         && 32'(client_req.job) < Jobs)
     else $error("mel_wr: client %0d request unaligned, of bad length or job", c);
 
