@@ -95,6 +95,16 @@ module mel_wr
     logic                 last;
   } track_t;
 
+  // round-robin pick, starting after the last grant (one-hot)
+  function automatic logic [Clients-1:0] rr_pick(input logic [Clients-1:0] want,
+                                                 input logic [Clients-1:0] last);
+    logic [Clients-1:0] above;
+    logic [Clients-1:0] masked;
+    above  = ~((last << 1) - 1'b1);
+    masked = want & above;
+    return (masked != '0) ? (masked & (~masked + 1'b1)) : (want & (~want + 1'b1));
+  endfunction
+
   logic live;
   logic stop;
 
@@ -203,25 +213,26 @@ module mel_wr
   assign issue_id = (issue_src == MEL_WR_REC) ? MEL_AXI_ID_W'(issue_split.cq) : next_id;
 
   // request acceptance, one per cycle
-  logic [Clients-1:0] slot_open;
-  logic [Clients-1:0] accept_want;
-  logic [Clients-1:0] accept_last;
-  logic [Clients-1:0] accept_above;
-  logic [Clients-1:0] accept_masked;
+  logic [Clients-1:0] slot_free;
+  logic [Clients-1:0] offer_want;
+  logic [Clients-1:0] offer_next;
+  logic [Clients-1:0] offer;
+  logic [Clients-1:0] offer_last;
   logic accept_fire;
   burst_count_t client_bursts[Clients];
   logic counted_valid;
   logic [MEL_JOB_W-1:0] counted_job;
   burst_count_t counted_bursts;
 
-  assign slot_open = ~active | (issue_grant & split_last);
-  assign accept_want = req_valid & slot_open & {Clients{live && !stop}};
-  assign accept_above = ~((accept_last << 1) - 1'b1);
-  assign accept_masked = accept_want & accept_above;
-  assign accept_grant = (accept_masked != '0) ? (accept_masked & (~accept_masked + 1'b1)) :
-      (accept_want & (~accept_want + 1'b1));
+  // The readies are registers, which keeps the burst issue and the queue state off every
+  // client's ready. One waiting client is picked a cycle ahead, when its split will be free by
+  // then, and because a waiting client holds its request the pick is always taken.
+  assign slot_free = ~accept_grant & (~active | (issue_grant & split_last));
+  assign offer_want = req_valid & slot_free & {Clients{!stop}};
+  assign offer_next = rr_pick(offer_want, offer_last);
+  assign accept_grant = req_valid & offer;
   assign accept_fire = |accept_grant;
-  assign req_ready = accept_grant;
+  assign req_ready = offer;
 
   // bursts of a request: 4 KiB pages touched
   for (genvar c = 0; c < Clients; c++) begin : g_bursts
@@ -254,13 +265,15 @@ module mel_wr
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      accept_last <= Clients'(1);
+      offer <= '0;
+      offer_last <= Clients'(1);
       bulk_last <= 3'd1;
       copy_passed <= '0;
       next_id <= FirstId;
     end else begin
-      if (accept_fire) begin
-        accept_last <= accept_grant;
+      offer <= offer_next;
+      if (offer_next != '0) begin
+        offer_last <= offer_next;
       end
       if (|issue_grant[2:0]) begin
         bulk_last <= issue_grant[2:0];
@@ -619,9 +632,21 @@ module mel_wr
   assert property (@(posedge clk) disable iff (!rst_n) bevt_valid |-> job_count[JobIdxW'(bevt.job)] != '0)
   else $error("mel_wr: b response for job %0d with nothing outstanding", bevt.job);
 
-  a_quiesce :
-  assert property (@(posedge clk) disable iff (!rst_n) stop |-> !accept_fire)
-  else $error("mel_wr: request accepted while stopped");
+  a_ready_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(req_ready))
+  else $error("mel_wr: ready raised for two clients");
+
+  a_ready_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (req_ready & active) == '0)
+  else $error("mel_wr: ready raised for a client whose split is busy");
+
+  a_ready_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) (req_ready & ~req_valid) == '0)
+  else $error("mel_wr: ready raised for a client with no request waiting");
+
+  a_quiesce_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) stop |=> req_ready == '0)
+  else $error("mel_wr: ready raised after a stop");
 
   a_copy_turn :
   assert property (@(posedge clk) disable iff (!rst_n) copy_due && issue_fire |-> issue_grant[MEL_WR_COPY]
