@@ -199,6 +199,8 @@ module tb_wr;
   bit w_fire_q = 1'b0;
   bit kick = 1'b0;
   bit kick_held = 1'b0;
+  bit stopped_before = 1'b0;
+  bit req_held[Clients];
   bit hold_b = 1'b0;
   int b_release[16];
   bit aw_hold = 1'b0;
@@ -388,7 +390,9 @@ module tb_wr;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     since_reset <= rst_n ? since_reset + 1 : 0;
+    stopped_before <= ctrl.quiesce || fatal;
     if (!rst_n) begin
+      req_held = '{default: 1'b0};
       data_valid <= '0;
       job_clear_valid <= 1'b0;
       if (!kick_held) req_valid <= '0;
@@ -403,10 +407,16 @@ module tb_wr;
       end
     end else begin
       kick_held = 1'b0;
+      if (!$onehot0(s_req_ready)) fail($sformatf("ready raised for clients %b", s_req_ready));
       for (int c = 0; c < Clients; c++) begin
+        // the readies are registers, so a ready goes only to a request that waited a cycle
+        if (s_req_ready[c] && !(req_valid[c] && req_held[c]))
+          fail($sformatf("ready for client %0d whose request did not wait a cycle", c));
+        req_held[c] = req_valid[c] && !s_req_ready[c];
         if (req_valid[c] && s_req_ready[c]) begin
           request_rec_t rec;
-          if (ctrl.quiesce || fatal) fail($sformatf("client %0d accepted while stopped", c));
+          // a ready raised before the stop may still be taken in its first cycle
+          if (stopped_before) fail($sformatf("client %0d accepted after a stop", c));
           rec = requests[drive_serial[c]];
           requests[drive_serial[c]].accept_cycle = cycle;
           open_requests[drive_serial[c]] = 1'b1;
