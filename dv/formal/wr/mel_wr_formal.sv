@@ -211,6 +211,32 @@ module mel_wr_formal
   assert property (@(posedge clk) !rst_n || !bevt_valid ||
                    (bevt.src == expect_src && bevt.job == expect_job));
 
+  // ready from registers
+  logic stopped;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stopped <= 1'b0;
+    end else begin
+      stopped <= quiesce || fatal;
+    end
+  end
+
+  a_ready_reset :
+  assert property (@(posedge clk) rst_n || req_ready == '0);
+
+  a_ready_one :
+  assert property (@(posedge clk) !rst_n || (req_ready & (req_ready - 1'b1)) == '0);
+
+  a_ready_free :
+  assert property (@(posedge clk) !rst_n || (req_ready & dut.active) == '0);
+
+  a_ready_taken :
+  assert property (@(posedge clk) !rst_n || (req_ready & ~req_valid) == '0);
+
+  a_ready_stopped :
+  assert property (@(posedge clk) !rst_n || !stopped || req_ready == '0);
+
   c_split_burst :
   cover property (@(posedge clk) rst_n && bevt_valid && !bevt.last);
 

@@ -6,6 +6,8 @@ module mel_wr_sva
 ) (
     input logic clk,
     input logic rst_n,
+    input mel_ctrl_t ctrl,
+    input logic fatal,
     input logic [MEL_WR_CLIENTS-1:0] req_valid,
     input logic [MEL_WR_CLIENTS-1:0] req_ready,
     input mel_wr_req_t req[MEL_WR_CLIENTS],
@@ -23,7 +25,8 @@ module mel_wr_sva
     input mel_axi_w_t w,
     input logic b_valid,
     input logic b_ready,
-    input mel_axi_b_t b
+    input mel_axi_b_t b,
+    input logic [MEL_WR_CLIENTS-1:0] active
 );
 
   localparam int unsigned Clients = MEL_WR_CLIENTS;
@@ -132,6 +135,29 @@ module mel_wr_sva
         expect_src,
         expect_job
     );
+
+  // ready from registers
+  a_ready_reset :
+  assert property (@(posedge clk) !rst_n |-> req_ready == '0)
+  else $error("mel_wr_sva: ready raised in reset");
+
+  a_ready_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(req_ready))
+  else $error("mel_wr_sva: ready raised for two clients");
+
+  a_ready_free :
+  assert property (@(posedge clk) disable iff (!rst_n) req_ready != '0 |->
+                   (req_ready & active) == '0)
+  else $error("mel_wr_sva: ready raised for a client whose split is busy");
+
+  a_ready_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) req_ready != '0 |->
+                   (req_ready & req_valid) != '0)
+  else $error("mel_wr_sva: ready raised for a client with no request waiting");
+
+  a_ready_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl.quiesce || fatal |=> req_ready == '0)
+  else $error("mel_wr_sva: ready raised after a stop");
 
   a_b_expected :
   assert property (@(posedge clk) disable iff (!rst_n) b_valid && b_ready |-> id_open[b.id])
