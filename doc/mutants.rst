@@ -136,7 +136,7 @@ named test fails when that line is wrong. None of them is a change to the design
      - Test
    * - M01
      - mel_wr
-     - rtl/mel_wr.sv:437
+     - rtl/mel_wr.sv:457
      - control
      - ``if (!rst_n) begin``
      - ``if (!(!rst_n)) begin``
@@ -178,7 +178,7 @@ named test fails when that line is wrong. None of them is a change to the design
      - fmap_basic
    * - M08
      - mel_wr
-     - rtl/mel_wr.sv:432
+     - rtl/mel_wr.sv:452
      - control
      - ``assign b_fire   = b_valid && b_ready;``
      - ``assign b_fire   = b_valid || b_ready;``
@@ -262,7 +262,7 @@ named test fails when that line is wrong. None of them is a change to the design
      - fp_random_1
    * - M21
      - mel_wr
-     - rtl/mel_wr.sv:489
+     - rtl/mel_wr.sv:509
      - data
      - ``for (int unsigned j = 0; j < Jobs; j++) begin``
      - ``for (int unsigned j = 0; j <= Jobs; j++) begin``
