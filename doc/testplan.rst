@@ -513,6 +513,9 @@ page for two entries of one context.
 Its copy model checks that a MIGRATE reads only non-FRESH heads, fills a
 free half of the copy buffer, drains each half once to the same offset of
 the new area A, and writes the table only after every copy has returned.
+The write engine testbench fails a ready raised for two clients at once or
+for a request that has not waited a cycle, and a request taken after the
+first cycle of a quiesce or fatal error.
 The table lists the unit tests of the copy engine, the pass order, the
 record order, the refused commands, the address carries, the response
 watchdog and the macro RAMs.
