@@ -71,12 +71,12 @@ Every control bit of mel_csr, the array's busy flag and the beat strobes of
 the performance counters leave their unit from a register. The strobes of
 the R and W beats are registered in mel_rd and mel_wr, so the counters see
 a beat one cycle after it. The signals that still cross a unit port
-combinationally are handshakes and the data they carry: the readies of the
-write engine's clients, the allocation and context readies into the job
-table, the task, record and spill readies, the start of a pass, which the
-scheduler gives from the operand, array and normalizer readies in the same
-cycle so that passes run back to back, and the outputs of FIFOs, whose
-valids compare registers. The readies of the read engine are registers.
+combinationally are handshakes and the data they carry: the allocation and
+context readies into the job table, the task, record and spill readies, the
+start of a pass, which the scheduler gives from the operand, array and
+normalizer readies in the same cycle so that passes run back to back, and
+the outputs of FIFOs, whose valids compare registers. The readies of the
+read engine and of the write engine are registers.
 In the whole-design run of ``make gates`` none of the 50 worst endpoints
 lies on a path across a unit port, so every such path has more than
 142.6 ps of slack.
@@ -251,6 +251,28 @@ issued ahead of every other client whenever the cap has room. While the cap
 is full, only fills wait with it: token, descriptor and context reads keep
 issuing, and the copy count stops at seven. When a fill or copy burst
 returns, the due copy takes the freed slot before any fill.
+
+mel_wr takes requests from its six clients in the same way. The ready of
+every client is a register. In each cycle the engine picks, in round-robin
+order, one client whose request is waiting and whose split will be free in
+the next cycle, and raises that client's ready for the next cycle. A split
+is free in the next cycle when it is empty and takes no request in this
+cycle, or when it issues its last burst in this cycle. A request needs no
+other room, because its bursts enter the AW and track queues only as they
+are issued. A quiesce or fatal error clears every ready from the next cycle
+on, and a request taken in the first stopped cycle is split and issued like
+one taken before the stop.
+
+A write request is therefore taken at the earliest in the cycle after its
+valid rises, and the next request of the same client at the earliest in the
+cycle after its split issued its last burst. Every request reaches AW one
+cycle later than it would with a ready formed in the cycle of the request,
+and one client has at most one request taken in two cycles, so its split
+lies empty for a cycle between two requests. A request of two or more beats
+loses no W bandwidth by this, because its beats take at least as long as the
+gap. Only one-beat requests sent back to back by one client (records and
+table entries) are held to one burst in two cycles, and the other clients
+can take the cycles in between.
 
 mel_wr ranks completion records, then table entries, then spills, ``z``
 spills and outputs in round-robin order, then copy writes, with the same
