@@ -79,7 +79,9 @@ of wall time and 244 s of CPU time and passed with every row accounted for. M32 
 array_d128. After M33 and M34 were drawn, the rows of mel_fp (M20, M33 and
 M34) were run alone and each was killed by fp_random_1. After the adder was
 rebuilt with a near and a far path, M20 was run alone on its new line and
-was killed by fp_random_1.
+was killed by fp_random_1. After the readies of the write engine became
+registers, the rows of mel_wr (M01, M08 and M21) were moved to their new
+lines and run alone, and each was killed by wr_random_1.
 
 .. list-table::
    :header-rows: 1
