@@ -52,6 +52,10 @@ module mel_sched_disp
     return base + addr_high_t'(offset) + addr_high_t'(carry);
   endfunction
 
+  function automatic addr_high_t carry_high(input addr_high_t base, input logic carry);
+    return base + addr_high_t'(carry);
+  endfunction
+
   logic     [MEL_HCNT_W-1:0] sent_q       [NumJobs];
   logic     [   OffsetW-1:0] head_offset_q[NumJobs];
   logic     [          31:0] gate_offset_q[NumJobs];
@@ -112,8 +116,6 @@ module mel_sched_disp
   logic                             op_clear_q;
   logic                             op_dim128_q;
   logic            [ MEL_BUF_W-1:0] op_buf_q;
-  logic            [MEL_ADDR_W-1:0] op_fill_area_q;
-  logic            [MEL_ADDR_W-1:0] op_spill_area_q;
 
   assign desc   = desc_q[pick_idx];
   assign fields = fields_q[pick_idx];
@@ -132,8 +134,17 @@ module mel_sched_disp
       op_clear_q <= fields.fresh[head];
       op_dim128_q <= prof_dim128[pick_idx];
       op_buf_q <= buf_idx[pick_idx];
-      op_fill_area_q <= select ? fields.area_b : fields.area_a;
-      op_spill_area_q <= select ? fields.area_a : fields.area_b;
+    end
+  end
+
+  // area bases of the head, the fill from the selected area and the spill to the other
+  logic [MEL_ADDR_W-1:0] fill_base_q;
+  logic [MEL_ADDR_W-1:0] spill_base_q;
+
+  always_ff @(posedge clk) begin
+    if (pick) begin
+      fill_base_q  <= select ? fields.area_b : fields.area_a;
+      spill_base_q <= select ? fields.area_a : fields.area_b;
     end
   end
 
@@ -181,24 +192,39 @@ module mel_sched_disp
     end
   end
 
-  // head task, added up from registered operands: lower halves on load, upper halves in the
-  // next cycle. The operands stay put until the task leaves, because no pick is made meanwhile.
+  // head task and its fill and spill records, added up from registered operands: lower halves on
+  // load, upper halves in the next cycle. The operands stay put until the task leaves, because no
+  // pick is made meanwhile.
   addr_low_t q_low;
   addr_low_t k_low;
   addr_low_t v_low;
   addr_low_t g_low;
   addr_low_t out_low;
+  addr_low_t fill_state_low;
+  addr_low_t fill_z_low;
+  addr_low_t spill_state_low;
+  addr_low_t spill_z_low;
   logic      q_carry_q;
   logic      k_carry_q;
   logic      v_carry_q;
   logic      g_carry_q;
   logic      out_carry_q;
+  logic      fill_state_carry_q;
+  logic      fill_z_carry_q;
+  logic      spill_state_carry_q;
+  logic      spill_z_carry_q;
 
-  assign q_low   = add_low(op_desc_q.q_addr[LowW-1:0], op_offset_q[LowW-1:0]);
-  assign k_low   = add_low(op_desc_q.k_addr[LowW-1:0], op_offset_q[LowW-1:0]);
-  assign v_low   = add_low(op_desc_q.v_addr[LowW-1:0], op_offset_q[LowW-1:0]);
-  assign g_low   = add_low(op_desc_q.g_addr[LowW-1:0], op_gate_step_q[LowW-1:0]);
+  assign q_low = add_low(op_desc_q.q_addr[LowW-1:0], op_offset_q[LowW-1:0]);
+  assign k_low = add_low(op_desc_q.k_addr[LowW-1:0], op_offset_q[LowW-1:0]);
+  assign v_low = add_low(op_desc_q.v_addr[LowW-1:0], op_offset_q[LowW-1:0]);
+  assign g_low = add_low(op_desc_q.g_addr[LowW-1:0], op_gate_step_q[LowW-1:0]);
   assign out_low = add_low(op_desc_q.o_addr[LowW-1:0], op_offset_q[LowW-1:0]);
+
+  // fill and spill records, the area base plus the head offset
+  assign fill_state_low = add_low(fill_base_q[LowW-1:0], LowW'(mel_head_state_offset(op_head_q)));
+  assign fill_z_low = add_low(fill_base_q[LowW-1:0], LowW'(mel_head_z_offset(op_head_q)));
+  assign spill_state_low = add_low(spill_base_q[LowW-1:0], LowW'(mel_head_state_offset(op_head_q)));
+  assign spill_z_low = add_low(spill_base_q[LowW-1:0], LowW'(mel_head_z_offset(op_head_q)));
 
   always_ff @(posedge clk) begin
     if (load) begin
@@ -214,16 +240,20 @@ module mel_sched_disp
       disp_task.token_stride <= op_desc_q.token_stride;
       disp_dim128 <= op_dim128_q;
       disp_clear <= op_clear_q;
-      disp_fill_state_addr <= op_fill_area_q + MEL_ADDR_W'(mel_head_state_offset(op_head_q));
-      disp_fill_z_addr <= op_fill_area_q + MEL_ADDR_W'(mel_head_z_offset(op_head_q));
-      disp_spill_state_addr <= op_spill_area_q + MEL_ADDR_W'(mel_head_state_offset(op_head_q));
-      disp_spill_z_addr <= op_spill_area_q + MEL_ADDR_W'(mel_head_z_offset(op_head_q));
+      disp_fill_state_addr[LowW-1:0] <= fill_state_low[LowW-1:0];
+      disp_fill_z_addr[LowW-1:0] <= fill_z_low[LowW-1:0];
+      disp_spill_state_addr[LowW-1:0] <= spill_state_low[LowW-1:0];
+      disp_spill_z_addr[LowW-1:0] <= spill_z_low[LowW-1:0];
       disp_out_addr[LowW-1:0] <= out_low[LowW-1:0];
       q_carry_q <= q_low[LowW];
       k_carry_q <= k_low[LowW];
       v_carry_q <= v_low[LowW];
       g_carry_q <= g_low[LowW];
       out_carry_q <= out_low[LowW];
+      fill_state_carry_q <= fill_state_low[LowW];
+      fill_z_carry_q <= fill_z_low[LowW];
+      spill_state_carry_q <= spill_state_low[LowW];
+      spill_z_carry_q <= spill_z_low[LowW];
     end
 
     if (high_q) begin
@@ -241,6 +271,18 @@ module mel_sched_disp
       );
       disp_out_addr[MEL_ADDR_W-1:LowW] <= add_high(
           op_desc_q.o_addr[MEL_ADDR_W-1:LowW], op_offset_q[OffsetW-1:LowW], out_carry_q
+      );
+      disp_fill_state_addr[MEL_ADDR_W-1:LowW] <= carry_high(
+          fill_base_q[MEL_ADDR_W-1:LowW], fill_state_carry_q
+      );
+      disp_fill_z_addr[MEL_ADDR_W-1:LowW] <= carry_high(
+          fill_base_q[MEL_ADDR_W-1:LowW], fill_z_carry_q
+      );
+      disp_spill_state_addr[MEL_ADDR_W-1:LowW] <= carry_high(
+          spill_base_q[MEL_ADDR_W-1:LowW], spill_state_carry_q
+      );
+      disp_spill_z_addr[MEL_ADDR_W-1:LowW] <= carry_high(
+          spill_base_q[MEL_ADDR_W-1:LowW], spill_z_carry_q
       );
     end
   end
@@ -270,6 +312,36 @@ module mel_sched_disp
       op_desc_q.o_addr + MEL_ADDR_W'(op_offset_q)
   ))
   else $error("mel_sched: output address is not the descriptor address plus the offset");
+
+  logic [MEL_ADDR_W-1:0] fill_state_sum;
+  logic [MEL_ADDR_W-1:0] fill_z_sum;
+  logic [MEL_ADDR_W-1:0] spill_state_sum;
+  logic [MEL_ADDR_W-1:0] spill_z_sum;
+
+  assign fill_state_sum  = fill_base_q + MEL_ADDR_W'(mel_head_state_offset(op_head_q));
+  assign fill_z_sum      = fill_base_q + MEL_ADDR_W'(mel_head_z_offset(op_head_q));
+  assign spill_state_sum = spill_base_q + MEL_ADDR_W'(mel_head_state_offset(op_head_q));
+  assign spill_z_sum     = spill_base_q + MEL_ADDR_W'(mel_head_z_offset(op_head_q));
+
+  a_fill_sum :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      high_q |=> {disp_fill_state_addr, disp_fill_z_addr} == $past(
+      {fill_state_sum, fill_z_sum}
+  ))
+  else $error("mel_sched: fill address is not the area base plus the head offset");
+
+  a_spill_sum :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      high_q |=> {disp_spill_state_addr, disp_spill_z_addr} == $past(
+      {spill_state_sum, spill_z_sum}
+  ))
+  else $error("mel_sched: spill address is not the area base plus the head offset");
+
+  a_records_held :
+  assert property (@(posedge clk) disable iff (!rst_n) disp_valid && !disp_ready |=> $stable(
+      {disp_fill_state_addr, disp_fill_z_addr, disp_spill_state_addr, disp_spill_z_addr}
+  ))
+  else $error("mel_sched: fill or spill address changed while stalled");
 
   /* verilator lint_on SYNCASYNCNET */
 `endif
