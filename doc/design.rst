@@ -147,15 +147,11 @@ into an adder or a table write.
        for two cycles and uses the fields in the second, so a start takes
        three cycles
    * - mel_sched_disp
-     - picks a running entry and registers the operands of its next head.
-       The four tensor addresses and the output address are added into the
-       task register over the next two cycles, the lower 32 bits first with
-       their carries registered, so a task is offered three cycles after
-       its pick. The state and z addresses of the fill and spill records
-       are added from the two areas and the head in the first of those
-       cycles, with the head offsets of ``mel_head_state_offset`` and
-       ``mel_head_z_offset`` in mel_pkg, which the copy engine uses too. A
-       task of a job that has stopped is dropped from the register
+     - picks a running entry, registers the operands of its next head and
+       adds up the head's task and its fill and spill records in two
+       halves, so a task is offered three cycles after its pick (see
+       Dispatch addresses). A task of a job that has stopped is dropped
+       from the register
    * - mel_sched_pages
      - page states, fills, the pass arbiter and spills. A page's output
        address steps by the token stride at each pass start in its lower
@@ -169,6 +165,67 @@ into an adder or a table write.
 
 A page abort is held until the page has no pass in flight, because the
 feature map clears its operand slot counts on abort.
+
+Dispatch addresses
+~~~~~~~~~~~~~~~~~~
+
+Every address of a head task is a 64-bit base plus an offset, and no such
+sum is formed in one cycle. The lower 32 bits and their carry are registered
+in the cycle after the pick, and the upper 32 bits take the carry in the
+next cycle. The task and its records are offered together from the third
+cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - Address
+     - Base
+     - Offset
+   * - q, k, v and output
+     - the descriptor address
+     - the head offset of the job, which steps by the head stride at
+       each head
+   * - gating
+     - the descriptor address
+     - the gate offset for scalar gating, otherwise the head offset
+   * - fill state and z
+     - the fill area base
+     - ``mel_head_state_offset`` or ``mel_head_z_offset`` of the head
+   * - spill state and z
+     - the spill area base
+     - as for the fill
+
+The fill and spill area bases are registered per head task at the pick,
+the fill base from ``area[select[h]]`` and the spill base from the other
+area, so the lower add starts from a register and the upper add reads only
+their upper halves a cycle later. The head offsets of
+``mel_head_state_offset`` and ``mel_head_z_offset`` in mel_pkg, which the
+copy engine uses too, are below 4 MiB, so the upper half of a record
+address is the upper half of its base plus the carry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Cycle
+     - Registered
+   * - 0 (pick)
+     - the descriptor, the head index, the head and gate offsets, the
+       area bases and the other task fields of the chosen entry
+   * - 1
+     - the lower halves of the nine address sums and their carries, the
+       task fields. The job's head and gate offsets step to the next head
+   * - 2
+     - the upper halves of the nine sums
+   * - 3
+     - the task is offered on ``disp_valid`` with its four record
+       addresses
+
+The next pick waits until the task has left, so the dispatch offers at
+most one head task every four cycles. The operands stay in their registers
+until then, which keeps the task and its records stable while the page
+pool holds the ready low.
 
 Migration copy engine
 ~~~~~~~~~~~~~~~~~~~~~
