@@ -584,6 +584,8 @@ watchdog and the macro RAMs.
      - The multi-job, prefill and migration mix runs with every tensor
        address, state area and new area of a MIGRATE placed just below a
        4 GiB boundary, so that head offsets carry into the upper 32 bits.
+       The state records carry from head 4 of area A, head 1 of area B and
+       head 2 of a new area A, and every z record carries.
      - Each head task's tensor, gate and output addresses against the
        descriptor address plus the head offset, and the fill, spill and
        copy addresses against the area plus the head offset, as in every

@@ -484,7 +484,7 @@ module tb_sched;
     subs[s].cmd.area_a = 64'h30_0000_0000 + 64'(s) * 64'h100_0000;
     subs[s].cmd.area_b = 64'h40_0000_0000 + 64'(s) * 64'h100_0000;
     if (addr_carry) begin
-      subs[s].cmd.area_a = 64'h30_0000_0000 + 64'(s) * 64'h1_0000_0000 - 64'h8_0000;
+      subs[s].cmd.area_a = 64'h30_0000_0000 + 64'(s) * 64'h1_0000_0000 - 64'h2_0000;
       subs[s].cmd.area_b = 64'h1000_0000_0000 + 64'(s) * 64'h1_0000_0000 - 64'h8_0000;
     end
     return s;
@@ -1532,10 +1532,10 @@ module tb_sched;
       ref_ctx[c] = '0;
       ref_ctx[c].area_a = 64'h10_0000_0000 + 64'(c) * 64'h100_0000;
       ref_ctx[c].area_b = 64'h20_0000_0000 + 64'(c) * 64'h100_0000;
-      // heads 16 and up of area A, 8 and up of area B and every z block above the boundary
+      // heads 4 and up of area A, 1 and up of area B and every z block above the boundary
       if (addr_carry) begin
-        ref_ctx[c].area_a = 64'h10_0000_0000 + 64'(c) * 64'h1_0000_0000 - 64'h10_0000;
-        ref_ctx[c].area_b = 64'h20_0000_0000 + 64'(c) * 64'h1_0000_0000 - 64'h8_0000;
+        ref_ctx[c].area_a = 64'h10_0000_0000 + 64'(c) * 64'h1_0000_0000 - 64'h4_0000;
+        ref_ctx[c].area_b = 64'h20_0000_0000 + 64'(c) * 64'h1_0000_0000 - 64'h1_0000;
       end
       ref_ctx[c].select = $urandom;
       ref_ctx[c].fresh = c >= 8 ? '0 : c % 3 == 0 ? '1 : $urandom;
