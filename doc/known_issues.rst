@@ -19,15 +19,18 @@ known failure.
        0 ps and an aim of 100 ps. The worst endpoint is the z spill address
        in the dispatch of mel_sched
        (``u_sched/u_jobs.u_disp.disp_spill_z_addr[63]``), a 64-bit sum
-       that synthesis built as a ripple chain. Summing it in two halves
-       registered a cycle apart, as the descriptor address of the fetch is
-       summed, would be the mend. The next endpoints are the free-burst
-       count of mel_rd into its per-id counts (+108.5 ps) and the gating
-       request address of the mel_fmap fetch (+112.9 ps). One whole-design
-       run was made on this RTL, so the two-run rule was not reached. The
-       layout estimate is -22.3 ps, on paths from registers of the
-       scheduler's retirement to the unit's ports, whose share of the
-       period synthesis guesses. ``make synth-unit TOP=mel_fmap_fetch``
+       that synthesis built as a ripple chain. The next endpoints were the
+       free-burst count of mel_rd into its per-id counts (+108.5 ps) and
+       the gating request address of the mel_fmap fetch (+112.9 ps). One
+       whole-design run was made on that RTL, so the two-run rule was not
+       reached. Since that run the dispatch sums every fill and spill
+       address in two halves registered a cycle apart, and the whole design
+       has not been synthesized again. In ``make synth-unit TOP=mel_sched``
+       of the 256-context, 4-job build no endpoint of the dispatch is among
+       the 50 worst (+152.2 to +507.0 ps, every one on a path from the
+       unit's ports). The layout estimate is -22.3 ps, on paths from
+       registers of the scheduler's retirement to the unit's ports, whose
+       share of the period synthesis guesses. ``make synth-unit TOP=mel_fmap_fetch``
        misses by 62.9 ps on a path from its ``task_info`` input, timed with
        the constraints' 600 ps input delay. That input comes from
        registers of mel_fmap, and mel_fmap has +112.9 ps within mel_top
