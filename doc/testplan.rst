@@ -9,12 +9,9 @@ engine against the AXI memory model, and expected states, outputs and
 records come from the reference model. Every test also checks that each
 fetched descriptor yields exactly one record, that no select in memory
 names an area with a failed or missing write, and that the cycle watchdog
-does not fire. A fetch monitor at the ports also checks that each ring's
-descriptors are fetched in ring order and never past SQ_TAIL, that no fetch
-claims a completion slot the host has not released, and that no ring with
-work and a free completion slot sees more fetches of the other rings go by
-than two rounds of their weights. Errors are injected on the named
-transaction only.
+does not fire. A fetch monitor at the ports also checks every descriptor
+fetch against the arbitration of the rings (see Fetch monitor). Errors are
+injected on the named transaction only.
 
 .. list-table::
    :header-rows: 1
@@ -76,8 +73,8 @@ transaction only.
        work, the fetches fall into rounds that each hold exactly every
        ring's weight, three at the first setting. At the second, the old
        weight holds up to the write and the new one from the round after.
-       The specification does not order the fetches within a round, so the
-       write is placed to within a round. Records and states match the
+       The test places the write to within a round, and the fetch monitor
+       checks the order within each round. Records and states match the
        model.
    * - cmd_behind_desc_reset, cmd_behind_desc_suspend, cmd_behind_desc_migrate
      - A job of context C whose descriptor read is delayed, then RESET of
@@ -359,6 +356,60 @@ transaction only.
        distance in cycles from each descriptor to the table read landings,
        record and table write acknowledgements of its context. The test
        fails if none of these meet.
+
+Fetch monitor
+~~~~~~~~~~~~~
+
+The fetch monitor runs in every top-level test and sees only the register
+port and the AXI manager port. It checks that the descriptors of each ring
+are fetched in ring order and never past SQ_TAIL, that no fetch claims a
+completion slot the host has not released, and that every fetch is the one
+that the weighted round-robin of the interface specification (section
+Admission and order) allows. For the last check it keeps a reference of the round, which
+holds the fetches left to each ring and the ring served last, and moves it
+at each descriptor read. Whether a ring is eligible is taken from the
+writes of CTRL, SQ_TAIL, SQ_HEAD, SQ_SIZE, SQ_CTRL, SQ_WEIGHT, CQ_SIZE,
+CQ_HEAD, CQ_STATUS and CMD_POST, from failed descriptor reads, which halt
+their ring, and from the responses to record writes. A ring that has a
+descriptor, a completion slot and fetches left in the round must therefore
+be served before a new round starts.
+
+The engine chooses a ring some cycles before the descriptor read that the
+monitor sees, and the interface gives neither that delay nor the delay from
+a register write to the fetch path. The monitor allows what the interface
+leaves open, as listed below, and keeps every state of the round that the
+fetches so far allow. A fetch fails the test when no kept state allows it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Not seen at the ports
+     - Taken by the monitor
+   * - The cycle in which a fetch was chosen
+     - Any cycle from the earliest choice of the fetch before it up to the
+       descriptor read
+   * - Delay from a register write, a failed descriptor read or a record
+       write response to the fetch path
+     - Up to 8 cycles, in which a ring whose eligibility changed counts as
+       either, and a new round may take the old or the new weights
+   * - The completion slot of a posted command
+     - Taken at any time before its record, so the slots held lie between
+       a count from the records written and one from the commands posted,
+       and a ring whose credit depends on which counts as either
+   * - The slot of a failed record write
+     - Given back or not
+   * - A restart of a halted ring
+     - Taken at any time, until the ring is fetched from or SQ_STATUS
+       reads HALTED clear
+   * - The ring before the first round after reset
+     - Any ring
+
+The round moves only when a descriptor is chosen, because a full job table
+holds the round where it is, so a time in which no ring is eligible ends no
+round. A command goes ahead of the rings, which delays a choice without
+changing the round. Each test prints how many fetches were checked and how
+many of them had exactly one ring allowed.
 
 Random stress
 -------------

@@ -56,6 +56,42 @@ module mel_fetch_mon (
   localparam bit [4:0] OffSqCtrl = 5'h18;
   localparam bit [4:0] OffStatus = 5'h1C;
   localparam bit [1:0] RespSlvErr = 2'b10;
+  localparam int unsigned MaxMessages = 20;
+
+  // The interface gives no delay from a register write or a bus response to the fetch path, so
+  // the fetch path may act on any view of the last Settle cycles.
+  localparam int unsigned Settle = 8;
+
+  // ring states of a view
+  localparam bit [1:0] No = 2'd0;
+  localparam bit [1:0] Yes = 2'd1;
+  localparam bit [1:0] Maybe = 2'd2;
+
+  typedef bit [NumRings-1:0][7:0] weights_t;
+
+  // what the fetch path may know at a cycle, from the register writes and responses seen so far
+  typedef struct packed {
+    bit on;
+    bit [NumRings-1:0] enable;
+    bit [NumRings-1:0][1:0] halt;
+    bit [NumRings-1:0] faulted;
+    bit [NumRings-1:0] drops_unknown;
+    bit [NumRings-1:0][3:0] sq_log2;
+    bit [NumRings-1:0][11:0] tail;
+    bit [NumRings-1:0][3:0] cq_log2;
+    weights_t weight;
+    bit [NumRings-1:0][31:0] released;
+    bit [NumRings-1:0][31:0] posted;
+    bit [NumRings-1:0][31:0] records;
+    bit [NumRings-1:0][31:0] dropped;
+    bit [NumRings-1:0][31:0] failed;
+  } view_t;
+
+  // a state of the round: fetches left per ring and the ring served last
+  typedef struct packed {
+    bit [NumRings-1:0][7:0] left;
+    bit [1:0] last;
+  } round_t;
 
   // register copies, from the writes seen on the AXI4-Lite port
   bit engine_enable;
@@ -70,7 +106,7 @@ module mel_fetch_mon (
 
   // ring state seen at the ports
   int unsigned sq_head[NumRings];
-  bit halted[NumRings];
+  bit [1:0] halt[NumRings];
   bit cq_faulted[NumRings];
   bit dropped_known[NumRings];
   int unsigned dropped_read[NumRings];
@@ -78,26 +114,29 @@ module mel_fetch_mon (
   int unsigned commands_posted[NumRings];
   int unsigned released[NumRings];
   int unsigned dropped[NumRings];
+  int unsigned records[NumRings];
   int unsigned record_errors[NumRings];
+
+  // views since the earliest cycle a pending choice can have been made in, each from its start
+  view_t views[$];
+  longint unsigned view_start[$];
+
+  // A choice is seen only as the descriptor read that follows it, so every state of the round
+  // that the fetches so far allow is kept, each with the earliest cycle of its last choice.
+  round_t rounds[$];
+  longint unsigned chosen_after[$];
+  round_t next_rounds[$];
+  longint unsigned next_after[$];
 
   // the fetch order, for tests that check the arbitration
   int fetch_ring[$];
 
-  // each waiting ring's count of other fetches, against the largest weights seen meanwhile
-  bit waiting[NumRings];
-  int unsigned others_fetched[NumRings];
-  int unsigned weight_seen[NumRings][NumRings];
-  longint unsigned wait_start[NumRings];
-  bit flagged[NumRings];
-
-  // longest wait of each ring for its next fetch, with work and credit throughout
-  longint unsigned longest_wait[NumRings];
-  longint unsigned longest_wait_start[NumRings];
-  int unsigned longest_wait_others[NumRings];
-  int unsigned most_others[NumRings];
-
   // results
+  longint unsigned now;
   int unsigned fetched_total[NumRings];
+  int unsigned checked = 0;
+  int unsigned single_choice = 0;
+  int unsigned most_rounds = 0;
   int unsigned violations = 0;
 
   // AXI4-Lite transfers in flight, one write and one read at a time
@@ -113,9 +152,10 @@ module mel_fetch_mon (
 
   function automatic void violation(input string what);
     violations++;
-    $error("fetch monitor: %s", what);
+    if (violations <= MaxMessages) $error("fetch monitor: %s", what);
   endfunction
 
+  // After reset no ring has been served, so the first round may start at any ring.
   function automatic void clear();
     engine_enable = 1'b0;
     quiesce = 1'b0;
@@ -128,7 +168,7 @@ module mel_fetch_mon (
       cq_base[n] = 0;
       cq_log2[n] = 0;
       sq_head[n] = 0;
-      halted[n] = 1'b0;
+      halt[n] = No;
       cq_faulted[n] = 1'b0;
       dropped_known[n] = 1'b1;
       dropped_read[n] = 0;
@@ -136,10 +176,8 @@ module mel_fetch_mon (
       commands_posted[n] = 0;
       released[n] = 0;
       dropped[n] = 0;
+      records[n] = 0;
       record_errors[n] = 0;
-      waiting[n] = 1'b0;
-      others_fetched[n] = 0;
-      flagged[n] = 1'b0;
     end
     lite_aw_seen = 1'b0;
     lite_w_seen  = 1'b0;
@@ -147,17 +185,20 @@ module mel_fetch_mon (
       burst_ring[id].delete();
       burst_failed[id] = 1'b0;
     end
+    views.delete();
+    view_start.delete();
+    rounds.delete();
+    chosen_after.delete();
+    for (int n = 0; n < NumRings; n++) begin
+      rounds.push_back('{left: '0, last: 2'(n)});
+      chosen_after.push_back(now);
+    end
   endfunction
 
   initial begin
+    now = 0;
     clear();
-    for (int n = 0; n < NumRings; n++) begin
-      longest_wait[n] = 0;
-      fetched_total[n] = 0;
-      longest_wait_start[n] = 0;
-      longest_wait_others[n] = 0;
-      most_others[n] = 0;
-    end
+    for (int n = 0; n < NumRings; n++) fetched_total[n] = 0;
   end
 
   function automatic int unsigned ring_size(input int unsigned log2);
@@ -174,55 +215,213 @@ module mel_fetch_mon (
     return size == 0 ? 0 : (sq_tail[n] - sq_head[n]) % size;
   endfunction
 
-  // Slots claimed at most: every fetched descriptor and every posted command whose record the
-  // host has not released. Dropped records are not taken off, so the count only errs high.
-  function automatic int unsigned claims_at_most(input int n);
-    return fetched[n] + commands_posted[n] - released[n];
-  endfunction
-
   // Slots claimed at least, from the descriptors alone. A record whose write failed may have
   // given its slot back.
   function automatic int claims_at_least(input int n);
     return int'(fetched[n]) - int'(released[n]) - int'(dropped[n]) - int'(record_errors[n]);
   endfunction
 
-  function automatic bit has_credit(input int n);
-    int unsigned size = ring_size(cq_log2[n]);
-    return size != 0 && claims_at_most(n) < size - 1;
-  endfunction
-
-  // a ring that the admission and arbitration rules say must be served
-  function automatic bit eligible(input int n);
-    return engine_enable && !quiesce && sq_enable[n] && !halted[n] && !cq_faulted[n] &&
-        dropped_known[n] && pending(n) != 0 && has_credit(n);
-  endfunction
-
-  // Neither the order of the rings nor that of the fetches within a round is specified, so a
-  // ring with work can see the rest of one round and all of the next go by before its turn.
-  function automatic int unsigned others_bound(input int n);
-    int unsigned bound = 0;
-    for (int m = 0; m < NumRings; m++) if (m != n) bound += weight_seen[n][m];
-    return 2 * bound;
-  endfunction
-
-  function automatic void start_wait(input int n);
-    waiting[n] = 1'b1;
-    others_fetched[n] = 0;
-    flagged[n] = 1'b0;
-    wait_start[n] = tb_top.cycle;
-    for (int m = 0; m < NumRings; m++) weight_seen[n][m] = effective_weight(sq_weight[m]);
-  endfunction
-
-  function automatic void end_wait(input int n);
-    longint unsigned length = tb_top.cycle - wait_start[n];
-    if (!waiting[n]) return;
-    if (length > longest_wait[n]) begin
-      longest_wait[n] = length;
-      longest_wait_start[n] = wait_start[n];
-      longest_wait_others[n] = others_fetched[n];
+  function automatic view_t current_view();
+    view_t view;
+    view.on = engine_enable && !quiesce;
+    for (int n = 0; n < NumRings; n++) begin
+      view.enable[n] = sq_enable[n];
+      view.halt[n] = halt[n];
+      view.faulted[n] = cq_faulted[n];
+      view.drops_unknown[n] = !dropped_known[n];
+      view.sq_log2[n] = sq_log2[n];
+      view.tail[n] = sq_tail[n];
+      view.cq_log2[n] = cq_log2[n];
+      view.weight[n] = sq_weight[n];
+      view.released[n] = released[n];
+      view.posted[n] = commands_posted[n];
+      view.records[n] = records[n];
+      view.dropped[n] = dropped[n];
+      view.failed[n] = record_errors[n];
     end
-    if (others_fetched[n] > most_others[n]) most_others[n] = others_fetched[n];
-    waiting[n] = 1'b0;
+    return view;
+  endfunction
+
+  // Eligibility of a ring in a view, at the fetch position of the next fetch. A command takes
+  // its completion slot unseen, so the slots held lie between the records written and the
+  // commands posted, and a failed record write may or may not have given its slot back.
+  function automatic bit [1:0] ring_state(input view_t view, input int n);
+    int unsigned size = ring_size(view.sq_log2[n]);
+    int unsigned cq_size = ring_size(view.cq_log2[n]);
+    int unsigned tail = view.tail[n];
+    longint slots = cq_size - 1;
+    longint taken = fetched[n];
+    longint posted = view.posted[n];
+    longint recorded = view.records[n];
+    longint given_back = longint'(view.released[n]) + longint'(view.dropped[n]);
+    longint failed = view.failed[n];
+    if (!view.on || !view.enable[n] || view.halt[n] == Yes || view.faulted[n] || size == 0 ||
+        cq_size == 0)
+      return No;
+    if ((tail - sq_head[n]) % size == 0) return No;
+    if ((recorded > taken ? recorded : taken) - given_back - failed >= slots &&
+        !view.drops_unknown[n])
+      return No;
+    if (taken + posted - given_back < slots && view.halt[n] == No) return Yes;
+    return Maybe;
+  endfunction
+
+  function automatic bit known_weights(input weights_t list[$], input weights_t weights);
+    foreach (list[i]) if (list[i] == weights) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // ring states and weights over the views the fetch path may hold at cycle t
+  function automatic void window(input longint unsigned t, output bit [NumRings-1:0][1:0] state,
+                                 output weights_t weights[$]);
+    bit [NumRings-1:0] seen_yes = '0;
+    bit [NumRings-1:0] seen_no = '0;
+    int low = 0;
+    int high = views.size() - 1;
+    weights.delete();
+
+    // the first view that lasts into the window
+    while (low < high) begin
+      int middle = (low + high) / 2;
+      if (view_start[middle+1] + Settle > t) high = middle;
+      else low = middle + 1;
+    end
+
+    for (int i = low; i < views.size(); i++) begin
+      longint unsigned last_cycle = i + 1 < views.size() ? view_start[i+1] - 1 : now;
+      if (view_start[i] > t) break;
+      if (last_cycle + Settle < t) continue;
+      for (int n = 0; n < NumRings; n++)
+      case (ring_state(views[i], n))
+        Yes: seen_yes[n] = 1'b1;
+        No: seen_no[n] = 1'b1;
+        default: begin
+          seen_yes[n] = 1'b1;
+          seen_no[n]  = 1'b1;
+        end
+      endcase
+      if (!known_weights(weights, views[i].weight)) weights.push_back(views[i].weight);
+    end
+    for (int n = 0; n < NumRings; n++)
+    state[n] = seen_yes[n] && seen_no[n] ? Maybe : seen_yes[n] ? Yes : No;
+  endfunction
+
+  // ring served next, or -1, and whether it starts a round
+  function automatic int serve(input round_t round, input bit [NumRings-1:0] eligible,
+                               output bit fresh);
+    fresh = 1'b0;
+    for (int step = 0; step < NumRings; step++) begin
+      int ring = (round.last + step) % NumRings;
+      if (eligible[ring] && round.left[ring] != 0) return ring;
+    end
+    fresh = 1'b1;
+    for (int step = 1; step <= NumRings; step++) begin
+      int ring = (round.last + step) % NumRings;
+      if (eligible[ring]) return ring;
+    end
+    return -1;
+  endfunction
+
+  function automatic void keep(input round_t round, input longint unsigned after);
+    foreach (next_rounds[i])
+    if (next_rounds[i] == round) begin
+      if (after < next_after[i]) next_after[i] = after;
+      return;
+    end
+    next_rounds.push_back(round);
+    next_after.push_back(after);
+  endfunction
+
+  function automatic string round_text(input round_t round);
+    return $sformatf("fetches left %0d %0d %0d %0d, ring %0d served last", round.left[0],
+                     round.left[1], round.left[2], round.left[3], round.last);
+  endfunction
+
+  // The round moves only when a descriptor is chosen, since a full job table holds the round
+  // where it is, so a time with no eligible ring ends no round. Commands only delay a choice.
+  function automatic void check_turn(input int n, input bit same_read);
+    bit [NumRings-1:0] allowed = '0;
+    longint unsigned earliest;
+    next_rounds.delete();
+    next_after.delete();
+    foreach (rounds[c]) begin
+      longint unsigned points[$];
+
+      // cycles at which the views in reach change, the descriptors of one read sharing one
+      points.push_back(chosen_after[c] + (same_read ? 0 : 1));
+      foreach (view_start[i]) begin
+        if (view_start[i] > chosen_after[c] && view_start[i] <= now)
+          points.push_back(view_start[i]);
+        if (view_start[i] + Settle > chosen_after[c] && view_start[i] + Settle <= now)
+          points.push_back(view_start[i] + Settle);
+      end
+
+      // every choice the rule makes at each of them
+      foreach (points[p]) begin
+        bit [NumRings-1:0][1:0] state;
+        weights_t weights[$];
+        window(points[p], state, weights);
+        for (int mask = 0; mask < 1 << NumRings; mask++) begin
+          bit fits = 1'b1;
+          bit fresh;
+          int ring;
+          round_t round;
+          for (int r = 0; r < NumRings; r++)
+          if ((state[r] == Yes && !mask[r]) || (state[r] == No && mask[r])) fits = 1'b0;
+          if (!fits) continue;
+          ring = serve(rounds[c], NumRings'(mask), fresh);
+          if (ring < 0) continue;
+          allowed[ring] = 1'b1;
+          if (ring != n) continue;
+          if (!fresh) begin
+            round = rounds[c];
+            round.left[n]--;
+            round.last = 2'(n);
+            keep(round, points[p]);
+          end else begin
+            foreach (weights[w]) begin
+              for (int r = 0; r < NumRings; r++) round.left[r] = effective_weight(weights[w][r]);
+              round.left[n]--;
+              round.last = 2'(n);
+              keep(round, points[p]);
+            end
+          end
+        end
+      end
+    end
+
+    checked++;
+    if ($countones(allowed) == 1) single_choice++;
+    // after a wrong fetch, the round goes on from it, either within the round or as a new one
+    if (next_rounds.size() == 0) begin
+      string rings = "";
+      for (int r = 0; r < NumRings; r++) if (allowed[r]) rings = {rings, $sformatf(" %0d", r)};
+      violation($sformatf("ring %0d fetched at cycle %0d where the round allows %s (%s)", n, now,
+                          rings == "" ? "no ring" : {$countones(allowed) == 1 ? "ring" : "rings",
+                                                      rings}, round_text(rounds[0])));
+      foreach (rounds[c]) begin
+        round_t round = rounds[c];
+        round.last = 2'(n);
+        if (round.left[n] != 0) begin
+          round.left[n]--;
+          keep(round, now);
+        end
+        for (int r = 0; r < NumRings; r++) round.left[r] = effective_weight(sq_weight[r]);
+        round.left[n]--;
+        keep(round, now);
+      end
+    end
+    rounds = next_rounds;
+    chosen_after = next_after;
+    if (rounds.size() > most_rounds) most_rounds = rounds.size();
+
+    // views that no pending choice can reach
+    earliest = chosen_after[0];
+    foreach (chosen_after[c]) if (chosen_after[c] < earliest) earliest = chosen_after[c];
+    while (views.size() > 1 && view_start[1] + Settle <= earliest) begin
+      void'(views.pop_front());
+      void'(view_start.pop_front());
+    end
   endfunction
 
   // register writes take effect once address and data are both in
@@ -233,19 +432,18 @@ module mel_fetch_mon (
     end else if (addr >= RegSqBase && addr < RegSqBase + NumRings * RingStride) begin
       int n = (addr - RegSqBase) / RingStride;
       case (5'(addr - RegSqBase))
-        OffBaseLo: sq_base[n][31:0] = {data[31:6], 6'd0};
-        OffBaseHi: sq_base[n][63:32] = data;
-        OffSize:   sq_log2[n] = data[3:0];
-        OffSqTail: sq_tail[n] = data[11:0];
-        OffHead:   if (!sq_enable[n] || halted[n]) sq_head[n] = data[11:0];
-        OffSqWeight: begin
-          sq_weight[n] = data[7:0];
-          for (int r = 0; r < NumRings; r++)
-          if (weight_seen[r][n] < effective_weight(data[7:0]))
-            weight_seen[r][n] = effective_weight(data[7:0]);
+        OffBaseLo:   sq_base[n][31:0] = {data[31:6], 6'd0};
+        OffBaseHi:   sq_base[n][63:32] = data;
+        OffSize:     sq_log2[n] = data[3:0];
+        OffSqTail:   sq_tail[n] = data[11:0];
+        OffHead:     if (!sq_enable[n] || halt[n] != No) sq_head[n] = data[11:0];
+        OffSqWeight: sq_weight[n] = data[7:0];
+        OffSqCtrl: begin
+          sq_enable[n] = data[0];
+          // a restart is taken once the ring's entries have left the job table, unseen here
+          if (data[1] && halt[n] != No) halt[n] = Maybe;
         end
-        OffSqCtrl: sq_enable[n] = data[0];
-        default:   ;
+        default:     ;
       endcase
     end else if (addr >= RegCqBase && addr < RegCqBase + NumRings * RingStride) begin
       int n = (addr - RegCqBase) / RingStride;
@@ -265,7 +463,7 @@ module mel_fetch_mon (
     end else if (addr == RegCmdPost) commands_posted[data[5:4]]++;
   endfunction
 
-  // the dropped-record count the host reads before it clears FAULTED
+  // the dropped-record count the host reads before it clears FAULTED, and a halt seen gone
   function automatic void register_read(input bit [15:0] addr, input bit [31:0] data);
     if (addr >= RegCqBase && addr < RegCqBase + NumRings * RingStride &&
         5'(addr - RegCqBase) == OffStatus) begin
@@ -274,6 +472,11 @@ module mel_fetch_mon (
         dropped_read[n]  = data[31:16];
         dropped_known[n] = 1'b1;
       end
+    end
+    if (addr >= RegSqBase && addr < RegSqBase + NumRings * RingStride &&
+        5'(addr - RegSqBase) == OffStatus) begin
+      int n = (addr - RegSqBase) / RingStride;
+      if (!data[0] && halt[n] == Maybe) halt[n] = No;
     end
   endfunction
 
@@ -286,11 +489,14 @@ module mel_fetch_mon (
     return -1;
   endfunction
 
-  // one fetched descriptor: in ring order, never past the doorbell, and with a credit
-  function automatic void fetched_one(input int n, input longint unsigned addr);
+  // one fetched descriptor: the ring the round allows, in ring order, never past the doorbell,
+  // and with a credit
+  function automatic void fetched_one(input int n, input longint unsigned addr,
+                                      input bit same_read);
     int unsigned size = ring_size(sq_log2[n]);
     int unsigned index = (addr - sq_base[n]) / DescBytes;
     int unsigned cq_size = ring_size(cq_log2[n]);
+    check_turn(n, same_read);
     if (index != sq_head[n] % size)
       violation($sformatf("ring %0d fetched index %0d, next is %0d", n, index, sq_head[n] % size));
     else if (pending(n) == 0)
@@ -298,7 +504,7 @@ module mel_fetch_mon (
     sq_head[n] = index + 1;
     fetched[n]++;
     fetched_total[n]++;
-    halted[n] = 1'b0;
+    if (halt[n] == Maybe) halt[n] = No;
     if (dropped_known[n] && claims_at_least(n) > int'(cq_size) - 1)
       violation($sformatf(
                 "ring %0d fetched index %0d with %0d records unreleased in a ring of %0d",
@@ -310,37 +516,31 @@ module mel_fetch_mon (
                 cq_size
                 ));
     fetch_ring.push_back(n);
-
-    // the other waiting rings count it against their round
-    for (int r = 0; r < NumRings; r++) begin
-      if (r == n || !waiting[r]) continue;
-      others_fetched[r]++;
-      if (others_fetched[r] > others_bound(r) && !flagged[r]) begin
-        flagged[r] = 1'b1;
-        violation($sformatf(
-                  "ring %0d with work and credit since cycle %0d passed over %0d times",
-                  r,
-                  wait_start[r],
-                  others_fetched[r]
-                  ));
-      end
-    end
-    if (waiting[n]) begin
-      end_wait(n);
-      if (eligible(n)) start_wait(n);
-    end
   endfunction
+
+  view_t view;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int n = 0; n < NumRings; n++) end_wait(n);
       clear();
     end else begin
+      now++;
 
-      // waits, from the state before this edge's transfers
-      for (int n = 0; n < NumRings; n++)
-      if (!eligible(n)) end_wait(n);
-      else if (!waiting[n]) start_wait(n);
+      // the view before this edge's transfers
+      view = current_view();
+      if (views.size() == 0 || views[$] != view) begin
+        views.push_back(view);
+        view_start.push_back(now);
+      end
+
+      // descriptor reads, in the order they were chosen
+      if (arvalid && arready) begin
+        for (int beat = 0; beat <= arlen; beat++)
+        if (descriptor_ring(araddr + DescBytes * beat) >= 0)
+          fetched_one(descriptor_ring(araddr + DescBytes * beat), araddr + DescBytes * beat,
+                      beat != 0);
+        burst_ring[arid].push_back(descriptor_ring(araddr));
+      end
 
       // register writes and reads
       if (lite_awvalid && lite_awready) begin
@@ -362,17 +562,11 @@ module mel_fetch_mon (
       if (lite_arvalid && lite_arready) lite_read_addr = lite_araddr;
       if (lite_rvalid && lite_rready) register_read(lite_read_addr, lite_rdata);
 
-      // descriptor reads and their responses
-      if (arvalid && arready) begin
-        for (int beat = 0; beat <= arlen; beat++)
-        if (descriptor_ring(araddr + DescBytes * beat) >= 0)
-          fetched_one(descriptor_ring(araddr + DescBytes * beat), araddr + DescBytes * beat);
-        burst_ring[arid].push_back(descriptor_ring(araddr));
-      end
+      // descriptor read responses: a failed one halts its ring
       if (rvalid && rready && burst_ring[rid].size() != 0) begin
         if (rresp != 2'b00) burst_failed[rid] = 1'b1;
         if (rlast) begin
-          if (burst_ring[rid][0] >= 0 && burst_failed[rid]) halted[burst_ring[rid][0]] = 1'b1;
+          if (burst_ring[rid][0] >= 0 && burst_failed[rid]) halt[burst_ring[rid][0]] = Yes;
           void'(burst_ring[rid].pop_front());
           burst_failed[rid] = 1'b0;
         end
@@ -380,6 +574,7 @@ module mel_fetch_mon (
 
       // record writes: an error faults the ring, and its dropped count is known once read
       if (bvalid && bready && bid < NumRings) begin
+        records[bid]++;
         if (bresp != 2'b00) begin
           record_errors[bid]++;
           cq_faulted[bid] = 1'b1;
@@ -391,16 +586,9 @@ module mel_fetch_mon (
 
   function automatic void report(input string name);
     for (int n = 0; n < NumRings; n++)
-    $display(
-        "%s: ring %0d: %0d fetches, longest wait %0d cycles at %0d (%0d passes), at most %0d passes",
-        name,
-        n,
-        fetched_total[n],
-        longest_wait[n],
-        longest_wait_start[n],
-        longest_wait_others[n],
-        most_others[n]
-    );
+    $display("%s: ring %0d: %0d fetches", name, n, fetched_total[n]);
+    $display("%s: %0d fetches checked against the round, %0d with one ring allowed, %0d states at most",
+             name, checked, single_choice, most_rounds);
   endfunction
 
 endmodule

@@ -212,8 +212,8 @@ module mel_tests;
   // rounds of the early weights, then rounds of the late ones. A round that starts at or before
   // fetch early_end began before the weight write and takes the early weights, one that starts
   // after late_start the late ones, and one between may take either. Returns the most rounds
-  // matched before the order runs out, or -1. Since the order within a round is free, the write
-  // is placed to within a round, not to one fetch.
+  // matched before the order runs out, or -1. The order within a round is left to the fetch
+  // monitor, so the write is placed to within a round, not to one fetch.
   function automatic int fit_rounds(
       input int order[$], input int unsigned start, input int unsigned early[NumRings],
       input int unsigned late[NumRings], input int early_end, input int late_start);
@@ -247,8 +247,8 @@ module mel_tests;
   endfunction
 
   // The fetches before the first whole round are what is left of the round under way at the
-  // doorbell, at most the early weights of each ring. Every such split is tried, since the
-  // specification orders neither the rings nor the fetches within a round.
+  // doorbell, at most the early weights of each ring. Every such split is tried, and the order
+  // within a round is left to the fetch monitor.
   function automatic int round_phase(input int order[$], input int unsigned early[NumRings],
                                      input int unsigned late[NumRings], input int early_end,
                                      input int late_start, input int unsigned rounds);
