@@ -6,7 +6,8 @@ the RTL. They are deliberate test bugs: each is applied to a copy of
 ``rtl/`` only, to show that the named test fails when that line is wrong,
 and none of them is a change to the design or a switch in it.
 
-``make mutants`` runs ``dv/mutants/run.py``. Every named test is first run on
+``make mutants`` runs ``dv/mutants/run.py`` on these rows and on the rows
+planted by hand (see Rows planted by hand). Every named test is first run on
 the unchanged RTL and must pass. Each row is then applied to its own copy of
 ``rtl/`` and its test is run on that copy. A row is killed only when the test
 fails, and a stop by the testbench's cycle watchdog counts as a failure. A
@@ -344,3 +345,41 @@ named test fails when that line is wrong. None of them is a change to the design
      - ``for (int i = 0; i < SliceCount; i++) begin``
      - ``for (int i = 1; i < SliceCount; i++) begin``
      - fp_random_1
+
+Rows planted by hand
+--------------------
+
+``dv/mutants/planted.tsv`` holds faults written by hand to show that a
+particular check catches them. They are deliberate test bugs like the drawn
+rows and are applied to a copy of ``rtl/`` in the same way. They are kept out
+of the 30 drawn rows, so the drawing rules, the class counts and the results
+above do not cover them, and their ids start with P.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Id
+     - Unit
+     - Line
+     - Original
+     - Fault
+     - Test
+   * - P01
+     - mel_csr
+     - rtl/mel_csr_fetch.sv:218
+     - ``with_quota[n] = eligible[n] && quota[n] != '0;``
+     - ``with_quota[n] = eligible[n] && quota[n] != '0 && !(n == 1 && head[0] == index_t'(4));``
+     - multi_ring
+
+P01 takes ring 1 for a ring with no fetches left while the fetch position
+of ring 0 is 4. The turn then passes over ring 1 once, in the round in
+which ring 0 has fetched its fourth descriptor, and ring 1 loses the rest
+of that round. The row checks the fetch monitor (see the test plan, Fetch
+monitor). Run alone with ``dv/mutants/run.py``, it was killed by multi_ring,
+whose fetch monitor flagged the fetch of ring 2 that took the turn of ring
+1. The same copy passed multi_ring under the fetch monitor of the release,
+which let a ring with work wait through two rounds of the weights of the
+other rings, and it passed ring_fair_full_table, where ring 0 keeps the
+turn while its fetch position is 4. The CI times in the test plan were
+taken before P01 was added, which adds two runs of multi_ring to ``make
+mutants``.

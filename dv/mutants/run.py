@@ -39,6 +39,14 @@ def read_waivers(path):
     return waivers
 
 
+def read_table(path):
+    if not path.exists():
+        return []
+    lines = path.read_text().splitlines()
+    columns = lines[0].split("\t")
+    return [dict(zip(columns, line.split("\t"))) for line in lines[1:] if line.strip()]
+
+
 def read_equivalent(path):
     proofs = {}
     for line in read_words(path):
@@ -113,6 +121,7 @@ def main():
     parser.add_argument("--cpu-scale", type=float, default=1.0)
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--table", default=str(HERE / "mutants.tsv"))
+    parser.add_argument("--planted", default=str(HERE / "planted.tsv"))
     parser.add_argument("--enabled", default=str(HERE / "enabled_units"))
     parser.add_argument("--waivers", default=str(HERE / "waivers.tsv"))
     parser.add_argument("--equivalent", default=str(HERE / "equivalent.tsv"))
@@ -127,13 +136,15 @@ def main():
     if both:
         print("rows both waived and listed as equivalent: " + " ".join(both))
         return 1
+    # the rows planted by hand are kept apart from the drawn ones, and run the same way
     table = Path(args.table)
-    rows = []
-    if table.exists():
-        lines = table.read_text().splitlines()
-        columns = lines[0].split("\t")
-        rows = [dict(zip(columns, line.split("\t"))) for line in lines[1:] if line.strip()]
-        rows = [r for r in rows if r["unit"] in enabled]
+    rows = read_table(table) + read_table(Path(args.planted))
+    ids = [r["id"] for r in rows]
+    twice = sorted({i for i in ids if ids.count(i) > 1})
+    if twice:
+        print("mutant ids listed twice: " + " ".join(twice))
+        return 1
+    rows = [r for r in rows if r["unit"] in enabled]
     if not rows:
         print(f"no mutants of an enabled unit in {table}")
         return 1
