@@ -97,9 +97,9 @@ known failure.
        reuse, waiting entries of one context and MIGRATE lie within the
        proof. No scheduler cover reaches a MIGRATE that moves state, which
        takes several hundred cycles, so that case is shown by the unit
-       tests. No trace yet shows an entry taking a page after waiting for an
-       older entry of its context, because the deep cover run for it has
-       not been finished. The order of the records of one context is proved
+       tests. An entry that takes a page after waiting for an older entry of
+       its context is first reached at step 37, in the steered cover run of
+       ``make formal-deep``. The order of the records of one context is proved
        by the same induction, for every entry but one refused at admission
        or aborted before its start, which the design lets give its record at
        once. The scheduler unit tests (sched_record_order_1 and _2) check

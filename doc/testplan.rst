@@ -1057,7 +1057,9 @@ first reached, and the formal README lists them. Entry reuse (steps 8 and
 9), the first page setup and a page for an entry that shares its context
 (step 15) and a MIGRATE copy read (step 13) lie within ``make formal``. A
 migration's record (step 16) and two pages held at once (step 19) lie
-within ``make formal-deep``. The cap of eight FILL and COPY bursts (step
+within ``make formal-deep``, and so does a page taken by an entry that
+waited for an older entry of its context (step 37, in a steered
+environment). The cap of eight FILL and COPY bursts (step
 13), a due copy (step 14) and a page set up again after its release (step
 21) lie beyond both, so those cases are checked only by their concurrent
 assertions in simulation.
