@@ -365,14 +365,14 @@ port and the AXI manager port. It checks that the descriptors of each ring
 are fetched in ring order and never past SQ_TAIL, that no fetch claims a
 completion slot the host has not released, and that every fetch is the one
 that the weighted round-robin of the interface specification (section
-Admission and order) allows. For the last check it keeps a reference of the round, which
-holds the fetches left to each ring and the ring served last, and moves it
-at each descriptor read. Whether a ring is eligible is taken from the
-writes of CTRL, SQ_TAIL, SQ_HEAD, SQ_SIZE, SQ_CTRL, SQ_WEIGHT, CQ_SIZE,
-CQ_HEAD, CQ_STATUS and CMD_POST, from failed descriptor reads, which halt
-their ring, and from the responses to record writes. A ring that has a
-descriptor, a completion slot and fetches left in the round must therefore
-be served before a new round starts.
+Admission and order) allows. For the last check it keeps a reference of
+the round, which holds the fetches left to each ring and the ring served
+last, and moves it at each descriptor read. Whether a ring is eligible is
+taken from the writes of CTRL, SQ_TAIL, SQ_HEAD, SQ_SIZE, SQ_CTRL,
+SQ_WEIGHT, CQ_SIZE, CQ_HEAD, CQ_STATUS and CMD_POST, from failed descriptor
+reads, which halt their ring, and from the responses to record writes. A
+ring that has a descriptor, a completion slot and fetches left in the round
+must therefore be served before a new round starts.
 
 The engine chooses a ring some cycles before the descriptor read that the
 monitor sees, and the interface gives neither that delay nor the delay from
@@ -387,8 +387,8 @@ fetches so far allow. A fetch fails the test when no kept state allows it.
    * - Not seen at the ports
      - Taken by the monitor
    * - The cycle in which a fetch was chosen
-     - Any cycle from the earliest choice of the fetch before it up to the
-       descriptor read
+     - Any cycle after the earliest choice of the fetch before it, up to
+       its descriptor read
    * - Delay from a register write, a failed descriptor read or a record
        write response to the fetch path
      - Up to 8 cycles, in which a ring whose eligibility changed counts as
