@@ -17,6 +17,11 @@ the job has returned OKAY, so an error, an abort or a reset never exposes a
 half-written state. A completion record goes to the completion ring paired
 with the submission ring.
 
+A context can instead keep a ring of 3 to 10 state areas. A job then writes
+the states after its last tokens to the areas after the current one, and a
+ROLLBACK command moves the current area back by up to 8 token positions
+without moving data, which serves speculative decoding.
+
 This document specifies everything that can be seen at the ports, in the
 registers and in device memory. The units behind it are described in the
 design notes and are not needed to verify the block.
@@ -50,6 +55,9 @@ Build parameters
      - fixed
    * - AXI IDs and outstanding read bursts
      - 16 and 32
+     - fixed
+   * - Areas of a ring context
+     - 3 to 10
      - fixed
 
 The build is selected by the defines ``MEL_NUM_CTX``, ``MEL_NUM_PAGES`` and
@@ -137,7 +145,7 @@ Reset does not change device memory. The context table in memory still
 selects, for every head, an area whose every write returned OKAY. To
 recover, the host reads each context's table entry and resubmits only the
 jobs issued after the entry's last committed host tag, so no token is
-applied twice.
+applied twice. A ROLLBACK that took effect left its own host tag there.
 
 Registers
 ---------
@@ -340,7 +348,7 @@ Context commands
    * - 0x304
      - CMD_AREA_A_LO
      - RW
-     - new area A [31:12], bits [11:0] read 0
+     - new area A, or ring base, [31:12], bits [11:0] read 0
    * - 0x308
      - CMD_AREA_A_HI
      - RW
@@ -348,16 +356,18 @@ Context commands
    * - 0x30C
      - CMD_AREA_B_LO
      - RW
-     - new area B [31:12], bits [11:0] read 0
+     - new area B, or area stride of a ring, [31:12], bits [11:0] read 0
    * - 0x310
      - CMD_AREA_B_HI
      - RW
-     - new area B [63:32]
+     - new area B [63:32], 0 for a ring
    * - 0x314
      - CMD_CONFIG
      - RW
      - [5:0] head count, 1 to 32. [8] DIM128. [9] NEW_AREAS (RESET
-       takes the areas above)
+       takes the areas above). [15:12] RING, areas of the new ring, 0
+       for an A/B pair. [20:16] first head of a ROLLBACK. [27:24]
+       positions of a ROLLBACK
    * - 0x318
      - CMD_TAG
      - RW
@@ -365,9 +375,10 @@ Context commands
    * - 0x31C
      - CMD_POST
      - WO
-     - [3:0] opcode. [5:4] completion ring. [8] ALL, INVALIDATE of every
-       context. The write queues the command assembled from the registers
-       above; it is answered SLVERR and dropped when the queue is full
+     - [3:0] opcode (section Context commands). [5:4] completion ring.
+       [8] ALL, INVALIDATE of every context. The write queues the command
+       assembled from the registers above; it is answered SLVERR and
+       dropped when the queue is full
    * - 0x320
      - CMD_STATUS
      - RO
@@ -458,7 +469,10 @@ little-endian.
      - [31:0]
      - host tag
    * - 0x0C
-     - [31:0]
+     - [3:0]
+     - opcode, 0 for a job
+   * - 0x0C
+     - [31:4]
      - reserved, must be 0
    * - 0x10
      - [63:0]
@@ -484,6 +498,48 @@ little-endian.
 
 The five bases must be 64-byte aligned and the two strides multiples of 64.
 The g base must meet the rule even when the profile has no gating.
+
+A descriptor with a nonzero opcode is a context command. It carries the
+fields of the CMD registers, is fetched and credited like a job, and takes
+its place in fetch order with the jobs of its ring. Its record goes to the
+completion ring paired with its submission ring, and CMD_POST's ring field
+has no part in it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 78
+
+   * - Byte
+     - Bits
+     - Field
+   * - 0x00
+     - [15:0]
+     - context
+   * - 0x04
+     - [31:0]
+     - the fields of CMD_CONFIG, in its layout
+   * - 0x08
+     - [31:0]
+     - host tag, as CMD_TAG
+   * - 0x0C
+     - [3:0]
+     - opcode, 1 to 7
+   * - 0x0C
+     - [8]
+     - ALL, as in CMD_POST
+   * - 0x10
+     - [63:0]
+     - new area A or ring base, as CMD_AREA_A
+   * - 0x18
+     - [63:0]
+     - new area B or area stride, as CMD_AREA_B
+   * - other
+     -
+     - reserved, must be 0, and so are the reserved fields of CMD_CONFIG
+       and bits [11:0] of 0x10 and 0x18
+
+A command descriptor with a reserved bit set completes with BAD_DESC, and
+one whose opcode is above 7 with BAD_CMD. Either changes nothing.
 
 Tensors
 -------
@@ -524,13 +580,13 @@ Record i of completion ring n is the 16 bytes at CQ_BASE + 16 * i.
        wrap
    * - 0x04
      - [11:10]
-     - submission ring of the descriptor (0 for a command)
+     - submission ring of the descriptor (0 for a posted command)
    * - 0x04
      - [13:12]
      - kind: 0 job, 1 command, 2 fence (INVALIDATE)
    * - 0x04
      - [27:16]
-     - ring index of the descriptor (0 for a command)
+     - ring index of the descriptor (0 for a posted command)
    * - 0x08
      - [15:0]
      - context, as given by the descriptor or command
@@ -556,8 +612,9 @@ Record i of completion ring n is the 16 bytes at CQ_BASE + 16 * i.
 A descriptor whose read failed has no fields, so its record carries the
 code, phase, ring and ring index and zeros elsewhere. A job that fails an
 admission check has version 0 in its record, and one that fails a start
-check has the version it took. A command's record carries CMD_TAG, the
-context, the code, the phase and the kind, with zeros elsewhere. Every fetched
+check has the version it took. A command's record carries its host tag, the
+context, the code, the phase and the kind, and a command from a submission
+ring also its ring and ring index, with zeros elsewhere. Every fetched
 descriptor and every queued command yields exactly one record, except
 while the target completion ring is faulted (section Errors). Records are
 placed in the order the jobs retire, the ring index is assigned when the
@@ -584,13 +641,16 @@ Context c has a 64-byte entry at CTX_BASE + 64 * c.
      - Field
    * - 0x00
      - [63:0]
-     - area A base, 4 KiB aligned
+     - area A base, or ring base (area 0 of the ring), 4 KiB aligned
    * - 0x08
      - [63:0]
-     - area B base, 4 KiB aligned
+     - area B base, 4 KiB aligned. In a ring, [31:0] the area stride, a
+       nonzero multiple of 4 KiB, and [63:32] 0
    * - 0x10
      - [31:0]
-     - select, bit h set when head h's current state is in area B
+     - select, bit h set when head h's current state is in area B. In a
+       ring, the current areas of heads 0 to 7, 4 bits each, head h at
+       [4h+3:4h]
    * - 0x14
      - [31:0]
      - FRESH, bit h set when no area holds a state for head h yet
@@ -604,6 +664,9 @@ Context c has a 64-byte entry at CTX_BASE + 64 * c.
      - [16]
      - DIM128, head dimension 128 when set, 64 when clear
    * - 0x18
+     - [23:20]
+     - RING, number of areas R of a ring, 3 to 10, or 0 for an A/B pair
+   * - 0x18
      - [31:24]
      - code of the last fault
    * - 0x1C
@@ -612,9 +675,17 @@ Context c has a 64-byte entry at CTX_BASE + 64 * c.
    * - 0x20
      - [31:0]
      - commit count
+   * - 0x24
+     - [95:0]
+     - in a ring, the current areas of heads 8 to 31, 4 bits each, head h
+       at [4(h-8)+3:4(h-8)]
+   * - 0x30
+     - [127:0]
+     - in a ring, the run of each head, 4 bits each, head h at [4h+3:4h]
    * - other
      -
-     - reserved; the engine writes 0
+     - reserved; the engine writes 0, and every field of a ring is 0 in
+       an A/B entry
 
 An area holds the state of head h at ``area + 65536 * h`` and its
 normalizer block at ``area + 32 * 65536 + 512 * h``. The state is row-major
@@ -622,7 +693,7 @@ FP32, row i being key dimension i, so element (i, j) is at
 ``4 * (d * i + j)``. For d = 64 only the first 16 KiB of the head's 64 KiB
 are used. ``z`` fills the first 4d bytes of the normalizer block, and the
 engine neither reads nor writes the rest of the block. A FRESH head starts
-from a zero state and a zero ``z``.
+from a zero state and a zero ``z``. Every area of a ring has this layout.
 
 A job reads head h from ``area[select[h]]`` and writes it to
 ``area[!select[h]]``. When every write of the job has returned OKAY the
@@ -633,6 +704,66 @@ write returns OKAY. The engine writes the table entry whenever it changes
 the entry (commit, fault, command), always as a whole 64-byte write, and
 never reads an entry while a write to it is outstanding.
 
+The table in memory and the cached entry therefore name, for every head,
+only areas whose every write returned OKAY and that no later write,
+finished or in flight, has touched. For a ring this holds for the current
+area and every area of the head's run.
+
+Ring contexts
+~~~~~~~~~~~~~
+
+A ring of R areas (RING = R, 3 to 10) places area s at ring base + s *
+stride. Each head has a current area ``cur`` and a run ``run`` of at most
+R-2. Areas ``cur-1`` to ``cur-run`` (modulo R) hold the head's states one to
+``run`` token positions before the current one, so a ROLLBACK can return to
+any of them. An A/B pair behaves as a ring of two areas, area A being area
+0, whose ``cur`` is the select bit and whose run is always 0. Rings are set
+up by RESET and MIGRATE with NEW_AREAS (section Context commands).
+
+A job of T tokens reads head h from area ``cur`` and writes W = min(T, R-1)
+areas, ``cur+1`` to ``cur+W`` (modulo R). Area ``cur+i`` receives the state
+after token T-W+i, and area ``cur+W`` the state after the job, so the states
+after each of the job's last W tokens are kept. Each area written receives
+the head's whole state and ``z``. The order of these writes, and their order
+with the job's other writes, is free.
+
+When every write of the job has returned OKAY the engine writes the entry
+with, for each head of the job, ``cur`` advanced by W, FRESH cleared, and
+``run`` set as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Head before the job
+     - New run
+   * - FRESH
+     - min(T-1, R-2)
+   * - not FRESH, T <= R-2
+     - min(run + T, R-2)
+   * - not FRESH, T > R-2
+     - R-2
+
+The entry also takes the job's host tag and the commit count plus one, as
+for an A/B pair.
+
+A job overwrites areas of a run when a head of its range is not FRESH and
+has ``run`` above R-1-W. Before such a job writes any state, the engine
+writes the entry with ``run`` set to R-1-W for those heads and nothing else
+changed (the write-ahead), and it issues no state or ``z`` write of the job
+until that write has returned OKAY. The write-ahead is issued when the job
+starts, so its round trip overlaps the state reads. When it fails the job
+writes no state, completes with TABLE_WRITE and the context becomes
+FAULTED. A job that fails or is aborted after a write-ahead keeps the
+shortened run, in the cached entry and in memory. A write-ahead is not a
+commit: a RESET or DELETE aborts a job whose write-ahead is outstanding,
+and the job completes with ABORTED once the response has returned.
+
+The host must keep ``cur`` below R and ``run`` at most R-2 in any entry it
+writes, and the spans of a ring's areas apart (section Overlapping areas).
+A job or command that reads an entry with RING 1, 2 or above 10 completes
+with CTX_INVALID and changes nothing.
+
 Overlapping areas
 ~~~~~~~~~~~~~~~~~
 
@@ -640,10 +771,12 @@ The span of an area is the part that the context's heads use: for every
 head h below the head count, the 4d^2 bytes of state at
 ``area + 65536 * h`` and the 4d bytes of ``z`` at
 ``area + 32 * 65536 + 512 * h``. Software must keep the spans of a
-context's A and B areas apart. It must also keep the span of a MIGRATE's new
-area A apart from the areas that the MIGRATE copies from, which are
-``area[select[h]]`` of every non-FRESH head. No completion code reports an
-overlap.
+context's A and B areas apart, and the spans of the areas of a ring, so the
+stride is at least 2 MiB plus 512 bytes for each head. It must also keep
+the spans of a MIGRATE's new areas apart from the areas that the MIGRATE
+copies from, which are ``area[select[h]]`` of every non-FRESH head, and
+for a ring the current area and the areas of its run. No completion code
+reports an overlap.
 
 When software overlaps them anyway, the engine still reads and writes only
 where the rules above say. A job reads head h from ``area[select[h]]`` and
@@ -780,11 +913,13 @@ context, when a check fails. The first check that fails gives the code.
 Context commands
 ~~~~~~~~~~~~~~~~
 
-A command is written through the CMD registers and takes a job-table entry
-in fetch order like a job, so it orders with the jobs of its context.
-Posted commands wait in the command queue, which is first in, first out. Every
-command yields one record of kind 1 (kind 2 for INVALIDATE) in the ring
-named by CMD_POST. No command waits for a context to be unpinned.
+A command is written through the CMD registers and posted, or placed in a
+submission ring as a command descriptor (section Descriptors). Either way
+it takes a job-table entry in fetch order like a job, so it orders with the
+jobs of its context. Posted commands wait in the command queue, which is
+first in, first out. Every command yields one record of kind 1 (kind 2 for
+INVALIDATE), in the ring named by CMD_POST or in the ring paired with its
+submission ring. No command waits for a context to be unpinned.
 
 .. list-table::
    :header-rows: 1
@@ -795,8 +930,9 @@ named by CMD_POST. No command waits for a context to be unpinned.
    * - 1 RESET
      - Aborts the older unfinished jobs of the context, then writes a fresh
        entry: state ACTIVE, head count and DIM128 from CMD_CONFIG, both
-       areas from the command when NEW_AREAS is set (else unchanged),
-       every select A, every FRESH bit set, commit count 0, host tag
+       areas (or the ring base, stride and RING) from the command when
+       NEW_AREAS is set (else unchanged), every select A (every ``cur``
+       and ``run`` 0), every FRESH bit set, commit count 0, host tag
        CMD_TAG
    * - 2 DELETE
      - Aborts the older unfinished jobs of the context, then writes state
@@ -811,12 +947,46 @@ named by CMD_POST. No command waits for a context to be unpinned.
        ``area[select[h]]`` to the same offsets of the new area A through
        the copy buffer, and once every copy read and write has returned
        OKAY writes the entry with the new areas A and B and every select
-       A. A migration takes no page
+       A. A migration takes no page. Rings are moved as described below
    * - 6 INVALIDATE
      - Waits for the older entries of the context and for any outstanding
        write of its entry, then reads the entry again from memory. With
        ALL, waits for every older entry and rereads every cached entry.
        Completes with a fence record once the reads are done
+   * - 7 ROLLBACK
+     - Waits for the older jobs, then moves ``cur`` of the heads from the
+       first head (CMD_CONFIG[20:16]) for the head count back by n
+       positions (CMD_CONFIG[27:24]), as described below. It reads,
+       writes and copies no state
+
+RESET with NEW_AREAS and MIGRATE take RING from CMD_CONFIG. With RING 0 the
+context gets the areas A and B of the command. With RING 3 to 10 it gets a
+ring of that many areas at the base in CMD_AREA_A and the stride in
+CMD_AREA_B. A RING of 1, 2 or above 10, or a ring whose stride is 0 or
+whose CMD_AREA_B_HI is not 0, makes the command complete with BAD_CMD.
+
+MIGRATE of a context to a ring of R' areas (an A/B pair counting as R' = 2)
+keeps, for each non-FRESH head, the current state and k = min(run, R'-2)
+positions of its run. It copies area ``cur-i`` of the old ring to area
+``-i`` (modulo R') of the new one, for i from 0 to k, and then writes the
+entry with ``cur`` 0 and ``run`` k. FRESH heads get ``cur`` 0 and ``run``
+0 and are not copied. Between two A/B pairs this is the copy into the new
+area A described above. The order of the copies is free, and a copy error
+leaves the context on its old areas, unchanged.
+
+ROLLBACK of n positions, on an ACTIVE context whose fault bit is clear,
+checks that n is 1 to 8, that the head count is at least 1, that the
+first head plus the head count is at most the context's head count, and
+that every head of the range is not FRESH and has ``run`` of at least n.
+When all hold it writes the entry with ``cur`` - n and ``run`` - n (modulo
+R) for every head of the range, its host tag, and nothing else changed.
+When one fails it writes the entry with state FAULTED and fault code
+ROLLBACK_RANGE and every area unchanged, and completes with
+ROLLBACK_RANGE, so the jobs queued behind it complete with CTX_FAULTED
+instead of running on a state that was not rolled back. An A/B context has
+no run, so every ROLLBACK of it is refused in this way. On a context that
+is not ACTIVE, or whose fault bit is set, ROLLBACK completes with the code
+of that state and writes nothing.
 
 A command on a context at or beyond the context count completes with
 BAD_CTX. A command on a context whose state does not allow it completes
@@ -825,7 +995,7 @@ changes nothing: SUSPEND needs ACTIVE, RESUME needs SUSPENDED or FAULTED
 (RESUME of an ACTIVE context gives CTX_INVALID), MIGRATE needs any state
 but INVALID. DELETE of an INVALID context succeeds. RESET clears the fault
 code. MIGRATE copies 4d^2 bytes of state and 4d bytes of ``z`` for every
-non-FRESH head and keeps the FRESH bits, the host tag, the commit count,
+area it keeps and keeps the FRESH bits, the host tag, the commit count,
 the state and the fault code. A context whose every head is FRESH has its
 entry written at once.
 INVALIDATE always completes with code 0, whatever the entry read from
@@ -839,8 +1009,10 @@ context keeps the selects it had. The host may change a table entry in
 memory only for a context that is suspended, deleted or not cached, and
 then issues INVALIDATE.
 
-RESET and DELETE abort an older MIGRATE of their context as they abort a
-job, up to the issue of its table write, which is the commit point of the
+RESET and DELETE abort an older ROLLBACK that has not issued its entry
+write as they abort a job, and it completes with ABORTED and writes
+nothing. RESET and DELETE abort an older MIGRATE of their context as they
+abort a job, up to the issue of its table write, which is the commit point of the
 migration. An aborted migration stops issuing copies, waits for the reads
 and writes it has issued, writes nothing to the table and completes with
 ABORTED before the RESET or DELETE runs. Once its table write has been
@@ -868,10 +1040,15 @@ Completion codes:
      - admission checks (section Validation)
    * - 0x07
      - BAD_CMD
-     - unknown command opcode, or a RESET head count of 0 or above 32
+     - unknown command opcode, a RESET head count of 0 or above 32, or a
+       RING or stride that is not allowed
    * - 0x08 to 0x0C
      - CTX_INVALID to DIM_MISMATCH
      - start checks (section Validation)
+   * - 0x0D
+     - ROLLBACK_RANGE
+     - a ROLLBACK refused, and its context FAULTED (section Context
+       commands)
    * - 0x10 to 0x16
      - DESC_READ to TABLE_WRITE
      - AXI errors, below
@@ -938,7 +1115,8 @@ Completion codes:
      - NONFINITE set in the record, the job succeeds
 
 The engine keeps one fault bit per context. It is set when a context
-table read fails, when a job fails, and when a table entry write fails (a
+table read fails, when a job fails, when a ROLLBACK is refused, and when a
+table entry write fails (a
 failed copy of a MIGRATE leaves it as it was, because the old areas still
 hold the state), and
 it is cleared when the table write of a RESET, DELETE or RESUME returns
@@ -1006,6 +1184,20 @@ Where requests meet
      - the last value counts
    * - CMD_POST with a full queue
      - SLVERR, the command is dropped
+   * - A posted command and a command or job of its context in a
+       submission ring
+     - in fetch order, which the host controls only by posting after the
+       records of the context's earlier entries have arrived
+   * - A ROLLBACK behind a job of its context
+     - waits for the job's record; after a failed job the context is
+       FAULTED and the ROLLBACK completes with CTX_FAULTED and writes
+       nothing
+   * - A ROLLBACK and an INVALIDATE or MIGRATE of its context
+     - in fetch order; a ROLLBACK after a MIGRATE acts on the run that
+       the MIGRATE kept, and a MIGRATE after a ROLLBACK copies the state
+       the ROLLBACK selected
+   * - A RESET or DELETE behind a ROLLBACK
+     - aborts it unless its entry write has been issued
    * - Output rows of different heads or jobs at one address
      - free order
    * - Areas shared by two contexts

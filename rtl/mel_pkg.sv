@@ -15,12 +15,14 @@ package mel_pkg;
     int unsigned num_ctx;
     int unsigned num_pages;
     int unsigned num_jobs;
+    int unsigned ring_slots;
   } mel_cfg_t;
 
   localparam mel_cfg_t MEL_CFG_DEFAULT = '{
       num_ctx: `MEL_NUM_CTX,
       num_pages: `MEL_NUM_PAGES,
-      num_jobs: `MEL_NUM_JOBS
+      num_jobs: `MEL_NUM_JOBS,
+      ring_slots: 10
   };
 
   // fixed sizes
@@ -41,6 +43,7 @@ package mel_pkg;
   localparam int unsigned MEL_MAX_TOKENS = 4096;
   localparam int unsigned MEL_QUAD_SEGMENTS = 64;
   localparam int unsigned MEL_TILE = 16;
+  localparam int unsigned MEL_MAX_ROLLBACK = 8;
 
   // field widths, sized for the largest build
   localparam int unsigned MEL_CTX_W = 12;
@@ -59,6 +62,7 @@ package mel_pkg;
   localparam int unsigned MEL_DSTIDX_W = 6;
   localparam int unsigned MEL_DSTOFF_W = 10;
   localparam int unsigned MEL_TWORD_W = 6;
+  localparam int unsigned MEL_AREA_W = 4;
 
   // axi
   localparam int unsigned MEL_AXI_DATA_W = 512;
@@ -107,6 +111,7 @@ package mel_pkg;
     MEL_ERR_CTX_FAULTED   = 8'h0A,
     MEL_ERR_HEAD_RANGE    = 8'h0B,
     MEL_ERR_DIM_MISMATCH  = 8'h0C,
+    MEL_ERR_ROLLBACK_RANGE = 8'h0D,
     MEL_ERR_DESC_READ     = 8'h10,
     MEL_ERR_CTX_READ      = 8'h11,
     MEL_ERR_STATE_READ    = 8'h12,
@@ -127,7 +132,8 @@ package mel_pkg;
     logic [63:0] v_addr;
     logic [63:0] k_addr;
     logic [63:0] q_addr;
-    logic [31:0] rsvd3;
+    logic [27:0] rsvd3;
+    logic [3:0]  opcode;
     logic [31:0] host_tag;
     logic [2:0]  rsvd1c;
     logic [12:0] tokens;
@@ -149,34 +155,38 @@ package mel_pkg;
   } mel_ctx_state_e;
 
   typedef struct packed {
-    logic [223:0]   rsvd;
-    logic [31:0]    commit_count;
-    logic [31:0]    host_tag;
-    logic [7:0]     fault_code;
-    logic [6:0]     rsvd6c;
-    logic           dim128;
-    logic [1:0]     rsvd6b;
-    logic [5:0]     head_count;
-    logic [5:0]     rsvd6a;
-    mel_ctx_state_e state;
-    logic [31:0]    fresh;
-    logic [31:0]    select;
-    logic [63:0]    area_b;
-    logic [63:0]    area_a;
+    logic [31:0][3:0] run;
+    logic [23:0][3:0] cur_high;
+    logic [31:0]      commit_count;
+    logic [31:0]      host_tag;
+    logic [7:0]       fault_code;
+    logic [3:0]       ring;
+    logic [2:0]       rsvd6c;
+    logic             dim128;
+    logic [1:0]       rsvd6b;
+    logic [5:0]       head_count;
+    logic [5:0]       rsvd6a;
+    mel_ctx_state_e   state;
+    logic [31:0]      fresh;
+    logic [31:0]      select;
+    logic [63:0]      area_b;
+    logic [63:0]      area_a;
   } mel_ctx_entry_t;
 
-  // cached part of a context entry
+  // cached part of a context entry, with the slots of an A/B pair as 0 and 1
   typedef struct packed {
-    logic [63:0]    area_a;
-    logic [63:0]    area_b;
-    logic [31:0]    select;
-    logic [31:0]    fresh;
-    mel_ctx_state_e state;
-    logic [5:0]     head_count;
-    logic           dim128;
-    logic [7:0]     fault_code;
-    logic [31:0]    host_tag;
-    logic [31:0]    commit_count;
+    logic [63:0]      area_a;
+    logic [63:0]      area_b;
+    logic [MEL_AREA_W-1:0] ring;
+    logic [31:0][MEL_AREA_W-1:0] cur;
+    logic [31:0][MEL_AREA_W-1:0] run;
+    logic [31:0]      fresh;
+    mel_ctx_state_e   state;
+    logic [5:0]       head_count;
+    logic             dim128;
+    logic [7:0]       fault_code;
+    logic [31:0]      host_tag;
+    logic [31:0]      commit_count;
   } mel_ctx_fields_t;
 
   // completion record, 16 bytes
@@ -266,8 +276,38 @@ package mel_pkg;
     MEL_CMD_SUSPEND    = 4'd3,
     MEL_CMD_RESUME     = 4'd4,
     MEL_CMD_MIGRATE    = 4'd5,
-    MEL_CMD_INVALIDATE = 4'd6
+    MEL_CMD_INVALIDATE = 4'd6,
+    MEL_CMD_ROLLBACK   = 4'd7
   } mel_cmd_op_e;
+
+  // CMD_CONFIG, and word 1 of a command descriptor
+  typedef struct packed {
+    logic [3:0] rsvd3;
+    logic [3:0] positions;
+    logic [2:0] rsvd2;
+    logic [4:0] head0;
+    logic [3:0] ring;
+    logic [1:0] rsvd1;
+    logic       new_areas;
+    logic       dim128;
+    logic [1:0] rsvd0;
+    logic [5:0] head_count;
+  } mel_cmd_config_t;
+
+  // command descriptor, the same 64 bytes as a job descriptor with a nonzero opcode
+  typedef struct packed {
+    logic [255:0]    rsvd4;
+    logic [63:0]     area_b;
+    logic [63:0]     area_a;
+    logic [22:0]     rsvd3b;
+    logic            all;
+    logic [3:0]      rsvd3a;
+    logic [3:0]      opcode;
+    logic [31:0]     host_tag;
+    mel_cmd_config_t cmd_config;
+    logic [15:0]     rsvd0;
+    logic [15:0]     ctx;
+  } mel_cmd_desc_t;
 
   typedef struct packed {
     mel_cmd_op_e op;
@@ -279,6 +319,9 @@ package mel_pkg;
     logic [63:0] area_b;
     logic [5:0]  head_count;
     logic        dim128;
+    logic [3:0]  ring;
+    logic [4:0]  head0;
+    logic [3:0]  positions;
     logic [31:0] tag;
   } mel_cmd_t;
 
@@ -413,6 +456,7 @@ package mel_pkg;
     logic [MEL_JOB_W-1:0]  job;
     logic [MEL_ADDR_W-1:0] state_addr;
     logic [MEL_ADDR_W-1:0] z_addr;
+    logic                  snapshot;
   } mel_spill_t;
 
   typedef struct packed {
@@ -475,7 +519,9 @@ package mel_pkg;
     MEL_CTXU_FAULT      = 3'd1,
     MEL_CTXU_WRITE      = 3'd2,
     MEL_CTXU_REFILL     = 3'd3,
-    MEL_CTXU_REFILL_ALL = 3'd4
+    MEL_CTXU_REFILL_ALL = 3'd4,
+    MEL_CTXU_AHEAD      = 3'd5,
+    MEL_CTXU_ROLLBACK   = 3'd6
   } mel_ctxu_op_e;
 
   typedef struct packed {
@@ -483,6 +529,8 @@ package mel_pkg;
     logic [MEL_CSLOT_W-1:0] cslot;
     logic [MEL_JOB_W-1:0]   job;
     logic [31:0]            head_mask;
+    logic [MEL_TOK_W-1:0]   tokens;
+    logic [3:0]             positions;
     logic [31:0]            host_tag;
     mel_err_e               fault_code;
     mel_ctx_fields_t        fields;
@@ -545,6 +593,72 @@ package mel_pkg;
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // ring contexts
+
+  function automatic logic [MEL_AREA_W-1:0] mel_area_count(input logic [MEL_AREA_W-1:0] ring);
+    return ring == '0 ? MEL_AREA_W'(2) : ring;
+  endfunction
+
+  // areas a job of the given length writes per head
+  function automatic logic [MEL_AREA_W-1:0] mel_area_writes(input logic [MEL_AREA_W-1:0] ring,
+                                                            input logic [MEL_TOK_W-1:0] tokens);
+    logic [MEL_AREA_W-1:0] size;
+    size = mel_area_count(ring);
+    return tokens < MEL_TOK_W'(size - 1'b1) ? MEL_AREA_W'(tokens) : size - 1'b1;
+  endfunction
+
+  function automatic mel_ctx_fields_t mel_entry_fields(input mel_ctx_entry_t entry);
+    mel_ctx_fields_t fields;
+    fields.area_a       = entry.area_a;
+    fields.area_b       = entry.area_b;
+    fields.ring         = entry.ring;
+    fields.fresh        = entry.fresh;
+    fields.state        = entry.state;
+    fields.head_count   = entry.head_count;
+    fields.dim128       = entry.dim128;
+    fields.fault_code   = entry.fault_code;
+    fields.host_tag     = entry.host_tag;
+    fields.commit_count = entry.commit_count;
+    for (int h = 0; h < MEL_MAX_HEADS; h++) begin
+      if (entry.ring == '0) begin
+        fields.cur[h] = {3'b000, entry.select[h]};
+        fields.run[h] = '0;
+      end else begin
+        fields.cur[h] = h < 8 ? entry.select[4*h+:4] : entry.cur_high[h-8];
+        fields.run[h] = entry.run[h];
+      end
+    end
+    return fields;
+  endfunction
+
+  function automatic mel_ctx_entry_t mel_fields_entry(input mel_ctx_fields_t fields);
+    mel_ctx_entry_t entry;
+    entry              = '0;
+    entry.area_a       = fields.area_a;
+    entry.area_b       = fields.area_b;
+    entry.ring         = fields.ring;
+    entry.fresh        = fields.fresh;
+    entry.state        = fields.state;
+    entry.head_count   = fields.head_count;
+    entry.dim128       = fields.dim128;
+    entry.fault_code   = fields.fault_code;
+    entry.host_tag     = fields.host_tag;
+    entry.commit_count = fields.commit_count;
+    for (int h = 0; h < MEL_MAX_HEADS; h++) begin
+      if (fields.ring == '0) begin
+        entry.select[h] = fields.cur[h][0];
+      end else if (h < 8) begin
+        entry.select[4*h+:4] = fields.cur[h];
+      end else begin
+        entry.cur_high[h-8] = fields.cur[h];
+      end
+      if (fields.ring != '0) begin
+        entry.run[h] = fields.run[h];
+      end
+    end
+    return entry;
+  endfunction
 
   // head record offsets within an area
   localparam int unsigned MEL_HEAD_OFFSET_W = 22;

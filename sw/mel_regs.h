@@ -94,6 +94,12 @@
 #define MEL_CMD_CONFIG_HEADS_MASK  0x0000003Fu
 #define MEL_CMD_CONFIG_DIM128      (1u << 8)
 #define MEL_CMD_CONFIG_NEW_AREAS   (1u << 9)
+#define MEL_CMD_CONFIG_RING_MASK   0x0000F000u
+#define MEL_CMD_CONFIG_RING_SHIFT  12
+#define MEL_CMD_CONFIG_HEAD0_MASK  0x001F0000u
+#define MEL_CMD_CONFIG_HEAD0_SHIFT 16
+#define MEL_CMD_CONFIG_POSITIONS_MASK  0x0F000000u
+#define MEL_CMD_CONFIG_POSITIONS_SHIFT 24
 #define MEL_CMD_POST_OP_MASK       0x0000000Fu
 #define MEL_CMD_POST_CQ_MASK       0x00000030u
 #define MEL_CMD_POST_CQ_SHIFT      4
@@ -106,6 +112,19 @@
 #define MEL_CMD_RESUME             4u
 #define MEL_CMD_MIGRATE            5u
 #define MEL_CMD_INVALIDATE         6u
+#define MEL_CMD_ROLLBACK           7u
+
+/* rings of state areas */
+#define MEL_RING_AREAS_MIN         3u
+#define MEL_RING_AREAS_MAX         10u
+#define MEL_ROLLBACK_MAX           8u
+
+/* descriptor word 3 (byte 0x0C), 0 for a job; a command descriptor carries CMD_CONFIG in word 1 */
+#define MEL_DESC_OPCODE_MASK       0x0000000Fu
+#define MEL_DESC_ALL               (1u << 8)
+
+/* completion code of a refused ROLLBACK */
+#define MEL_CODE_ROLLBACK_RANGE    0x0Du
 
 /* profiles */
 #define MEL_NUM_PROF_SLOTS         8u
