@@ -608,6 +608,7 @@ package mel_pkg;
     return tokens < MEL_TOK_W'(size - 1'b1) ? MEL_AREA_W'(tokens) : size - 1'b1;
   endfunction
 
+  /* verilator lint_off UNUSEDSIGNAL */  // reserved bytes of the entry are ignored on a fill
   function automatic mel_ctx_fields_t mel_entry_fields(input mel_ctx_entry_t entry);
     mel_ctx_fields_t fields;
     fields.area_a       = entry.area_a;
@@ -631,6 +632,7 @@ package mel_pkg;
     end
     return fields;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic mel_ctx_entry_t mel_fields_entry(input mel_ctx_fields_t fields);
     mel_ctx_entry_t entry;
