@@ -58,6 +58,7 @@ module mel_ctx
   localparam int unsigned Jobs = CFG.num_jobs;
   localparam int unsigned JobIndexW = (Jobs > 1) ? $clog2(Jobs) : 1;
   localparam int unsigned DataSlots = 2;
+  localparam int unsigned TokenClip = 2 ** MEL_AREA_W - 1;
 
   typedef logic [MEL_CSLOT_W-1:0] cslot_t;
   typedef logic [MEL_CTX_W-1:0] ctx_t;
@@ -65,40 +66,8 @@ module mel_ctx
   typedef logic [JobIndexW-1:0] job_index_t;
   typedef logic [Entries-1:0] line_vec_t;
   typedef logic [Jobs-1:0] job_vec_t;
-
-  // table entry layout
-  function automatic mel_ctx_entry_t to_entry(input mel_ctx_fields_t fields);
-    mel_ctx_entry_t entry;
-    entry              = '0;
-    entry.area_a       = fields.area_a;
-    entry.area_b       = fields.area_b;
-    entry.select       = fields.select;
-    entry.fresh        = fields.fresh;
-    entry.state        = fields.state;
-    entry.head_count   = fields.head_count;
-    entry.dim128       = fields.dim128;
-    entry.fault_code   = fields.fault_code;
-    entry.host_tag     = fields.host_tag;
-    entry.commit_count = fields.commit_count;
-    return entry;
-  endfunction
-
-  /* verilator lint_off UNUSEDSIGNAL */  // reserved bytes of the entry are ignored on a fill
-  function automatic mel_ctx_fields_t from_entry(input mel_ctx_entry_t entry);
-    mel_ctx_fields_t fields;
-    fields.area_a       = entry.area_a;
-    fields.area_b       = entry.area_b;
-    fields.select       = entry.select;
-    fields.fresh        = entry.fresh;
-    fields.state        = entry.state;
-    fields.head_count   = entry.head_count;
-    fields.dim128       = entry.dim128;
-    fields.fault_code   = entry.fault_code;
-    fields.host_tag     = entry.host_tag;
-    fields.commit_count = entry.commit_count;
-    return fields;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
+  typedef logic [MEL_AREA_W-1:0] area_t;
+  typedef logic [MEL_AREA_W:0] area_sum_t;
 
   // A failed table write leaves the stored fields as they were, so the line's fault bit alone
   // shows the context as faulted and the entry keeps its old fault code.
@@ -109,6 +78,24 @@ module mel_ctx
       result.state = MEL_CTX_FAULTED;
     end
     return result;
+  endfunction
+
+  // entry changes that are written to the table
+  function automatic logic writes_entry(input mel_ctxu_op_e op);
+    return op inside {MEL_CTXU_COMMIT, MEL_CTXU_FAULT, MEL_CTXU_WRITE, MEL_CTXU_AHEAD,
+                      MEL_CTXU_ROLLBACK};
+  endfunction
+
+  // one step around a ring of the given size, for a value below the size and a step of at most
+  // the size
+  function automatic area_t advance(input area_t value, input area_t step, input area_t areas);
+    area_sum_t sum;
+    sum = {1'b0, value} + {1'b0, step};
+    return (sum >= {1'b0, areas}) ? area_t'(sum - {1'b0, areas}) : area_t'(sum);
+  endfunction
+
+  function automatic area_t clip_tokens(input logic [MEL_TOK_W-1:0] tokens);
+    return (tokens > MEL_TOK_W'(TokenClip)) ? area_t'(TokenClip) : area_t'(tokens);
   endfunction
 
   function automatic logic [MEL_JOB_W:0] pick_job(input job_vec_t candidates, input job_t start);
@@ -161,6 +148,7 @@ module mel_ctx
 
   // line state, lookups and fills
   logic ctxu_fire;
+  logic ctxu_writes;
   logic ctxu_line_invalid;
   ctx_t ctxu_tag;
   logic write_push;
@@ -184,7 +172,8 @@ module mel_ctx
   line_vec_t line_fault;
   logic lines_idle;
 
-  assign ctxu_fire = ctxu_valid && ctxu_ready;
+  assign ctxu_fire   = ctxu_valid && ctxu_ready;
+  assign ctxu_writes = writes_entry(ctxu.op);
 
   mel_ctx_lines #(
       .CFG         (CFG),
@@ -271,7 +260,12 @@ module mel_ctx
   ctxu_t update_request;
   ctx_t update_ctx;
   mel_ctx_fields_t update_old_fields;
-  mel_ctx_fields_t update_new_fields;
+  mel_ctx_fields_t update_base;
+  area_t update_areas;
+  area_t update_writes;
+  area_t update_tokens;
+  area_t update_tokens_less;
+  area_t update_step;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -293,32 +287,113 @@ module mel_ctx
   assign update_old_fields = shown(store_read_fields[1], line_fault[update_line]);
 
   always_comb begin
-    update_new_fields = update_old_fields;
+    update_base = update_old_fields;
     case (update_request.op)
-      MEL_CTXU_COMMIT: begin
-        update_new_fields.select = update_old_fields.select ^ update_request.head_mask;
-        update_new_fields.fresh = update_old_fields.fresh & ~update_request.head_mask;
-        update_new_fields.host_tag = update_request.host_tag;
-        update_new_fields.commit_count = update_old_fields.commit_count + 32'd1;
+      MEL_CTXU_COMMIT, MEL_CTXU_ROLLBACK: begin
+        update_base.host_tag = update_request.host_tag;
       end
       MEL_CTXU_FAULT: begin
-        update_new_fields.state = MEL_CTX_FAULTED;
-        update_new_fields.fault_code = update_request.fault_code;
+        update_base.state = MEL_CTX_FAULTED;
+        update_base.fault_code = update_request.fault_code;
       end
       MEL_CTXU_WRITE: begin
-        update_new_fields = update_request.fields;
+        update_base = update_request.fields;
       end
       default: begin
       end
     endcase
   end
 
+  // Token counts are cut to 15 before any sum, which changes no result because a run is at
+  // most 8 and a job writes at most 9 areas.
+  assign update_areas = mel_area_count(update_old_fields.ring);
+  assign update_writes = mel_area_writes(update_old_fields.ring, update_request.tokens);
+  assign update_tokens = clip_tokens(update_request.tokens);
+  assign update_tokens_less = clip_tokens(update_request.tokens - 1'b1);
+  assign update_step = (update_request.op == MEL_CTXU_ROLLBACK) ?
+      update_areas - update_request.positions : update_writes;
+
+  // apply stage, the ring arithmetic on the registered line and its constants
+  logic apply_valid;
+  mel_ctxu_op_e apply_op;
+  job_index_t apply_job;
+  ctx_t apply_ctx;
+  logic [MEL_MAX_HEADS-1:0] apply_mask;
+  mel_ctx_fields_t apply_base;
+  area_t apply_areas;
+  area_t apply_step;
+  area_t apply_run_cap;
+  area_t apply_ahead_cap;
+  area_t apply_tokens;
+  area_t apply_tokens_less;
+  mel_ctx_fields_t apply_new_fields;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apply_valid <= 1'b0;
+    end else begin
+      apply_valid <= update_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (update_valid) begin
+      apply_op          <= update_request.op;
+      apply_job         <= update_job;
+      apply_ctx         <= update_ctx;
+      apply_mask        <= update_request.head_mask;
+      apply_base        <= update_base;
+      apply_areas       <= update_areas;
+      apply_step        <= update_step;
+      apply_run_cap     <= update_areas - area_t'(2);
+      apply_ahead_cap   <= update_areas - 1'b1 - update_writes;
+      apply_tokens      <= update_tokens;
+      apply_tokens_less <= update_tokens_less;
+    end
+  end
+
+  always_comb begin
+    apply_new_fields = apply_base;
+    for (int head = 0; head < MEL_MAX_HEADS; head++) begin
+      automatic area_t cur = apply_base.cur[head];
+      automatic area_t run = apply_base.run[head];
+      automatic logic fresh = apply_base.fresh[head];
+      automatic area_t added = fresh ? apply_tokens_less : apply_tokens;
+      automatic area_sum_t grown = (fresh ? '0 : {1'b0, run}) + {1'b0, added};
+
+      if (apply_mask[head]) begin
+        case (apply_op)
+          MEL_CTXU_COMMIT: begin
+            apply_new_fields.cur[head] = advance(cur, apply_step, apply_areas);
+            apply_new_fields.run[head] =
+                (grown > {1'b0, apply_run_cap}) ? apply_run_cap : area_t'(grown);
+            apply_new_fields.fresh[head] = 1'b0;
+          end
+          MEL_CTXU_AHEAD: begin
+            if (!fresh && run > apply_ahead_cap) begin
+              apply_new_fields.run[head] = apply_ahead_cap;
+            end
+          end
+          MEL_CTXU_ROLLBACK: begin
+            apply_new_fields.cur[head] = advance(cur, apply_step, apply_areas);
+            apply_new_fields.run[head] = advance(run, apply_step, apply_areas);
+          end
+          default: begin
+          end
+        endcase
+      end
+    end
+    if (apply_op == MEL_CTXU_COMMIT) begin
+      apply_new_fields.commit_count = apply_base.commit_count + 32'd1;
+    end
+  end
+
   // The entry address is summed here from registers, a cycle before the issue queue can
   // deliver the job, so that the queue output only selects it.
   always_ff @(posedge clk) begin
-    if (update_valid) begin
-      write_fields[update_job] <= update_new_fields;
-      write_addr[update_job]   <= ctrl.ctx_table_base + MEL_ADDR_W'({update_ctx, 6'b0});
+    if (apply_valid) begin
+      write_fields[apply_job] <= apply_new_fields;
+      write_addr[apply_job]   <= ctrl.ctx_table_base + MEL_ADDR_W'({apply_ctx, 6'b0});
     end
   end
 
@@ -341,9 +416,9 @@ module mel_ctx
   ) u_issue_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(update_valid),
+      .push_valid(apply_valid),
       .push_ready(issue_push_ready),
-      .push_data (update_job),
+      .push_data (apply_job),
       .pop_valid (issue_valid),
       .pop_ready (issue_take),
       .pop_data  (issue_job),
@@ -395,7 +470,7 @@ module mel_ctx
 
   always_comb begin
     wr_data      = '0;
-    wr_data.data = to_entry(write_fields[data_job]);
+    wr_data.data = mel_fields_entry(write_fields[data_job]);
     wr_data.strb = '1;
   end
 
@@ -410,6 +485,7 @@ module mel_ctx
   job_index_t commit_job;
   logic commit_go;
   logic commit_write;
+  mel_ctx_fields_t beat_fields;
 
   assign commit_pick = pick_job(commit_pending & (beat_valid ? ~commit_ok : '1), '0);
   assign commit_job = job_index_t'(commit_pick[MEL_JOB_W-1:0]);
@@ -418,11 +494,10 @@ module mel_ctx
   assign release_valid = commit_go;
   assign release_line = write_line[commit_job];
 
+  assign beat_fields = mel_entry_fields(mel_ctx_entry_t'(rd_beat.data));
   assign store_write = beat_valid || commit_write;
   assign store_write_line = beat_valid ? beat_line : write_line[commit_job];
-  assign store_write_fields = beat_valid ? from_entry(
-      mel_ctx_entry_t'(rd_beat.data)
-  ) : write_fields[commit_job];
+  assign store_write_fields = beat_valid ? beat_fields : write_fields[commit_job];
 
   // pending writes and update answers
   logic [MEL_JOB_W:0] answer_pick;
@@ -487,13 +562,12 @@ module mel_ctx
           answer_err[job]     <= all_answer_err;
         end
         if (ctxu_fire && (ctxu.job == index) && ctxu_line_invalid &&
-            (ctxu.op inside {MEL_CTXU_COMMIT, MEL_CTXU_FAULT, MEL_CTXU_WRITE, MEL_CTXU_REFILL})) begin
+            (ctxu_writes || (ctxu.op == MEL_CTXU_REFILL))) begin
           answer_pending[job] <= 1'b1;
           answer_err[job]     <= (ctxu.op != MEL_CTXU_REFILL);
         end
-        if (ctxu_fire && (ctxu.job == index) &&
-            !(ctxu.op inside {MEL_CTXU_COMMIT, MEL_CTXU_FAULT, MEL_CTXU_WRITE, MEL_CTXU_REFILL,
-                             MEL_CTXU_REFILL_ALL})) begin
+        if (ctxu_fire && (ctxu.job == index) && !ctxu_writes &&
+            !(ctxu.op inside {MEL_CTXU_REFILL, MEL_CTXU_REFILL_ALL})) begin
           answer_pending[job] <= 1'b1;
           answer_err[job]     <= 1'b1;
         end
@@ -616,7 +690,7 @@ module mel_ctx
   else $error("mel_ctx: table write response for job %0d with no write", bevt.job);
 
   a_issue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) update_valid |-> issue_push_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) apply_valid |-> issue_push_ready)
   else $error("mel_ctx: write issue queue overflow");
 
   a_data_room :
@@ -660,6 +734,83 @@ module mel_ctx
   assert property (@(posedge clk) disable iff (!rst_n)
       !(commit_go && answer_pending[commit_job] && !(ctxu_rsp_valid && answer_job == job_t'(commit_job))))
   else $error("mel_ctx: second answer for job %0d", commit_job);
+
+  // ring fields
+  /* verilator lint_off UNUSEDSIGNAL */  // the checks read a few fields of whole structs
+  function automatic logic ring_legal(input mel_ctx_fields_t fields);
+    logic  legal;
+    area_t areas;
+    legal = 1'b1;
+    areas = mel_area_count(fields.ring);
+    if (fields.ring == '0 || (fields.ring >= 3 && 32'(fields.ring) <= CFG.ring_slots)) begin
+      for (int head = 0; head < MEL_MAX_HEADS; head++) begin
+        if (fields.cur[head] >= areas || fields.run[head] > areas - area_t'(2)) begin
+          legal = 1'b0;
+        end
+      end
+    end
+    return legal;
+  endfunction
+
+  // the range that the scheduler checks before it sends a ROLLBACK
+  function automatic logic rollback_checked(input mel_ctx_fields_t fields, input ctxu_t request);
+    logic checked;
+    checked = fields.ring != '0 && request.positions != '0 &&
+        32'(request.positions) <= MEL_MAX_ROLLBACK;
+    for (int head = 0; head < MEL_MAX_HEADS; head++) begin
+      if (request.head_mask[head] &&
+          (fields.fresh[head] || fields.run[head] < request.positions)) begin
+        checked = 1'b0;
+      end
+    end
+    return checked;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic update_legal;
+  logic update_range_ok;
+  logic apply_checked;
+  logic apply_legal;
+  logic read_valid_q;
+  cslot_t read_shown_q;
+  mel_ctx_fields_t read_fields_q;
+  logic read_ring_moved;
+
+  assign update_legal = ring_legal(update_old_fields);
+  assign update_range_ok = rollback_checked(update_old_fields, update_request);
+  assign apply_legal = ring_legal(apply_new_fields);
+
+  always_ff @(posedge clk) begin
+    if (update_valid) begin
+      apply_checked <= update_legal && (update_request.op != MEL_CTXU_ROLLBACK || update_range_ok);
+    end
+  end
+
+  a_update_keeps_ring :
+  assert property (@(posedge clk) disable iff (!rst_n) apply_valid && apply_checked |-> apply_legal)
+  else
+    $error("mel_ctx: update of job %0d leaves a current area or run outside its ring", apply_job);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_q <= 1'b0;
+    end else begin
+      read_valid_q <= read_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    read_shown_q  <= read_line_q;
+    read_fields_q <= read_fields;
+  end
+
+  assign read_ring_moved = read_valid && read_valid_q && (read_line_q == read_shown_q) &&
+      ((read_fields.cur != read_fields_q.cur) || (read_fields.run != read_fields_q.run));
+
+  a_ring_on_okay :
+  assert property (@(posedge clk) disable iff (!rst_n) read_ring_moved |-> read_commit_hit)
+  else
+    $error("mel_ctx: current area or run of line %0d changed without an OKAY write", read_line_q);
 
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -199,8 +199,8 @@ module mel_ctx_lines
   logic   ctxu_line_done;
 
   assign ctxu_line = ctxu.cslot;
-  assign ctxu_is_write = (ctxu.op == MEL_CTXU_COMMIT) || (ctxu.op == MEL_CTXU_FAULT) ||
-      (ctxu.op == MEL_CTXU_WRITE);
+  assign ctxu_is_write = ctxu.op inside {MEL_CTXU_COMMIT, MEL_CTXU_FAULT, MEL_CTXU_WRITE,
+                                         MEL_CTXU_AHEAD, MEL_CTXU_ROLLBACK};
   assign ctxu_is_refill = (ctxu.op == MEL_CTXU_REFILL);
   assign ctxu_is_all = (ctxu.op == MEL_CTXU_REFILL_ALL);
   assign ctxu_line_done = done_valid && (done_line == ctxu_line);
