@@ -16,6 +16,8 @@ module tb_ctx;
     JOB_FENCE
   } job_state_e;
 
+  typedef logic [511:0] entry_t;
+
   typedef struct {
     int           line;
     int           ctx;
@@ -146,9 +148,15 @@ module tb_ctx;
   int force_wr_err_ctx = -1;
   int check_job = -1;
   int line_checks = 0;
+  bit hold_reads = 1'b0;
+  bit beat_train = 1'b0;
+  int follow_job = -1;
+  mel_ctxu_t follow_request;
+  longint follow_b_cycle = -1;
+  longint follow_answer_cycle = -1;
 
   // table memory and its outstanding transactions
-  mel_ctx_entry_t mem[MaxCtx];
+  entry_t mem[MaxCtx];
   rd_pend_t rd_pend[$];
   wr_pend_t wr_wait_data[$];
   wr_pend_t wr_pend[$];
@@ -209,55 +217,170 @@ module tb_ctx;
   int refills_done = 0;
   int fences_done = 0;
   int evictions = 0;
+  longint job_b_cycle[Jobs];
+
+  // ring cases reached by the updates
+  int cov_ab_commits = 0;
+  int cov_fresh_commits = 0;
+  int cov_cur_wraps = 0;
+  int cov_run_caps = 0;
+  int cov_ahead_cuts = 0;
+  int cov_rollbacks = 0;
+  int cov_rollback_wraps = 0;
 
   function automatic void fail(input string text);
     errors++;
     $error("cycle %0d: %s", cycle, text);
   endfunction
 
+  // a table entry as the host may write it, an A/B pair or a ring of 3 to 10 areas
   function automatic mel_ctx_fields_t random_fields();
     mel_ctx_fields_t fields;
-    fields.area_a       = {$urandom(), $urandom()} & ~64'hfff;
-    fields.area_b       = {$urandom(), $urandom()} & ~64'hfff;
-    fields.select       = $urandom();
-    fields.fresh        = $urandom();
-    fields.state        = mel_ctx_state_e'($urandom_range(3));
-    fields.head_count   = 6'($urandom_range(32, 1));
-    fields.dim128       = 1'($urandom());
-    fields.fault_code   = 8'($urandom());
-    fields.host_tag     = $urandom();
+    int areas;
+    fields = '0;
+    fields.area_a = {$urandom(), $urandom()} & ~64'hfff;
+    fields.fresh = $urandom();
+    fields.state = mel_ctx_state_e'($urandom_range(3));
+    fields.head_count = 6'($urandom_range(32, 1));
+    fields.dim128 = 1'($urandom());
+    fields.fault_code = 8'($urandom());
+    fields.host_tag = $urandom();
     fields.commit_count = $urandom_range(1000);
+    if (chance(40)) begin
+      fields.area_b = {$urandom(), $urandom()} & ~64'hfff;
+      for (int head = 0; head < MEL_MAX_HEADS; head++) begin
+        fields.cur[head] = 4'($urandom_range(1));
+      end
+    end else begin
+      areas = $urandom_range(10, 3);
+      fields.ring = 4'(areas);
+      fields.area_b = 64'($urandom_range(4096, 512)) << 12;
+      for (int head = 0; head < MEL_MAX_HEADS; head++) begin
+        fields.cur[head] = 4'($urandom_range(areas - 1));
+        fields.run[head] = 4'($urandom_range(areas - 2));
+      end
+    end
     return fields;
   endfunction
 
-  function automatic mel_ctx_entry_t pack(input mel_ctx_fields_t fields);
-    mel_ctx_entry_t entry;
-    entry              = '0;
-    entry.area_a       = fields.area_a;
-    entry.area_b       = fields.area_b;
-    entry.select       = fields.select;
-    entry.fresh        = fields.fresh;
-    entry.state        = fields.state;
-    entry.head_count   = fields.head_count;
-    entry.dim128       = fields.dim128;
-    entry.fault_code   = fields.fault_code;
-    entry.host_tag     = fields.host_tag;
-    entry.commit_count = fields.commit_count;
+  // entry layout of section Context table and state areas, by byte offset
+  function automatic entry_t pack(input mel_ctx_fields_t fields);
+    entry_t entry;
+    entry = '0;
+    entry[8*'h00+:64] = fields.area_a;
+    entry[8*'h08+:64] = fields.area_b;
+    entry[8*'h14+:32] = fields.fresh;
+    entry[8*'h18+:2] = fields.state;
+    entry[8*'h18+8+:6] = fields.head_count;
+    entry[8*'h18+16] = fields.dim128;
+    entry[8*'h18+20+:4] = fields.ring;
+    entry[8*'h18+24+:8] = fields.fault_code;
+    entry[8*'h1C+:32] = fields.host_tag;
+    entry[8*'h20+:32] = fields.commit_count;
+    for (int head = 0; head < MEL_MAX_HEADS; head++) begin
+      if (fields.ring == 0) begin
+        entry[8*'h10+head] = fields.cur[head][0];
+      end else begin
+        if (head < 8) begin
+          entry[8*'h10+4*head+:4] = fields.cur[head];
+        end else begin
+          entry[8*'h24+4*(head-8)+:4] = fields.cur[head];
+        end
+        entry[8*'h30+4*head+:4] = fields.run[head];
+      end
+    end
     return entry;
   endfunction
 
-  function automatic mel_ctx_fields_t unpack(input mel_ctx_entry_t entry);
+  function automatic mel_ctx_fields_t unpack(input entry_t entry);
     mel_ctx_fields_t fields;
-    fields.area_a       = entry.area_a;
-    fields.area_b       = entry.area_b;
-    fields.select       = entry.select;
-    fields.fresh        = entry.fresh;
-    fields.state        = entry.state;
-    fields.head_count   = entry.head_count;
-    fields.dim128       = entry.dim128;
-    fields.fault_code   = entry.fault_code;
-    fields.host_tag     = entry.host_tag;
-    fields.commit_count = entry.commit_count;
+    fields = '0;
+    fields.area_a = entry[8*'h00+:64];
+    fields.area_b = entry[8*'h08+:64];
+    fields.fresh = entry[8*'h14+:32];
+    fields.state = mel_ctx_state_e'(entry[8*'h18+:2]);
+    fields.head_count = entry[8*'h18+8+:6];
+    fields.dim128 = entry[8*'h18+16];
+    fields.ring = entry[8*'h18+20+:4];
+    fields.fault_code = entry[8*'h18+24+:8];
+    fields.host_tag = entry[8*'h1C+:32];
+    fields.commit_count = entry[8*'h20+:32];
+    for (int head = 0; head < MEL_MAX_HEADS; head++) begin
+      if (fields.ring == 0) begin
+        fields.cur[head] = {3'b000, entry[8*'h10+head]};
+      end else begin
+        fields.cur[head] = (head < 8) ? entry[8*'h10+4*head+:4] : entry[8*'h24+4*(head-8)+:4];
+        fields.run[head] = entry[8*'h30+4*head+:4];
+      end
+    end
+    return fields;
+  endfunction
+
+  function automatic int areas_of(input mel_ctx_fields_t fields);
+    return (fields.ring == 0) ? 2 : int'(fields.ring);
+  endfunction
+
+  function automatic int smaller(input int first, input int second);
+    return (first < second) ? first : second;
+  endfunction
+
+  // new fields of an update, by the rules of section Ring contexts and the update kinds
+  function automatic mel_ctx_fields_t updated(input mel_ctx_fields_t old, input mel_ctxu_t request);
+    mel_ctx_fields_t fields;
+    int areas;
+    int tokens;
+    int writes;
+    int positions;
+    fields = old;
+    areas = areas_of(old);
+    tokens = int'(request.tokens);
+    writes = smaller(tokens, areas - 1);
+    positions = int'(request.positions);
+    case (request.op)
+      MEL_CTXU_COMMIT: begin
+        for (int head = 0; head < MEL_MAX_HEADS; head++) begin
+          if (request.head_mask[head]) begin
+            fields.cur[head] = 4'((int'(old.cur[head]) + writes) % areas);
+            if (old.fresh[head]) begin
+              fields.run[head] = 4'(smaller(tokens - 1, areas - 2));
+            end else if (tokens <= areas - 2) begin
+              fields.run[head] = 4'(smaller(int'(old.run[head]) + tokens, areas - 2));
+            end else begin
+              fields.run[head] = 4'(areas - 2);
+            end
+            fields.fresh[head] = 1'b0;
+          end
+        end
+        fields.host_tag = request.host_tag;
+        fields.commit_count = old.commit_count + 1;
+      end
+      MEL_CTXU_AHEAD: begin
+        for (int head = 0; head < MEL_MAX_HEADS; head++) begin
+          if (request.head_mask[head] && !old.fresh[head] &&
+              int'(old.run[head]) > areas - 1 - writes) begin
+            fields.run[head] = 4'(areas - 1 - writes);
+          end
+        end
+      end
+      MEL_CTXU_ROLLBACK: begin
+        for (int head = 0; head < MEL_MAX_HEADS; head++) begin
+          if (request.head_mask[head]) begin
+            fields.cur[head] = 4'(((int'(old.cur[head]) - positions) % areas + areas) % areas);
+            fields.run[head] = 4'(((int'(old.run[head]) - positions) % areas + areas) % areas);
+          end
+        end
+        fields.host_tag = request.host_tag;
+      end
+      MEL_CTXU_FAULT: begin
+        fields.state = MEL_CTX_FAULTED;
+        fields.fault_code = request.fault_code;
+      end
+      MEL_CTXU_WRITE: begin
+        fields = request.fields;
+      end
+      default: begin
+      end
+    endcase
     return fields;
   endfunction
 
@@ -331,19 +454,83 @@ module tb_ctx;
     lookup_q.push_back(request);
   endfunction
 
-  function automatic void queue_update(input int job, input mel_ctxu_op_e op);
+  function automatic logic [MEL_TOK_W-1:0] random_tokens();
+    int pick;
+    pick = $urandom_range(99);
+    if (pick < 70) begin
+      return MEL_TOK_W'($urandom_range(12, 1));
+    end else if (pick < 90) begin
+      return MEL_TOK_W'($urandom_range(64, 13));
+    end
+    return MEL_TOK_W'($urandom_range(MEL_MAX_TOKENS, 65));
+  endfunction
+
+  function automatic mel_ctxu_t make_update(input int job, input mel_ctxu_op_e op);
     mel_ctxu_t request;
     request            = '0;
     request.op         = op;
     request.cslot      = MEL_CSLOT_W'(job_line[job]);
     request.job        = MEL_JOB_W'(job);
     request.head_mask  = $urandom();
+    request.tokens     = random_tokens();
+    request.positions  = 4'($urandom_range(MEL_MAX_ROLLBACK, 1));
     request.host_tag   = $urandom();
     request.fault_code = mel_err_e'($urandom_range(8'h16, 8'h10));
     request.fields     = random_fields();
-    job_state[job]     = (op == MEL_CTXU_REFILL_ALL) ? JOB_FENCE : JOB_UPDATE;
-    job_op[job]        = op;
+    return request;
+  endfunction
+
+  function automatic void queue_request(input int job, input mel_ctxu_t request);
+    job_state[job] = (request.op == MEL_CTXU_REFILL_ALL) ? JOB_FENCE : JOB_UPDATE;
+    job_op[job] = request.op;
     ctxu_q.push_back(request);
+  endfunction
+
+  function automatic void queue_update(input int job, input mel_ctxu_op_e op);
+    queue_request(job, make_update(job, op));
+  endfunction
+
+  // The scheduler sends a ROLLBACK only for heads that are not FRESH and whose run reaches back
+  // far enough. The heads and the distance are taken from the fields the update will find.
+  function automatic int longest_run(input mel_ctx_fields_t fields);
+    int longest;
+    longest = 0;
+    for (int head = 0; head < MEL_MAX_HEADS; head++) begin
+      if (!fields.fresh[head] && int'(fields.run[head]) > longest) begin
+        longest = int'(fields.run[head]);
+      end
+    end
+    return longest;
+  endfunction
+
+  function automatic void aim_rollback(input mel_ctx_fields_t fields, inout mel_ctxu_t request);
+    int first;
+    request.positions = 4'($urandom_range(smaller(longest_run(fields), MEL_MAX_ROLLBACK), 1));
+    request.head_mask = '0;
+    first = -1;
+    for (int head = 0; head < MEL_MAX_HEADS; head++) begin
+      if (!fields.fresh[head] && fields.run[head] >= request.positions) begin
+        if (first < 0) begin
+          first = head;
+        end
+        if (chance(60)) begin
+          request.head_mask[head] = 1'b1;
+        end
+      end
+    end
+    if (request.head_mask == '0 && first >= 0) begin
+      request.head_mask[first] = 1'b1;
+    end
+  endfunction
+
+  // nothing can change the fields of the line before the update is taken
+  function automatic bit line_settled(input int job);
+    int ctx;
+    int line;
+    ctx  = job_ctx[job];
+    line = job_line[job];
+    return !ctxu_valid && ctx_writes[ctx] == 0 && !line_reading[line] && line_refills[line] == 0 &&
+        fences_in_flight == 0 && !line_lost[line];
   endfunction
 
   function automatic void queue_unpin(input int job);
@@ -380,9 +567,22 @@ module tb_ctx;
             host_change(job, job_ctx[job]);
           end
           queue_update(job, MEL_CTXU_REFILL);
-        end else if (pick < 50) begin
+        end else if (pick < 40) begin
           queue_update(job, MEL_CTXU_COMMIT);
-        end else if (pick < 75) begin
+        end else if (pick < 55) begin
+          queue_update(job, MEL_CTXU_AHEAD);
+        end else if (pick < 65) begin
+          mel_ctx_fields_t fields;
+          fields = view[job_ctx[job]];
+          if (line_settled(job) && fields.ring != 0 && longest_run(fields) > 0) begin
+            mel_ctxu_t request;
+            request = make_update(job, MEL_CTXU_ROLLBACK);
+            aim_rollback(fields, request);
+            queue_request(job, request);
+          end else begin
+            queue_update(job, MEL_CTXU_COMMIT);
+          end
+        end else if (pick < 82) begin
           queue_update(job, MEL_CTXU_FAULT);
         end else begin
           queue_update(job, MEL_CTXU_WRITE);
@@ -457,8 +657,8 @@ module tb_ctx;
     rd_beat = '0;
     beat_index = -1;
     for (int index = 0; index < rd_pend.size(); index++) begin
-      if (!rd_pend[index].beat_sent && rd_pend[index].due <= cycle &&
-          rd_pend[index].ctx != hold_rd_ctx && (beat_index < 0 || chance(
+      if (!rd_pend[index].beat_sent && (rd_pend[index].due <= cycle || beat_train) &&
+          rd_pend[index].ctx != hold_rd_ctx && !hold_reads && (beat_index < 0 || chance(
               50
           ))) begin
         beat_index = index;
@@ -614,6 +814,39 @@ module tb_ctx;
     line_pins[line]++;
   endfunction
 
+  function automatic void count_ring_update(input mel_ctx_fields_t old, input mel_ctxu_t request);
+    int areas;
+    int writes;
+    areas  = areas_of(old);
+    writes = smaller(int'(request.tokens), areas - 1);
+    if (request.op == MEL_CTXU_ROLLBACK) begin
+      cov_rollbacks++;
+    end
+    if (request.op == MEL_CTXU_COMMIT && old.ring == 0 && request.head_mask != 0) begin
+      cov_ab_commits++;
+    end
+    for (int head = 0; head < MEL_MAX_HEADS; head++) begin
+      if (request.head_mask[head] && old.ring != 0) begin
+        case (request.op)
+          MEL_CTXU_COMMIT: begin
+            cov_fresh_commits += old.fresh[head];
+            cov_cur_wraps += (int'(old.cur[head]) + writes >= areas);
+            cov_run_caps += !old.fresh[head] &&
+                (int'(old.run[head]) + int'(request.tokens) > areas - 2);
+          end
+          MEL_CTXU_AHEAD: begin
+            cov_ahead_cuts += !old.fresh[head] && (int'(old.run[head]) > areas - 1 - writes);
+          end
+          MEL_CTXU_ROLLBACK: begin
+            cov_rollback_wraps += (old.cur[head] < request.positions);
+          end
+          default: begin
+          end
+        endcase
+      end
+    end
+  endfunction
+
   function automatic void on_ctxu_fire();
     int job;
     int line;
@@ -626,24 +859,16 @@ module tb_ctx;
     job_fence_err[job] = 1'b0;
     job_skip[job] = line_lost[line];
     case (ctxu.op)
-      MEL_CTXU_COMMIT, MEL_CTXU_FAULT, MEL_CTXU_WRITE: begin
+      MEL_CTXU_COMMIT, MEL_CTXU_FAULT, MEL_CTXU_WRITE, MEL_CTXU_AHEAD, MEL_CTXU_ROLLBACK: begin
         if (!job_skip[job] && (ctx_writes[ctx] != 0 || line_reading[line])) begin
           fail($sformatf("update of ctx %0d taken with a transfer of it in flight", ctx));
         end
-        job_expect[job] = shown(ctx);
-        if (ctxu.op == MEL_CTXU_COMMIT) begin
-          job_expect[job].select = view[ctx].select ^ ctxu.head_mask;
-          job_expect[job].fresh = view[ctx].fresh & ~ctxu.head_mask;
-          job_expect[job].host_tag = ctxu.host_tag;
-          job_expect[job].commit_count = view[ctx].commit_count + 1;
-        end else if (ctxu.op == MEL_CTXU_FAULT) begin
-          job_expect[job].state = MEL_CTX_FAULTED;
-          job_expect[job].fault_code = ctxu.fault_code;
+        job_expect[job] = updated(shown(ctx), ctxu);
+        if (ctxu.op == MEL_CTXU_FAULT) begin
           fault_set_now.push_back(ctx);
-        end else begin
-          job_expect[job] = ctxu.fields;
         end
         if (!job_skip[job]) begin
+          count_ring_update(shown(ctx), ctxu);
           ctx_writes[ctx]++;
         end
       end
@@ -678,7 +903,7 @@ module tb_ctx;
       update_errs++;
     end
     case (job_op[job])
-      MEL_CTXU_COMMIT, MEL_CTXU_FAULT, MEL_CTXU_WRITE: begin
+      MEL_CTXU_COMMIT, MEL_CTXU_FAULT, MEL_CTXU_WRITE, MEL_CTXU_AHEAD, MEL_CTXU_ROLLBACK: begin
         if (job_skip[job]) begin
           if (!ctxu_rsp.err) begin
             fail($sformatf("update of lost line answered ok for job %0d", job));
@@ -694,6 +919,12 @@ module tb_ctx;
                ));
         end
         job_state[job] = JOB_PINNED;
+        if (job == follow_job) begin
+          follow_job = -1;
+          follow_b_cycle = job_b_cycle[job];
+          follow_answer_cycle = cycle;
+          queue_request(job, follow_request);
+        end
       end
       MEL_CTXU_REFILL: begin
         refills_done++;
@@ -822,7 +1053,7 @@ module tb_ctx;
 
   function automatic void on_wr_data();
     wr_pend_t write;
-    mel_ctx_entry_t expected;
+    entry_t   expected;
     if (wr_wait_data.size() == 0) begin
       fail("table write data with no request");
       return;
@@ -844,8 +1075,9 @@ module tb_ctx;
     write = wr_pend[index];
     wr_pend.delete(index);
     ctx_writes[write.ctx]--;
-    job_b_seen[write.job] = 1'b1;
-    job_b_err[write.job]  = write.err;
+    job_b_cycle[write.job] = cycle;
+    job_b_seen[write.job]  = 1'b1;
+    job_b_err[write.job]   = write.err;
     if (write.err) begin
       // the entry keeps its fields and old fault code, and only shows FAULTED
       view[write.ctx].state = MEL_CTX_FAULTED;
@@ -1151,7 +1383,7 @@ module tb_ctx;
     wait_job(5, JOB_PINNED, 500);
     job_state[5] = JOB_IDLE;
 
-    // write error keeps the selects
+    // write error keeps the current areas
     pin(6, 13);
     force_wr_err_ctx = 13;
     update(6, MEL_CTXU_COMMIT);
@@ -1159,8 +1391,8 @@ module tb_ctx;
     if (update_errs == 0) begin
       fail("commit with a failed write answered ok");
     end
-    if (view[13].select !== unpack(mem[13]).select || view[13].state != MEL_CTX_FAULTED) begin
-      fail("failed commit changed the selects or did not fault the context");
+    if (view[13].cur !== unpack(mem[13]).cur || view[13].state != MEL_CTX_FAULTED) begin
+      fail("failed commit changed the current areas or did not fault the context");
     end
     check_job   = 6;
     line_checks = 0;
@@ -1275,7 +1507,7 @@ module tb_ctx;
     expect_update_err(0, MEL_CTXU_FAULT, 1'b1, "failed fault write");
     force_wr_err_ctx = -1;
     expect_state(0, MEL_CTX_FAULTED, "failed fault write");
-    if (mem[30].state != MEL_CTX_ACTIVE) begin
+    if (unpack(mem[30]).state != MEL_CTX_ACTIVE) begin
       fail("failed fault write changed the table");
     end
     unpin(0);
@@ -1290,7 +1522,7 @@ module tb_ctx;
     expect_state(0, MEL_CTX_FAULTED, "suspend");
     expect_update_err(0, MEL_CTXU_COMMIT, 1'b0, "commit on a faulted context");
     expect_state(0, MEL_CTX_FAULTED, "commit on a faulted context");
-    if (mem[30].state != MEL_CTX_FAULTED) begin
+    if (unpack(mem[30]).state != MEL_CTX_FAULTED) begin
       fail("commit on a faulted context wrote a state other than FAULTED");
     end
     write_state(0, MEL_CTX_ACTIVE);
@@ -1645,6 +1877,272 @@ module tb_ctx;
     end
   endtask
 
+  // ring cases
+  function automatic mel_ctx_fields_t ring_entry(input int areas, input int fresh_case);
+    mel_ctx_fields_t fields;
+    fields = random_fields();
+    fields.state = MEL_CTX_ACTIVE;
+    fields.ring = '0;
+    fields.run = '0;
+    if (areas == 2) begin
+      fields.area_b = {$urandom(), $urandom()} & ~64'hfff;
+      for (int head = 0; head < MEL_MAX_HEADS; head++) begin
+        fields.cur[head] = 4'($urandom_range(1));
+      end
+    end else begin
+      fields.ring   = 4'(areas);
+      fields.area_b = 64'($urandom_range(4096, 512)) << 12;
+      for (int head = 0; head < MEL_MAX_HEADS; head++) begin
+        fields.cur[head] = 4'($urandom_range(areas - 1));
+        fields.run[head] = 4'(chance(50) ? areas - 2 : $urandom_range(areas - 2));
+      end
+    end
+    fields.fresh = (fresh_case == 0) ? '0 : (fresh_case == 1) ? '1 : $urandom();
+    return fields;
+  endfunction
+
+  task automatic send(input int job, input mel_ctxu_t request);
+    queue_request(job, request);
+    wait_job(job, JOB_PINNED, 4000);
+  endtask
+
+  task automatic set_line(input int job, input mel_ctx_fields_t fields);
+    mel_ctxu_t request;
+    request = make_update(job, MEL_CTXU_WRITE);
+    request.fields = fields;
+    send(job, request);
+  endtask
+
+  // the read port must show the line of the job as the model holds it
+  task automatic check_line(input int job, input string text);
+    int checks_before;
+    checks_before = line_checks;
+    check_job = job;
+    step();
+    step();
+    check_job = -1;
+    if (line_checks == checks_before) begin
+      fail($sformatf("%s: line of job %0d never checked", text, job));
+    end
+  endtask
+
+  task automatic ring_cases();
+    int sizes[3] = '{3, 4, 10};
+    mel_ctxu_op_e error_ops[5] = '{
+        MEL_CTXU_COMMIT,
+        MEL_CTXU_AHEAD,
+        MEL_CTXU_ROLLBACK,
+        MEL_CTXU_FAULT,
+        MEL_CTXU_WRITE
+    };
+    mel_ctx_fields_t fields;
+    mel_ctx_fields_t kept;
+    mel_ctxu_t request;
+    entry_t original;
+    entry_t old_entry;
+    int ctx;
+    int deepest;
+    int errors_before;
+    rd_err_pct = 0;
+    wr_err_pct = 0;
+
+    // entries kept byte for byte through a fill and a write that changes nothing, some with a
+    // RING that no job accepts
+    for (int index = 0; index < 48; index++) begin
+      ctx = 100 + index;
+      fields = random_fields();
+      if (index % 8 == 7) begin
+        fields.ring = 4'((index % 3 == 0) ? 1 : (index % 3 == 1) ? 2 : $urandom_range(15, 11));
+      end
+      original = pack(fields);
+      mem[ctx] = original;
+      pin(0, ctx);
+      check_line(0, "filled entry");
+      request = make_update(0, MEL_CTXU_AHEAD);
+      request.head_mask = '0;
+      send(0, request);
+      if (mem[ctx] !== original) begin
+        fail($sformatf("ctx %0d written back as %h, read as %h", ctx, mem[ctx], original));
+      end
+      unpin(0);
+    end
+
+    // an A/B commit inverts the select bits of its heads and clears their FRESH bits
+    ctx = 150;
+    mem[ctx] = pack(ring_entry(2, 2));
+    pin(0, ctx);
+    for (int round = 0; round < 8; round++) begin
+      old_entry = mem[ctx];
+      request   = make_update(0, MEL_CTXU_COMMIT);
+      send(0, request);
+      if (mem[ctx][8*'h10+:32] !== (old_entry[8*'h10+:32] ^ request.head_mask) ||
+          mem[ctx][8*'h14+:32] !== (old_entry[8*'h14+:32] & ~request.head_mask) ||
+          mem[ctx][8*'h18+20+:4] !== 4'd0 || mem[ctx][511:8*'h24] !== '0) begin
+        fail($sformatf(
+             "A/B commit wrote %h over %h with mask %h", mem[ctx], old_entry, request.head_mask));
+      end
+      check_line(0, "A/B commit");
+    end
+    unpin(0);
+
+    foreach (sizes[size]) begin
+      ctx = 160 + size;
+      mem[ctx] = pack(ring_entry(sizes[size], 0));
+      pin(1, ctx);
+
+      // commits of 1 to 12 tokens, on heads that are FRESH, not FRESH and mixed
+      for (int fresh_case = 0; fresh_case < 3; fresh_case++) begin
+        for (int tokens = 1; tokens <= 12; tokens++) begin
+          set_line(1, ring_entry(sizes[size], fresh_case));
+          request = make_update(1, MEL_CTXU_COMMIT);
+          request.tokens = MEL_TOK_W'(tokens);
+          request.head_mask[0] = 1'b1;
+          send(1, request);
+          check_line(1, "commit");
+        end
+      end
+
+      // write-aheads of jobs of 1 to 12 tokens
+      for (int fresh_case = 0; fresh_case < 3; fresh_case++) begin
+        for (int tokens = 1; tokens <= 12; tokens++) begin
+          set_line(1, ring_entry(sizes[size], fresh_case));
+          request = make_update(1, MEL_CTXU_AHEAD);
+          request.tokens = MEL_TOK_W'(tokens);
+          request.head_mask[0] = 1'b1;
+          send(1, request);
+          check_line(1, "write-ahead");
+        end
+      end
+
+      // rollbacks of every distance the ring allows, head 0 passing area 0
+      deepest = smaller(sizes[size] - 2, MEL_MAX_ROLLBACK);
+      for (int positions = 1; positions <= deepest; positions++) begin
+        fields = ring_entry(sizes[size], 0);
+        for (int head = 0; head < MEL_MAX_HEADS; head++) begin
+          fields.run[head] = 4'($urandom_range(sizes[size] - 2, positions));
+        end
+        fields.cur[0] = 4'($urandom_range(positions - 1));
+        set_line(1, fields);
+        request = make_update(1, MEL_CTXU_ROLLBACK);
+        request.positions = 4'(positions);
+        request.head_mask[0] = 1'b1;
+        send(1, request);
+        check_line(1, "rollback");
+      end
+      unpin(1);
+    end
+
+    // a failed write of each kind leaves the cached areas and runs and shows FAULTED
+    ctx = 170;
+    mem[ctx] = pack(ring_entry(4, 0));
+    pin(2, ctx);
+    foreach (error_ops[index]) begin
+      fields = ring_entry(4, 0);
+      fields.run = {MEL_MAX_HEADS{4'd2}};
+      set_line(2, fields);
+      kept = view[ctx];
+      request = make_update(2, error_ops[index]);
+      request.tokens = 2;
+      if (error_ops[index] == MEL_CTXU_ROLLBACK) begin
+        aim_rollback(view[ctx], request);
+      end
+      errors_before = update_errs;
+      force_wr_err_ctx = ctx;
+      send(2, request);
+      force_wr_err_ctx = -1;
+      if (update_errs != errors_before + 1) begin
+        fail($sformatf("failed %s write answered ok", error_ops[index].name()));
+      end
+      if (view[ctx].cur !== kept.cur || view[ctx].run !== kept.run ||
+          view[ctx].fresh !== kept.fresh) begin
+        fail($sformatf("failed %s write changed the model", error_ops[index].name()));
+      end
+      check_line(2, $sformatf("failed %s write", error_ops[index].name()));
+    end
+    set_line(2, ring_entry(4, 0));
+    unpin(2);
+
+    $display("ring cases: A/B commits %0d, FRESH %0d, wraps %0d, runs capped %0d, cuts %0d",
+             cov_ab_commits, cov_fresh_commits, cov_cur_wraps, cov_run_caps, cov_ahead_cuts);
+    $display("ring cases: rollbacks %0d, rollback wraps %0d", cov_rollbacks, cov_rollback_wraps);
+    if (cov_ab_commits == 0 || cov_fresh_commits == 0 || cov_cur_wraps == 0 || cov_run_caps == 0 ||
+        cov_ahead_cuts == 0 || cov_rollbacks == 0 || cov_rollback_wraps == 0) begin
+      fail("ring cases missed");
+    end
+  endtask
+
+  // A write-ahead answered OKAY while fill beats of other lines hold off its copy into the line
+  // RAM, then a FAULT of the same job, sent at once, must carry the shortened run.
+  task automatic ahead_copy_case();
+    mel_ctx_fields_t fields;
+    mel_ctxu_t request;
+    int ctx;
+    int count;
+    rd_err_pct = 0;
+    wr_err_pct = 0;
+    ready_pct = 100;
+    ctx = 200;
+    fields = ring_entry(4, 0);
+    fields.cur[0] = 4'd0;
+    fields.run[0] = 4'd2;
+    mem[ctx] = pack(fields);
+    pin(0, ctx);
+
+    // fills of six other contexts wait for their beats
+    hold_reads = 1'b1;
+    for (int job = 1; job <= 6; job++) begin
+      queue_lookup(job, 210 + job);
+    end
+    count = 0;
+    while (rd_pend.size() < 6 && count < 500) begin
+      step();
+      count++;
+    end
+
+    // a job of two tokens cuts the run of head 0 from 2 to 1
+    hold_b_ctx = ctx;
+    request = make_update(0, MEL_CTXU_AHEAD);
+    request.tokens = 2;
+    request.head_mask = 32'h1;
+    queue_request(0, request);
+    count = 0;
+    while (wr_pend.size() == 0 && count < 500) begin
+      step();
+      count++;
+    end
+    run(30);
+
+    // the response and the six beats land in consecutive cycles
+    follow_request = make_update(0, MEL_CTXU_FAULT);
+    follow_job = 0;
+    check_job = 0;
+    beat_train = 1'b1;
+    hold_reads = 1'b0;
+    hold_b_ctx = -1;
+    wait_job(0, JOB_UPDATE, 500);
+    wait_job(0, JOB_PINNED, 500);
+    beat_train = 1'b0;
+    check_job  = -1;
+    if (follow_answer_cycle < 0 || follow_answer_cycle - follow_b_cycle < 6) begin
+      fail($sformatf(
+           "write-ahead answered %0d cycles after its response, over six fill beats",
+           follow_answer_cycle - follow_b_cycle
+           ));
+    end
+    fields = unpack(mem[ctx]);
+    if (fields.run[0] != 4'd1 || fields.state != MEL_CTX_FAULTED) begin
+      fail($sformatf(
+           "FAULT after the write-ahead wrote run %0d, state %s", fields.run[0], fields.state.name()
+           ));
+    end
+    for (int job = 1; job <= 6; job++) begin
+      wait_job(job, JOB_PINNED, 500);
+      unpin(job);
+    end
+    set_line(0, ring_entry(4, 0));
+    unpin(0);
+  endtask
+
   initial begin
     int seed;
     if ($value$plusargs("seed=%d", seed)) begin
@@ -1660,7 +2158,7 @@ module tb_ctx;
     if (test_name == "directed" && num_ctx < 128) begin
       num_ctx = 128;
     end
-    if (test_name == "fault" || test_name == "race") begin
+    if (test_name inside {"fault", "race", "ring", "ahead"}) begin
       num_ctx = MaxCtx;
     end
     if (num_ctx > MaxCtx) begin
@@ -1701,6 +2199,12 @@ module tb_ctx;
     end else if (test_name == "race") begin
       race_cases();
       drain();
+    end else if (test_name == "ring") begin
+      ring_cases();
+      drain();
+    end else if (test_name == "ahead") begin
+      ahead_copy_case();
+      drain();
     end else begin
       for (int round = 0; round <= resets; round++) begin
         traffic_on = 1'b1;
@@ -1716,6 +2220,8 @@ module tb_ctx;
     $display("lookups %0d (err %0d), updates %0d (err %0d), refills %0d, fences %0d, evictions %0d",
              lookups_done, lookup_errs, updates_done, update_errs, refills_done, fences_done,
              evictions);
+    $display("ring updates: rollbacks %0d, wraps %0d and %0d, runs capped %0d, cuts %0d",
+             cov_rollbacks, cov_cur_wraps, cov_rollback_wraps, cov_run_caps, cov_ahead_cuts);
     if (errors == 0 && lookups_done > 0) begin
       $display("TEST PASSED");
     end else begin
