@@ -26,26 +26,44 @@ module mel_ctx_formal
 );
 
   localparam int unsigned Contexts = 8;
-  localparam mel_cfg_t Cfg = '{num_ctx: Contexts, num_pages: 8, num_jobs: JOBS};
+  localparam mel_cfg_t Cfg = '{num_ctx: Contexts, num_pages: 8, num_jobs: JOBS, ring_slots: 10};
   localparam int unsigned Lines = MEL_CACHE_ENTRIES;
 
-  // Only the select flags and the state of an entry are left free, the other fields are tied
-  // to zero. The properties look at no other field, and the solver time drops by an order.
+  // Only the state, the ring size, the select word and the FRESH bits and ring fields of heads
+  // 0, 1 and 8 are left free, and the other fields are tied to zero. Every head takes the same
+  // logic, the properties read no other field, and the solver time drops by an order.
+  localparam int unsigned FreeHeads = 3;
+  localparam int unsigned FreeHead[FreeHeads] = '{0, 1, 8};
+
   mel_rd_beat_t rd_beat;
   mel_ctxu_t ctxu;
   mel_ctx_entry_t beat_entry;
+  mel_ctx_entry_t beat_free;
+
+  assign beat_free = mel_ctx_entry_t'(rd_beat_in.data);
 
   always_comb begin
     beat_entry = '0;
-    beat_entry.select = rd_beat_in.data[31:0];
-    beat_entry.state = mel_ctx_state_e'(rd_beat_in.data[33:32]);
+    beat_entry.select = beat_free.select;
+    beat_entry.state = beat_free.state;
+    beat_entry.ring = beat_free.ring;
+    beat_entry.cur_high[0] = beat_free.cur_high[0];
+    for (int index = 0; index < FreeHeads; index++) begin
+      beat_entry.fresh[FreeHead[index]] = beat_free.fresh[FreeHead[index]];
+      beat_entry.run[FreeHead[index]]   = beat_free.run[FreeHead[index]];
+    end
     rd_beat = rd_beat_in;
     rd_beat.data = MEL_AXI_DATA_W'(beat_entry);
     ctxu = ctxu_in;
     ctxu.host_tag = '0;
     ctxu.fields = '0;
-    ctxu.fields.select = ctxu_in.fields.select;
     ctxu.fields.state = ctxu_in.fields.state;
+    ctxu.fields.ring = ctxu_in.fields.ring;
+    for (int index = 0; index < FreeHeads; index++) begin
+      ctxu.fields.cur[FreeHead[index]]   = ctxu_in.fields.cur[FreeHead[index]];
+      ctxu.fields.run[FreeHead[index]]   = ctxu_in.fields.run[FreeHead[index]];
+      ctxu.fields.fresh[FreeHead[index]] = ctxu_in.fields.fresh[FreeHead[index]];
+    end
   end
 
   // table base and watched line, free but fixed
@@ -134,8 +152,13 @@ module mel_ctx_formal
   logic prev_read_valid;
   logic [MEL_CSLOT_W-1:0] shown_line;
   logic [MEL_CSLOT_W-1:0] prev_shown_line;
-  logic [31:0] prev_select;
+  logic [MEL_MAX_HEADS-1:0][MEL_AREA_W-1:0] prev_cur;
+  logic [MEL_MAX_HEADS-1:0][MEL_AREA_W-1:0] prev_run;
   logic okay_open;
+  logic shown_cur_ok;
+  logic shown_run_ok;
+  logic beat_ring_ok;
+  logic update_ring_ok;
 
   mel_ctx_track #(
       .JOBS(JOBS)
@@ -194,8 +217,13 @@ module mel_ctx_formal
       .prev_read_valid(prev_read_valid),
       .shown_line(shown_line),
       .prev_shown_line(prev_shown_line),
-      .prev_select(prev_select),
-      .okay_open(okay_open)
+      .prev_cur(prev_cur),
+      .prev_run(prev_run),
+      .okay_open(okay_open),
+      .shown_cur_ok(shown_cur_ok),
+      .shown_run_ok(shown_run_ok),
+      .beat_ring_ok(beat_ring_ok),
+      .update_ring_ok(update_ring_ok)
   );
 
   // reset in the first cycle
@@ -247,13 +275,17 @@ module mel_ctx_formal
       if (held_ctxu_valid) begin
         assume (ctxu_valid && ctxu == held_ctxu);
       end
+      if (ctxu_valid && ctxu_ready) begin
+        assume (update_ring_ok);
+      end
       if (unpin_valid) begin
         assume (line_pins[unpin_cslot] != '0);
       end
 
-      // read engine: one beat, then its done with the same error
+      // read engine: one beat of a table entry, then its done with the same error
       if (rd_beat_valid && rd_beat.dst == MEL_RD_CTXE) begin
         assume (line_reading[rd_beat.dst_idx] && !line_beat_seen[rd_beat.dst_idx]);
+        assume (beat_ring_ok);
       end
       if (rd_done_valid && rd_done.dst == MEL_RD_CTXE) begin
         assume (line_reading[rd_done.dst_idx]);
@@ -305,15 +337,25 @@ module mel_ctx_formal
       JOBS
   )]]));
 
-  a_select_on_okay :
+  a_ring_on_okay :
   assert property (@(posedge clk) !rst_n || !read_valid || !prev_read_valid ||
-                   shown_line != prev_shown_line || read_fields.select == prev_select ||
-                   okay_open);
+                   shown_line != prev_shown_line ||
+                   (read_fields.cur == prev_cur && read_fields.run == prev_run) || okay_open);
+
+  a_cur_bound :
+  assert property (@(posedge clk) !rst_n || !read_valid || shown_cur_ok);
+
+  a_run_bound :
+  assert property (@(posedge clk) !rst_n || !read_valid || shown_run_ok);
 
   // reachability
-  c_select_flips :
+  c_cur_moves :
   cover property (@(posedge clk) rst_n && read_valid && prev_read_valid &&
-                  read_fields.select != prev_select);
+                  read_fields.cur != prev_cur);
+
+  c_run_moves :
+  cover property (@(posedge clk) rst_n && read_valid && prev_read_valid &&
+                  read_fields.run != prev_run);
 
   c_second_pin :
   cover property (@(posedge clk) rst_n && line_pins[read_cslot] == 4'd2);

@@ -63,8 +63,13 @@ module mel_ctx_sva
   logic prev_read_valid;
   logic [MEL_CSLOT_W-1:0] shown_line;
   logic [MEL_CSLOT_W-1:0] prev_shown_line;
-  logic [31:0] prev_select;
+  logic [MEL_MAX_HEADS-1:0][MEL_AREA_W-1:0] prev_cur;
+  logic [MEL_MAX_HEADS-1:0][MEL_AREA_W-1:0] prev_run;
   logic okay_open;
+  logic shown_cur_ok;
+  logic shown_run_ok;
+  logic beat_ring_ok;
+  logic update_ring_ok;
 
   mel_ctx_track #(
       .JOBS(JOBS)
@@ -123,8 +128,13 @@ module mel_ctx_sva
       .prev_read_valid(prev_read_valid),
       .shown_line(shown_line),
       .prev_shown_line(prev_shown_line),
-      .prev_select(prev_select),
-      .okay_open(okay_open)
+      .prev_cur(prev_cur),
+      .prev_run(prev_run),
+      .okay_open(okay_open),
+      .shown_cur_ok(shown_cur_ok),
+      .shown_run_ok(shown_run_ok),
+      .beat_ring_ok(beat_ring_ok),
+      .update_ring_ok(update_ring_ok)
   );
 
   logic [JobIndexW-1:0] rsp_job;
@@ -174,12 +184,24 @@ module mel_ctx_sva
                    int'(ctxu_rsp.job) < JOBS && ctxu_pending[update_job])
   else $error("mel_ctx_sva: update answer for job %0d with none pending", ctxu_rsp.job);
 
-  // cached select
-  a_select_on_okay :
+  // cached ring fields
+  a_ring_on_okay :
   assert property (@(posedge clk) disable iff (!rst_n)
                    read_valid && prev_read_valid && shown_line == prev_shown_line &&
-                   read_fields.select != prev_select |-> okay_open)
-  else $error("mel_ctx_sva: select of line %0d changed without an OKAY table write", read_cslot);
+                   (read_fields.cur != prev_cur || read_fields.run != prev_run) |-> okay_open)
+  else
+    $error(
+        "mel_ctx_sva: current area or run of line %0d changed without an OKAY table write",
+        shown_line
+    );
+
+  a_cur_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) read_valid |-> shown_cur_ok)
+  else $error("mel_ctx_sva: line %0d names a current area outside its ring", shown_line);
+
+  a_run_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) read_valid |-> shown_run_ok)
+  else $error("mel_ctx_sva: line %0d holds a run above R-2", shown_line);
 
   /* verilator lint_on SYNCASYNCNET */
 

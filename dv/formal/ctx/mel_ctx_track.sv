@@ -64,8 +64,15 @@ module mel_ctx_track
     output logic prev_read_valid,
     output logic [MEL_CSLOT_W-1:0] shown_line,
     output logic [MEL_CSLOT_W-1:0] prev_shown_line,
-    output logic [31:0] prev_select,
-    output logic okay_open
+    output logic [MEL_MAX_HEADS-1:0][MEL_AREA_W-1:0] prev_cur,
+    output logic [MEL_MAX_HEADS-1:0][MEL_AREA_W-1:0] prev_run,
+    output logic okay_open,
+
+    // ring fields within their bounds
+    output logic shown_cur_ok,
+    output logic shown_run_ok,
+    output logic beat_ring_ok,
+    output logic update_ring_ok
 );
 
   localparam int unsigned Lines = MEL_CACHE_ENTRIES;
@@ -73,6 +80,38 @@ module mel_ctx_track
 
   typedef logic [MEL_CTX_W-1:0] tag_t;
   typedef logic [SeqW-1:0] seq_t;
+  typedef logic [MEL_AREA_W-1:0] area_t;
+
+  // rings that a job accepts, and A/B pairs
+  function automatic logic ring_accepted(input logic [MEL_AREA_W-1:0] ring);
+    return ring == '0 || (ring >= 3 && 32'(ring) <= MEL_CFG_DEFAULT.ring_slots);
+  endfunction
+
+  function automatic logic cur_within(input mel_ctx_fields_t fields);
+    logic  bounded;
+    area_t areas;
+    bounded = 1'b1;
+    areas   = mel_area_count(fields.ring);
+    for (int head = 0; head < MEL_MAX_HEADS; head++) begin
+      if (ring_accepted(fields.ring) && fields.cur[head] >= areas) begin
+        bounded = 1'b0;
+      end
+    end
+    return bounded;
+  endfunction
+
+  function automatic logic run_within(input mel_ctx_fields_t fields);
+    logic  bounded;
+    area_t areas;
+    bounded = 1'b1;
+    areas   = mel_area_count(fields.ring);
+    for (int head = 0; head < MEL_MAX_HEADS; head++) begin
+      if (ring_accepted(fields.ring) && fields.run[head] > areas - area_t'(2)) begin
+        bounded = 1'b0;
+      end
+    end
+    return bounded;
+  endfunction
 
   function automatic tag_t tag_of(input logic [MEL_ADDR_W-1:0] addr);
     logic [MEL_ADDR_W-1:0] offset;
@@ -230,8 +269,8 @@ module mel_ctx_track
     rsp_line_tag = line_tag[lookup_rsp.cslot];
   end
 
-  // The read port shows a line one cycle after it is named. Its select may change once an OKAY
-  // table write of the line is back, up to the cycle that answers the update.
+  // The read port shows a line one cycle after it is named. Its current areas and runs may
+  // change once an OKAY table write of the line is back, up to the cycle that answers the update.
   logic [Lines-1:0] okay_lines;
   logic [MEL_JOB_W-1:0] okay_job[Lines];
 
@@ -263,13 +302,44 @@ module mel_ctx_track
       shown_line <= '0;
       prev_shown_line <= '0;
       prev_read_valid <= 1'b0;
-      prev_select <= '0;
+      prev_cur <= '0;
+      prev_run <= '0;
     end else begin
       shown_line <= read_cslot;
       prev_shown_line <= shown_line;
       prev_read_valid <= read_valid;
-      prev_select <= read_fields.select;
+      prev_cur <= read_fields.cur;
+      prev_run <= read_fields.run;
     end
   end
+
+  // The host and the scheduler write only entries within these bounds, and the scheduler sends
+  // a ROLLBACK only for heads that are not FRESH and whose run reaches back far enough. A
+  // ROLLBACK is judged on the line shown at the read port, which is current whenever an update
+  // is taken.
+  mel_ctx_fields_t beat_fields;
+  logic rollback_range_ok;
+  logic write_ring_ok;
+
+  assign beat_fields = mel_entry_fields(mel_ctx_entry_t'(rd_beat.data));
+
+  always_comb begin
+    rollback_range_ok = ctxu.cslot == shown_line && read_valid && read_fields.ring != '0 &&
+        ring_accepted(read_fields.ring) && ctxu.positions != '0 &&
+        32'(ctxu.positions) <= MEL_MAX_ROLLBACK;
+    for (int head = 0; head < MEL_MAX_HEADS; head++) begin
+      if (ctxu.head_mask[head] &&
+          (read_fields.fresh[head] || read_fields.run[head] < ctxu.positions)) begin
+        rollback_range_ok = 1'b0;
+      end
+    end
+  end
+
+  assign shown_cur_ok = cur_within(read_fields);
+  assign shown_run_ok = run_within(read_fields);
+  assign beat_ring_ok = cur_within(beat_fields) && run_within(beat_fields);
+  assign write_ring_ok = cur_within(ctxu.fields) && run_within(ctxu.fields);
+  assign update_ring_ok = (ctxu.op == MEL_CTXU_ROLLBACK) ? rollback_range_ok :
+      (ctxu.op != MEL_CTXU_WRITE) || write_ring_ok;
 
 endmodule
