@@ -31,7 +31,8 @@ Units
    * - mel_ctx
      - the 64-entry context cache with pins, fills, write-through of every
        entry change, the hold of a write behind an outstanding read, the
-       per-context fault bits and the A/B commit
+       per-context fault bits, and the commit, write-ahead and rollback of
+       A/B and ring contexts
    * - mel_sched
      - the job table in allocation order, admission checks, profile
        acquire, context pin, per-context order, head tasks over pages, page
@@ -444,8 +445,9 @@ lines in flops, so a lookup compares every tag in one cycle. A lookup is
 taken into a register first and decided in the next cycle, which keeps the
 tag compares off the port. Each group of 16 lines compares against its own
 copy of the held context, and a hit only selects among pin and wait counts
-that were formed ahead of it. The cached fields of a line (273 bits) are held
-in a 64-word RAM behind ``mel_ram_1r1w``. The RAM is built twice and both
+that were formed ahead of it. The cached fields of a line (501 bits, the
+form ``mel_ctx_fields_t`` in which an A/B pair is a ring of two areas) are
+held in a 64-word RAM behind ``mel_ram_1r1w``. The RAM is built twice and both
 copies are written alike: one copy serves the read port of mel_sched and the
 other serves updates. A fill beat writes the line it lands on.
 
@@ -456,8 +458,8 @@ other serves updates. A fill beat writes the line it lands on.
    * - File
      - Contents
    * - mel_ctx.sv
-     - update stage, table write requests and data, write results, update
-       answers and the read port
+     - update and apply stages, table write requests and data, write
+       results, update answers and the read port
    * - mel_ctx_lines.sv
      - line state, lookups and their answers, victim choice, fill requests
        and update acceptance
@@ -472,21 +474,60 @@ flag seen in cycle t+1 describe the line named in cycle t as it stands at
 the end of that cycle, a write in cycle t included. mel_sched holds the line
 number through both cycles.
 
-An update reads the old fields in the cycle it is accepted and builds the
-new entry in the next cycle, in a register of its job, together with the
-entry's table address, so the issue queue output only selects the
-address. CTX_BASE is sampled there, which is safe because it may change
-only while the engine is idle. The table write
-request and the fill request leave mel_ctx from registers. On an OKAY write
-response the entry is copied into the RAM in the first cycle that lands no
-fill beat, and the update is answered then. Until the copy, the read port
-takes the entry from the job's register. A failed write leaves the RAM as
-it was and sets the line's fault bit, which shows the line as FAULTED. The
-entry keeps its old fault code, and the record carries TABLE_WRITE.
+An update reads the old fields in the cycle it is accepted. The update
+stage, in the next cycle, sets the fields that do not depend on the ring
+and forms the ring constants of the line from its RING and the update: the
+area count R, the areas written W, the caps R-2 and R-1-W, and the step of
+the current area, W for a commit and R-n for a rollback of n positions.
+Token counts are clipped to 15 there, which changes no result. The apply
+stage, a cycle later, changes every head of the mask from these registers
+with one add and one compare-and-subtract of five bits, and writes the new
+entry into a register of its job together with the entry's table address,
+so the issue queue output only selects the address. CTX_BASE is sampled
+there, which is safe because it may change only while the engine is idle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Update
+     - New entry
+   * - COMMIT
+     - For each head of the mask, ``cur`` advanced by W modulo R, the run
+       of the interface section Ring contexts, FRESH cleared. The host tag
+       of the update and the commit count plus one. An A/B pair flips its
+       select bits
+   * - AHEAD
+     - The run of each head of the mask that is not FRESH cut to R-1-W
+   * - ROLLBACK
+     - ``cur`` and run of each head of the mask moved back by n modulo R,
+       and the host tag of the update
+   * - FAULT
+     - State FAULTED and the fault code of the update
+   * - WRITE
+     - The fields of the update
+
+The table write request and the fill request leave mel_ctx from registers.
+On an OKAY write response the entry is copied into the RAM in the first
+cycle that lands no fill beat, and the update is answered then. Until the
+copy, the read port takes the entry from the job's register. The answer
+must wait for the copy, because a FAULT update that follows an answered
+write-ahead reads the old fields from the RAM, and it would put the old
+run back into memory. A failed write leaves the RAM as it was and sets the
+line's fault bit, which shows the line as FAULTED. The entry keeps its old
+fault code, and the record carries TABLE_WRITE.
+
+mel_ctx does not check the rules that the host and the scheduler keep:
+``cur`` below R and a run of at most R-2 in every entry written, and a
+ROLLBACK only of heads that are not FRESH and whose run is at least n.
+Assertions check that an update of an entry that keeps them leaves an
+entry that keeps them, and that the current areas and runs shown at the
+read port change only between an OKAY table write and its answer.
 
 The fault bit of a context is read when a lookup takes a line for it, one
 cycle later through a registered port. The copy in the line then follows
 every set and clear of the bit, so no fill reads the 4,096 bits.
+
 Memories
 --------
 
@@ -571,14 +612,20 @@ build with the models through ``dv/models/asap7/mel_asap7_sim.f``.
      - fakeregfile_32x46
      - 12
      - 12
+   * - Context lines
+     - mel_ctx
+     - 64 x 501
+     - 2
+     - fakeregfile_32x46
+     - 22
+     - 44
 
-The counts are those of the default configuration (eight pages), 1,532
+The counts are those of the default configuration (eight pages), 1,576
 macros in all. Each feature-map lane keeps its own copy of the page tables
 because all sixteen lanes look up a segment in the same cycle. A lane reads
 its copy one stage before the quadratic step, with the page of the step.
-The context line store of mel_ctx and the z store of mel_norm are still
-flops. The z store is cleared a page at a time, which a RAM cannot do in one
-cycle.
+The z store of mel_norm is still flops, because it is cleared a page at a
+time, which a RAM cannot do in one cycle.
 
 Budgets
 -------
