@@ -773,7 +773,8 @@ module mel_ctx
   logic apply_legal;
   logic read_valid_q;
   cslot_t read_shown_q;
-  mel_ctx_fields_t read_fields_q;
+  logic [MEL_MAX_HEADS-1:0][MEL_AREA_W-1:0] read_cur_q;
+  logic [MEL_MAX_HEADS-1:0][MEL_AREA_W-1:0] read_run_q;
   logic read_ring_moved;
 
   assign update_legal = ring_legal(update_old_fields);
@@ -800,12 +801,13 @@ module mel_ctx
   end
 
   always_ff @(posedge clk) begin
-    read_shown_q  <= read_line_q;
-    read_fields_q <= read_fields;
+    read_shown_q <= read_line_q;
+    read_cur_q   <= read_fields.cur;
+    read_run_q   <= read_fields.run;
   end
 
   assign read_ring_moved = read_valid && read_valid_q && (read_line_q == read_shown_q) &&
-      ((read_fields.cur != read_fields_q.cur) || (read_fields.run != read_fields_q.run));
+      ((read_fields.cur != read_cur_q) || (read_fields.run != read_run_q));
 
   a_ring_on_okay :
   assert property (@(posedge clk) disable iff (!rst_n) read_ring_moved |-> read_commit_hit)
