@@ -761,8 +761,9 @@ and the job completes with ABORTED once the response has returned.
 
 The host must keep ``cur`` below R and ``run`` at most R-2 in any entry it
 writes, and the spans of a ring's areas apart (section Overlapping areas).
-A job or command that reads an entry with RING 1, 2 or above 10 completes
-with CTX_INVALID and changes nothing.
+A job, a MIGRATE or a ROLLBACK of a context whose entry has RING 1, 2 or
+above 10 completes with CTX_INVALID and changes nothing. RESET with
+NEW_AREAS and DELETE rewrite such an entry as usual.
 
 Overlapping areas
 ~~~~~~~~~~~~~~~~~
