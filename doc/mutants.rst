@@ -79,7 +79,9 @@ of wall time and 244 s of CPU time and passed with every row accounted for. M32 
 array_d128. After M33 and M34 were drawn, the rows of mel_fp (M20, M33 and
 M34) were run alone and each was killed by fp_random_1. After the adder was
 rebuilt with a near and a far path, M20 was run alone on its new line and
-was killed by fp_random_1.
+was killed by fp_random_1. After the readies of the write engine became
+registers, the rows of mel_wr (M01, M08 and M21) were moved to their new
+lines and run alone, and each was killed by wr_random_1.
 
 .. list-table::
    :header-rows: 1
@@ -136,7 +138,7 @@ named test fails when that line is wrong. None of them is a change to the design
      - Test
    * - M01
      - mel_wr
-     - rtl/mel_wr.sv:437
+     - rtl/mel_wr.sv:457
      - control
      - ``if (!rst_n) begin``
      - ``if (!(!rst_n)) begin``
@@ -178,7 +180,7 @@ named test fails when that line is wrong. None of them is a change to the design
      - fmap_basic
    * - M08
      - mel_wr
-     - rtl/mel_wr.sv:432
+     - rtl/mel_wr.sv:452
      - control
      - ``assign b_fire   = b_valid && b_ready;``
      - ``assign b_fire   = b_valid || b_ready;``
@@ -262,7 +264,7 @@ named test fails when that line is wrong. None of them is a change to the design
      - fp_random_1
    * - M21
      - mel_wr
-     - rtl/mel_wr.sv:489
+     - rtl/mel_wr.sv:509
      - data
      - ``for (int unsigned j = 0; j < Jobs; j++) begin``
      - ``for (int unsigned j = 0; j <= Jobs; j++) begin``

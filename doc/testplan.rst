@@ -513,6 +513,9 @@ page for two entries of one context.
 Its copy model checks that a MIGRATE reads only non-FRESH heads, fills a
 free half of the copy buffer, drains each half once to the same offset of
 the new area A, and writes the table only after every copy has returned.
+The write engine testbench fails a ready raised for two clients at once or
+for a request that has not waited a cycle, and a request taken after the
+first cycle of a quiesce or fatal error.
 The table lists the unit tests of the copy engine, the pass order, the
 record order, the refused commands, the address carries, the response
 watchdog and the macro RAMs.
@@ -584,6 +587,8 @@ watchdog and the macro RAMs.
      - The multi-job, prefill and migration mix runs with every tensor
        address, state area and new area of a MIGRATE placed just below a
        4 GiB boundary, so that head offsets carry into the upper 32 bits.
+       The state records carry from head 4 of area A, head 1 of area B and
+       head 2 of a new area A, and every z record carries.
      - Each head task's tensor, gate and output addresses against the
        descriptor address plus the head offset, and the fill, spill and
        copy addresses against the area plus the head offset, as in every
@@ -1038,6 +1043,51 @@ The assertion tests of the two newest proofs:
        cache line, one record per allocation, no table update or record
        while a copy read of the entry is open, and the records of one
        context in admission order.
+
+Lint
+----
+
+``make lint`` reads the product and the verification code with slang, which
+runs with ``-Werror``, so any warning fails the step. Every build in
+``rtl/`` and the macro build are read with mel_top as the top module.
+Verilator with ``-Wall`` also lints the default build and the macro build.
+
+The verification code is read by ``dv/lint.py`` in the builds that the
+simulator, the coverage run, the gate-level run and the proofs make of it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Sources
+     - How slang reads them
+   * - Testbench, unit testbenches, formal twins, AXI memory bench and DPI
+       model bench
+     - One run for each file list named in a ``tests.list`` or in
+       ``dv/tb/targets.list``, with the top modules of its tests.
+   * - Cover points (``dv/coverage``)
+     - Bound into every test build that holds their unit, as in the coverage
+       run.
+   * - Port monitor of the gate-level run (``dv/gate/mel_top_xmon.sv``)
+     - Bound into every test build that holds mel_top.
+   * - Reset checks of the gate-level run (``dv/gate/*_reset.f``)
+     - With the RTL in place of the netlist, and the macro models.
+   * - Proof harnesses (``*_formal.sv``, ``*_track.sv``, ``*_check.sv``,
+       ``*_inv.sv``)
+     - One run for each distinct ``read_slang`` command of every ``.sby``
+       file, deep runs included, with its defines (SYNTHESIS), parameter
+       overrides, top module and the sources of its ``[files]`` section.
+
+The bound properties (``*_sva.sv``) are read in the formal twins, since no
+proof reads them. The step fails when a run reports a warning or an error,
+when a ``.sby`` file holds no ``read_slang`` command, or when a ``.sv`` file
+under ``dv`` is read by no run. No warning class is waived. A file counts as
+read once slang has parsed it, so a module that no build instantiates or
+binds would pass that check without being elaborated.
+
+The 48 runs of the verification code took 13 s on one core and 6 s on two.
+The whole step (``make -j2 lint JOBS=2``) took 428 s on a shared machine,
+nearly all of it in the two Verilator runs.
 
 CI
 --
