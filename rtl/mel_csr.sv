@@ -257,47 +257,56 @@ module mel_csr
   assign ctrl.watchdog_limit = watchdog_limit;
 
   // command assembly and queue
-  logic     [         15:0] cmd_ctx;
-  logic     [        63:12] cmd_area_a;
-  logic     [        63:12] cmd_area_b;
-  logic     [          5:0] cmd_heads;
-  logic                     cmd_dim128;
-  logic                     cmd_new_areas;
-  logic     [         31:0] cmd_tag;
-  logic                     cmd_post;
-  logic                     cmd_push_ready;
-  mel_cmd_t                 cmd_push;
-  logic                     cmd_head_valid;
-  mel_cmd_t                 cmd_head;
-  logic                     cmd_pop;
-  logic     [CmdCountW-1:0] cmd_count;
+  logic            [         15:0] cmd_ctx;
+  logic            [        63:12] cmd_area_a;
+  logic            [        63:12] cmd_area_b;
+  mel_cmd_config_t                 cmd_config;
+  mel_cmd_config_t                 cmd_config_written;
+  logic            [         31:0] cmd_tag;
+  logic                            cmd_post;
+  logic                            cmd_push_ready;
+  mel_cmd_t                        cmd_push;
+  logic                            cmd_head_valid;
+  mel_cmd_t                        cmd_head;
+  logic                            cmd_pop;
+  logic            [CmdCountW-1:0] cmd_count;
 
   assign cmd_post    = write_go && aw_addr == AddrCmdPost;
   assign write_error = cmd_post && !cmd_push_ready;
+
+  // reserved bits of CMD_CONFIG read 0
+  always_comb begin
+    cmd_config_written       = mel_cmd_config_t'(write_value);
+    cmd_config_written.rsvd0 = '0;
+    cmd_config_written.rsvd1 = '0;
+    cmd_config_written.rsvd2 = '0;
+    cmd_config_written.rsvd3 = '0;
+  end
 
   always_comb begin
     cmd_push            = '0;
     cmd_push.op         = mel_cmd_op_e'(write_value[3:0]);
     cmd_push.cq         = write_value[5:4];
     cmd_push.all        = write_value[8];
-    cmd_push.new_areas  = cmd_new_areas;
+    cmd_push.new_areas  = cmd_config.new_areas;
     cmd_push.ctx        = cmd_ctx;
     cmd_push.area_a     = {cmd_area_a, 12'b0};
     cmd_push.area_b     = {cmd_area_b, 12'b0};
-    cmd_push.head_count = cmd_heads;
-    cmd_push.dim128     = cmd_dim128;
+    cmd_push.head_count = cmd_config.head_count;
+    cmd_push.dim128     = cmd_config.dim128;
+    cmd_push.ring       = cmd_config.ring;
+    cmd_push.head0      = cmd_config.head0;
+    cmd_push.positions  = cmd_config.positions;
     cmd_push.tag        = cmd_tag;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cmd_ctx       <= '0;
-      cmd_area_a    <= '0;
-      cmd_area_b    <= '0;
-      cmd_heads     <= '0;
-      cmd_dim128    <= 1'b0;
-      cmd_new_areas <= 1'b0;
-      cmd_tag       <= '0;
+      cmd_ctx    <= '0;
+      cmd_area_a <= '0;
+      cmd_area_b <= '0;
+      cmd_config <= '0;
+      cmd_tag    <= '0;
     end else if (write_go) begin
       if (aw_addr == AddrCmdCtx) begin
         cmd_ctx <= write_value[15:0];
@@ -315,9 +324,7 @@ module mel_csr
         cmd_area_b[63:32] <= write_value;
       end
       if (aw_addr == AddrCmdConfig) begin
-        cmd_heads     <= write_value[5:0];
-        cmd_dim128    <= write_value[8];
-        cmd_new_areas <= write_value[9];
+        cmd_config <= cmd_config_written;
       end
       if (aw_addr == AddrCmdTag) begin
         cmd_tag <= write_value;
@@ -493,7 +500,7 @@ module mel_csr
       AddrCmdAreaAHi: global_rdata = cmd_area_a[63:32];
       AddrCmdAreaBLo: global_rdata = {cmd_area_b[31:12], 12'b0};
       AddrCmdAreaBHi: global_rdata = cmd_area_b[63:32];
-      AddrCmdConfig: global_rdata = {22'b0, cmd_new_areas, cmd_dim128, 2'b0, cmd_heads};
+      AddrCmdConfig: global_rdata = cmd_config;
       AddrCmdTag: global_rdata = cmd_tag;
       AddrCmdStatus: global_rdata = 32'(MEL_CMD_DEPTH) - 32'(cmd_count);
       AddrProfSlot: global_rdata = 32'(prof_slot);
