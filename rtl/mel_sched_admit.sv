@@ -16,6 +16,8 @@ module mel_sched_admit
     output logic order_push_ready,
     input logic [CFG.num_jobs-1:0] landed,
     input logic [CFG.num_jobs-1:0] desc_err,
+    input logic [CFG.num_jobs-1:0] is_cmd,
+    input logic [CFG.num_jobs-1:0] cmd_rsvd,
     /* verilator lint_off UNUSEDSIGNAL */  // descriptor and command are read in parts
     input alloc_t alloc_q[CFG.num_jobs],
     input mel_desc_t desc_q[CFG.num_jobs],
@@ -70,13 +72,20 @@ module mel_sched_admit
 
   function automatic mel_err_e check_cmd(input mel_cmd_t c);
     logic     known;
+    logic     takes_areas;
+    logic     bad_ring;
     mel_err_e code;
     known = c.op inside {MEL_CMD_RESET, MEL_CMD_DELETE, MEL_CMD_SUSPEND, MEL_CMD_RESUME,
-                         MEL_CMD_MIGRATE, MEL_CMD_INVALIDATE};
+                         MEL_CMD_MIGRATE, MEL_CMD_INVALIDATE, MEL_CMD_ROLLBACK};
+    takes_areas = c.op == MEL_CMD_MIGRATE || (c.op == MEL_CMD_RESET && c.new_areas);
+    bad_ring = c.ring inside {4'd1, 4'd2} || 32'(c.ring) > CFG.ring_slots ||
+        (c.ring != '0 && (c.area_b[31:0] == '0 || c.area_b[63:32] != '0));
     if (!known) begin
       code = MEL_ERR_BAD_CMD;
     end else if (c.op == MEL_CMD_RESET &&
                  (c.head_count == '0 || 32'(c.head_count) > MEL_MAX_HEADS)) begin
+      code = MEL_ERR_BAD_CMD;
+    end else if (takes_areas && bad_ring) begin
       code = MEL_ERR_BAD_CMD;
     end else if (!(c.op == MEL_CMD_INVALIDATE && c.all) && 32'(c.ctx) >= CFG.num_ctx) begin
       code = MEL_ERR_BAD_CTX;
@@ -114,15 +123,26 @@ module mel_sched_admit
   alloc_t    head_alloc;
   mel_desc_t head_desc;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic      head_cmd;
   mel_err_e  head_code;
 
   assign head_alloc = alloc_q[order_head];
   assign head_desc  = desc_q[order_head];
-  assign head_code  = head_alloc.is_cmd ? check_cmd(head_alloc.cmd) : check_desc(head_desc);
+  assign head_cmd   = is_cmd[order_head];
+
+  // a command from a ring checks its reserved bits first, a posted one has none
+  always_comb begin
+    if (head_cmd) begin
+      head_code = cmd_rsvd[order_head] ? MEL_ERR_BAD_DESC : check_cmd(head_alloc.cmd);
+    end else begin
+      head_code = check_desc(head_desc);
+    end
+  end
 
   logic                      held_q;
   job_idx_t                  held_idx_q;
   logic                      held_cmd_q;
+  logic                      held_posted_q;
   logic                      held_desc_err_q;
   mel_err_e                  held_code_q;
   logic                      held_global_q;
@@ -149,12 +169,12 @@ module mel_sched_admit
   always_ff @(posedge clk) begin
     if (held_load) begin
       held_idx_q <= order_head;
-      held_cmd_q <= head_alloc.is_cmd;
+      held_cmd_q <= head_cmd;
+      held_posted_q <= head_alloc.is_cmd;
       held_desc_err_q <= desc_err[order_head];
       held_code_q <= head_code;
-      held_global_q   <= head_alloc.is_cmd && head_alloc.cmd.op == MEL_CMD_INVALIDATE &&
-          head_alloc.cmd.all;
-      held_aborts_q   <= head_alloc.is_cmd && head_alloc.cmd.op inside {MEL_CMD_RESET, MEL_CMD_DELETE};
+      held_global_q <= head_cmd && head_alloc.cmd.op == MEL_CMD_INVALIDATE && head_alloc.cmd.all;
+      held_aborts_q <= head_cmd && head_alloc.cmd.op inside {MEL_CMD_RESET, MEL_CMD_DELETE};
       held_ctx_q <= head_alloc.is_cmd ? head_alloc.cmd.ctx : head_desc.ctx;
       held_slot_q <= head_desc.slot;
       held_sq_q <= head_alloc.sq;
@@ -171,7 +191,7 @@ module mel_sched_admit
       halt_seen_q <= '0;
     end else begin
       for (int n = 0; n < MEL_NUM_SQ; n++) begin
-        if (adm_fire && !held_cmd_q && held_desc_err_q && held_sq_q == 2'(n)) begin
+        if (adm_fire && held_desc_err_q && held_sq_q == 2'(n)) begin
           halt_seen_q[n] <= 1'b1;
         end else if (!sq_halted[n]) begin
           halt_seen_q[n] <= 1'b0;
@@ -192,20 +212,22 @@ module mel_sched_admit
     adm_acquire      = 1'b0;
     adm_global       = 1'b0;
     adm_aborts       = 1'b0;
-    if (held_cmd_q) begin
-      if (held_code_q == MEL_ERR_OK) begin
+    if (!held_posted_q) begin
+      if (held_desc_err_q) begin
+        adm_code = MEL_ERR_DESC_READ;
+      end else if (sq_halted[held_sq_q] && halt_seen_q[held_sq_q]) begin
+        adm_code = MEL_ERR_SQ_HALTED;
+      end else if (!held_cmd_q && held_code_q == MEL_ERR_OK && !prof_acq.committed) begin
+        adm_code = MEL_ERR_BAD_PROFILE;
+      end
+    end
+    if (held_cmd_q && !held_desc_err_q) begin
+      if (adm_code == MEL_ERR_OK) begin
         adm_global       = held_global_q;
         adm_needs_lookup = !held_global_q;
         adm_aborts       = held_aborts_q;
       end
     end else begin
-      if (held_desc_err_q) begin
-        adm_code = MEL_ERR_DESC_READ;
-      end else if (sq_halted[held_sq_q] && halt_seen_q[held_sq_q]) begin
-        adm_code = MEL_ERR_SQ_HALTED;
-      end else if (held_code_q == MEL_ERR_OK && !prof_acq.committed) begin
-        adm_code = MEL_ERR_BAD_PROFILE;
-      end
       adm_needs_lookup = adm_code == MEL_ERR_OK;
       adm_acquire      = adm_code == MEL_ERR_OK;
     end

@@ -65,11 +65,14 @@ module mel_sched_jobs
     output logic [MEL_ADDR_W-1:0] disp_out_addr,
     output logic [CFG.num_jobs-1:0] job_stop,
     input logic [CFG.num_jobs-1:0] job_holds,
+    output logic [CFG.num_jobs-1:0] ahead_wait,
     // migrations towards the copy engine
     output logic [CFG.num_jobs-1:0] copy_waiting,
     input logic [$clog2(CFG.num_jobs > 1 ? CFG.num_jobs : 2)-1:0] claim_job,
     output mel_ctx_fields_t claim_fields,
     output logic [MEL_ADDR_W-1:0] claim_dest,
+    output logic [MEL_AREA_W-1:0] claim_ring,
+    output logic [31:0] claim_stride,
     input logic release_valid,
     input logic [MEL_JOB_W-1:0] release_job,
     // writes, errors and records
@@ -110,36 +113,77 @@ module mel_sched_jobs
     E_RECWAIT
   } entry_state_e;
 
-  entry_state_e                      state_q          [NumJobs];
-  alloc_t                            alloc_q          [NumJobs];
-  mel_desc_t                         desc_q           [NumJobs];
+  entry_state_e                      state_q       [NumJobs];
+  alloc_t                            alloc_q       [NumJobs];
+  mel_desc_t                         desc_q        [NumJobs];
   job_vec_t                          landed_q;
   job_vec_t                          desc_err_q;
+  job_vec_t                          cmd_q;
+  job_vec_t                          cmd_rsvd_q;
   job_vec_t                          key_valid_q;
   job_vec_t                          key_global_q;
-  logic            [           15:0] key_q            [NumJobs];
-  job_vec_t                          blockers_q       [NumJobs];
-  job_vec_t                          rec_blockers_q   [NumJobs];
+  logic            [           15:0] key_q         [NumJobs];
+  job_vec_t                          blockers_q    [NumJobs];
+  job_vec_t                          rec_blockers_q[NumJobs];
   job_vec_t                          pinned_q;
-  logic            [MEL_CSLOT_W-1:0] cslot_q          [NumJobs];
+  logic            [MEL_CSLOT_W-1:0] cslot_q       [NumJobs];
   job_vec_t                          acquired_q;
-  logic            [  MEL_BUF_W-1:0] buf_q            [NumJobs];
-  logic            [  MEL_VER_W-1:0] version_q        [NumJobs];
+  logic            [  MEL_BUF_W-1:0] buf_q         [NumJobs];
+  logic            [  MEL_VER_W-1:0] version_q     [NumJobs];
   job_vec_t                          prof_dim128_q;
-  mel_gate_e                         gating_q         [NumJobs];
-  mel_err_e                          code_q           [NumJobs];
+  mel_gate_e                         gating_q      [NumJobs];
+  mel_err_e                          code_q        [NumJobs];
   job_vec_t                          abort_q;
   job_vec_t                          read_fail_q;
-  mel_err_e                          fail_code_q      [NumJobs];
-  mel_ctx_fields_t                   fields_q         [NumJobs];
-  mel_ctxu_op_e                      op_q             [NumJobs];
-  logic            [            1:0] settle_q         [NumJobs];
+  mel_err_e                          fail_code_q   [NumJobs];
+  mel_ctx_fields_t                   fields_q      [NumJobs];
+  mel_ctxu_op_e                      op_q          [NumJobs];
+  logic            [            1:0] settle_q      [NumJobs];
   job_vec_t                          migrate_q;
+  job_vec_t                          rollback_q;
+  job_vec_t                          ahead_todo_q;
+  job_vec_t                          ahead_open_q;
+  job_vec_t                          ahead_wait_q;
+  job_vec_t                          ahead_fail_q;
+
+  // a descriptor with a nonzero opcode lands as a context command
+  mel_cmd_desc_t                     beat_cmd;
+  logic                              beat_is_cmd;
+  logic                              beat_rsvd;
+
+  assign beat_cmd = mel_cmd_desc_t'(rd_beat.data);
+  assign beat_is_cmd = beat_cmd.opcode != '0 && !rd_beat.err;
+  assign beat_rsvd   = beat_cmd.rsvd4 != '0 || beat_cmd.rsvd3b != '0 || beat_cmd.rsvd3a != '0 ||
+      beat_cmd.rsvd0 != '0 || beat_cmd.cmd_config.rsvd0 != '0 ||
+      beat_cmd.cmd_config.rsvd1 != '0 || beat_cmd.cmd_config.rsvd2 != '0 ||
+      beat_cmd.cmd_config.rsvd3 != '0 || beat_cmd.area_a[11:0] != '0 ||
+      beat_cmd.area_b[11:0] != '0;
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the reserved fields are checked apart
+  function automatic mel_cmd_t landed_cmd(input mel_cmd_desc_t d, input logic [1:0] cq);
+    mel_cmd_t c;
+    c            = '0;
+    c.op         = mel_cmd_op_e'(d.opcode);
+    c.all        = d.all;
+    c.new_areas  = d.cmd_config.new_areas;
+    c.cq         = cq;
+    c.ctx        = d.ctx;
+    c.area_a     = d.area_a;
+    c.area_b     = d.area_b;
+    c.head_count = d.cmd_config.head_count;
+    c.dim128     = d.cmd_config.dim128;
+    c.ring       = d.cmd_config.ring;
+    c.head0      = d.cmd_config.head0;
+    c.positions  = d.cmd_config.positions;
+    c.tag        = d.host_tag;
+    return c;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // allocation
-  job_vec_t                          free_vec;
-  logic                              alloc_fire;
-  logic                              order_push_ready;
+  job_vec_t free_vec;
+  logic     alloc_fire;
+  logic     order_push_ready;
 
   always_comb begin
     free_vec = '0;
@@ -186,6 +230,8 @@ module mel_sched_jobs
       .order_push_ready(order_push_ready),
       .landed          (landed_q),
       .desc_err        (desc_err_q),
+      .is_cmd          (cmd_q),
+      .cmd_rsvd        (cmd_rsvd_q),
       .alloc_q         (alloc_q),
       .desc_q          (desc_q),
       .prof_acq        (prof_acq),
@@ -236,6 +282,8 @@ module mel_sched_jobs
   mel_err_e        start_code;
   mel_ctx_fields_t start_fields;
   mel_ctxu_op_e    start_op;
+  mel_err_e        start_fault_code;
+  logic            start_ahead;
 
   always_comb begin
     for (int j = 0; j < NumJobs; j++) begin
@@ -248,22 +296,25 @@ module mel_sched_jobs
       .CFG    (CFG),
       .alloc_t(alloc_t)
   ) u_start (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .cand           (start_cand),
-      .global_key     (key_global_q),
-      .prof_dim128    (prof_dim128_q),
-      .cslot_q        (cslot_q),
-      .alloc_q        (alloc_q),
-      .desc_q         (desc_q),
-      .ctx_read_fields(ctx_read_fields),
-      .ctx_read_cslot (ctx_read_cslot),
-      .ctx_read_valid (ctx_read_valid),
-      .start_fire     (start_fire),
-      .start_idx      (start_idx),
-      .start_code     (start_code),
-      .start_fields   (start_fields),
-      .start_op       (start_op)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cand            (start_cand),
+      .is_cmd          (cmd_q),
+      .global_key      (key_global_q),
+      .prof_dim128     (prof_dim128_q),
+      .cslot_q         (cslot_q),
+      .alloc_q         (alloc_q),
+      .desc_q          (desc_q),
+      .ctx_read_fields (ctx_read_fields),
+      .ctx_read_cslot  (ctx_read_cslot),
+      .ctx_read_valid  (ctx_read_valid),
+      .start_fire      (start_fire),
+      .start_idx       (start_idx),
+      .start_code      (start_code),
+      .start_fields    (start_fields),
+      .start_op        (start_op),
+      .start_fault_code(start_fault_code),
+      .start_ahead     (start_ahead)
   );
 
   // head dispatch
@@ -316,6 +367,8 @@ module mel_sched_jobs
 
   assign claim_fields = fields_q[claim_job];
   assign claim_dest   = alloc_q[claim_job].cmd.area_a;
+  assign claim_ring   = alloc_q[claim_job].cmd.ring;
+  assign claim_stride = alloc_q[claim_job].cmd.area_b[31:0];
 
   // failure and abort
   job_vec_t failed_vec;
@@ -325,7 +378,7 @@ module mel_sched_jobs
     failed_vec = '0;
     job_stop   = '0;
     for (int j = 0; j < NumJobs; j++) begin
-      failed_vec[j] = job_failed[j] || read_fail_q[j];
+      failed_vec[j] = job_failed[j] || read_fail_q[j] || ahead_fail_q[j];
       job_stop[j]   = state_q[j] inside {E_RUN, E_COPY} && (abort_q[j] || failed_vec[j]);
     end
   end
@@ -346,7 +399,7 @@ module mel_sched_jobs
   // Records of one context are therefore loaded in admission order as well.
   always_comb begin
     for (int j = 0; j < NumJobs; j++) begin
-      update_cand[j]  = state_q[j] == E_UPDATE && !abort_q[j];
+      update_cand[j]  = (state_q[j] == E_UPDATE || ahead_todo_q[j]) && !abort_q[j];
       record_cand[j]  = state_q[j] == E_RECORD && rec_blockers_q[j] == '0;
       recorded_now[j] = record_load && record_idx == job_idx_t'(j);
     end
@@ -365,6 +418,7 @@ module mel_sched_jobs
       .update_cand    (update_cand),
       .record_cand    (record_cand),
       .desc_err       (desc_err_q),
+      .is_cmd         (cmd_q),
       .acquired       (acquired_q),
       .pinned         (pinned_q),
       .alloc_q        (alloc_q),
@@ -398,14 +452,20 @@ module mel_sched_jobs
 
   // the commit point of an entry is the cycle its table write is loaded
   job_vec_t committing;
+  job_vec_t io_busy;
   job_vec_t drained;
+  job_vec_t ahead_answer;
 
   always_comb begin
     for (int j = 0; j < NumJobs; j++) begin
-      committing[j] = update_load && update_idx == job_idx_t'(j);
-      drained[j]    = settle_q[j] == 2'(SettleCycles) && !job_wr_busy[j];
+      committing[j]   = update_load && update_idx == job_idx_t'(j) && !ahead_todo_q[j];
+      io_busy[j]      = job_wr_busy[j] || ahead_todo_q[j] || ahead_open_q[j];
+      drained[j]      = settle_q[j] == 2'(SettleCycles) && !io_busy[j];
+      ahead_answer[j] = ctxu_rsp_valid && ctxu_rsp.job == MEL_JOB_W'(j) && ahead_open_q[j];
     end
   end
+
+  assign ahead_wait = ahead_wait_q;
 
   // retirement of an entry from its context order
   always_comb begin
@@ -421,7 +481,9 @@ module mel_sched_jobs
               (start_fire && start_idx == job_idx_t'(j) && start_code != MEL_ERR_OK);
           E_UPDATE: retire_now[j] = abort_q[j];
           E_UPWAIT: retire_now[j] = ctxu_rsp_valid && ctxu_rsp.job == MEL_JOB_W'(j);
-          E_DRAIN: retire_now[j] = drained[j] && (abort_q[j] || (migrate_q[j] && failed_vec[j]));
+          E_DRAIN:
+          retire_now[j] = drained[j] &&
+              (abort_q[j] || ahead_fail_q[j] || (migrate_q[j] && failed_vec[j]));
           default: retire_now[j] = 1'b0;
         endcase
       end
@@ -433,6 +495,13 @@ module mel_sched_jobs
     if (!rst_n) begin
       landed_q     <= '0;
       desc_err_q   <= '0;
+      cmd_q        <= '0;
+      cmd_rsvd_q   <= '0;
+      rollback_q   <= '0;
+      ahead_todo_q <= '0;
+      ahead_open_q <= '0;
+      ahead_wait_q <= '0;
+      ahead_fail_q <= '0;
       key_valid_q  <= '0;
       key_global_q <= '0;
       pinned_q     <= '0;
@@ -463,21 +532,35 @@ module mel_sched_jobs
         unique case (state_q[j])
           E_FREE: begin
             if (alloc_fire && alloc_idx == MEL_JOB_W'(j)) begin
-              state_q[j]     <= E_DESC;
-              landed_q[j]    <= alloc.is_cmd;
-              desc_err_q[j]  <= 1'b0;
-              pinned_q[j]    <= 1'b0;
-              acquired_q[j]  <= 1'b0;
-              abort_q[j]     <= 1'b0;
-              read_fail_q[j] <= 1'b0;
-              migrate_q[j]   <= alloc.is_cmd && alloc.cmd.op == MEL_CMD_MIGRATE;
-              code_q[j]      <= MEL_ERR_OK;
-              fail_code_q[j] <= MEL_ERR_OK;
-              settle_q[j]    <= '0;
+              state_q[j]      <= E_DESC;
+              landed_q[j]     <= alloc.is_cmd;
+              desc_err_q[j]   <= 1'b0;
+              cmd_q[j]        <= alloc.is_cmd;
+              cmd_rsvd_q[j]   <= 1'b0;
+              rollback_q[j]   <= alloc.is_cmd && alloc.cmd.op == MEL_CMD_ROLLBACK;
+              ahead_todo_q[j] <= 1'b0;
+              ahead_open_q[j] <= 1'b0;
+              ahead_wait_q[j] <= 1'b0;
+              ahead_fail_q[j] <= 1'b0;
+              pinned_q[j]     <= 1'b0;
+              acquired_q[j]   <= 1'b0;
+              abort_q[j]      <= 1'b0;
+              read_fail_q[j]  <= 1'b0;
+              migrate_q[j]    <= alloc.is_cmd && alloc.cmd.op == MEL_CMD_MIGRATE;
+              code_q[j]       <= MEL_ERR_OK;
+              fail_code_q[j]  <= MEL_ERR_OK;
+              settle_q[j]     <= '0;
             end
           end
 
           E_DESC: begin
+            if (rd_beat_valid && rd_beat.dst == MEL_RD_DESC && rd_beat.dst_idx == MEL_DSTIDX_W'(j) &&
+                !landed_q[j] && beat_is_cmd) begin
+              cmd_q[j]      <= 1'b1;
+              cmd_rsvd_q[j] <= beat_rsvd;
+              migrate_q[j]  <= beat_cmd.opcode == MEL_CMD_MIGRATE;
+              rollback_q[j] <= beat_cmd.opcode == MEL_CMD_ROLLBACK;
+            end
             if (rd_done_valid && rd_done.dst == MEL_RD_DESC &&
                 rd_done.dst_idx == MEL_DSTIDX_W'(j)) begin
               landed_q[j]   <= 1'b1;
@@ -520,17 +603,22 @@ module mel_sched_jobs
               rec_blockers_q[j] <= '0;
               state_q[j]        <= E_RECORD;
             end else if (start_fire && start_idx == job_idx_t'(j)) begin
-              fields_q[j] <= start_fields;
-              op_q[j]     <= start_op;
-              code_q[j]   <= start_code;
+              fields_q[j]    <= start_fields;
+              op_q[j]        <= start_op;
+              code_q[j]      <= start_code;
+              fail_code_q[j] <= start_fault_code;
               if (start_code != MEL_ERR_OK) begin
                 state_q[j] <= E_RECORD;
               end else if (migrate_q[j]) begin
                 state_q[j] <= E_COPY;
-              end else if (alloc_q[j].is_cmd) begin
+              end else if (cmd_q[j]) begin
                 state_q[j] <= E_UPDATE;
               end else begin
-                state_q[j] <= E_RUN;
+                // the write-ahead leaves as the job starts, so its round trip overlaps the fills
+                op_q[j]         <= MEL_CTXU_AHEAD;
+                ahead_todo_q[j] <= start_ahead;
+                ahead_wait_q[j] <= start_ahead;
+                state_q[j]      <= E_RUN;
               end
             end
           end
@@ -552,12 +640,16 @@ module mel_sched_jobs
           // job_failed can follow the last write response by a cycle, so it is
           // sampled only after the write count has been quiet for a while
           E_DRAIN: begin
-            if (job_wr_busy[j]) begin
+            if (io_busy[j]) begin
               settle_q[j] <= '0;
             end else if (settle_q[j] != 2'(SettleCycles)) begin
               settle_q[j] <= settle_q[j] + 1'b1;
             end else if (abort_q[j]) begin
               code_q[j]  <= MEL_ERR_ABORTED;
+              state_q[j] <= E_RECORD;
+            end else if (ahead_fail_q[j]) begin
+              // the failed entry write already faulted the context, so nothing more is written
+              code_q[j]  <= MEL_ERR_TABLE_WRITE;
               state_q[j] <= E_RECORD;
             end else if (migrate_q[j] && failed_vec[j]) begin
               // a failed copy leaves the context on its old areas, without a fault
@@ -565,7 +657,7 @@ module mel_sched_jobs
               state_q[j] <= E_RECORD;
             end else begin
               op_q[j] <= failed_vec[j] ? MEL_CTXU_FAULT :
-                  alloc_q[j].is_cmd ? MEL_CTXU_WRITE : MEL_CTXU_COMMIT;
+                  cmd_q[j] ? MEL_CTXU_WRITE : MEL_CTXU_COMMIT;
               state_q[j] <= E_UPDATE;
             end
           end
@@ -591,6 +683,7 @@ module mel_sched_jobs
           end
 
           E_RECORD: begin
+            ahead_wait_q[j] <= 1'b0;
             if (record_load && record_idx == job_idx_t'(j)) begin
               state_q[j] <= E_RECWAIT;
             end
@@ -607,12 +700,29 @@ module mel_sched_jobs
           default: state_q[j] <= E_FREE;
         endcase
 
-        // RESET and DELETE abort older jobs and migrations of their context up to the commit point
+        // RESET and DELETE abort older jobs, migrations and rollbacks of their context up to
+        // the commit point
         if (adm_fire && adm_aborts && key_valid_q[j] && key_q[j] == adm_ctx &&
-            (!alloc_q[j].is_cmd || migrate_q[j]) && !committing[j] &&
+            (!cmd_q[j] || migrate_q[j] || rollback_q[j]) && !committing[j] &&
             (state_q[j] inside {E_LOOKUP, E_ORDER, E_RUN, E_COPY, E_DRAIN} ||
-             (state_q[j] == E_UPDATE && migrate_q[j]))) begin
+             (state_q[j] == E_UPDATE && cmd_q[j]))) begin
           abort_q[j] <= 1'b1;
+        end
+
+        // write-ahead, issued once and answered before the job may drain
+        if (update_load && update_idx == job_idx_t'(j) && ahead_todo_q[j]) begin
+          ahead_todo_q[j] <= 1'b0;
+          ahead_open_q[j] <= 1'b1;
+        end else if (abort_q[j]) begin
+          ahead_todo_q[j] <= 1'b0;
+        end
+        if (ahead_answer[j]) begin
+          ahead_open_q[j] <= 1'b0;
+          if (ctxu_rsp.err) begin
+            ahead_fail_q[j] <= 1'b1;
+          end else begin
+            ahead_wait_q[j] <= 1'b0;
+          end
         end
 
         // read errors of head tasks and copies
@@ -640,6 +750,10 @@ module mel_sched_jobs
       if (alloc_fire && alloc_idx == MEL_JOB_W'(j) && alloc.is_cmd) begin
         desc_q[j] <= '0;
       end
+      if (rd_beat_valid && rd_beat.dst == MEL_RD_DESC && rd_beat.dst_idx == MEL_DSTIDX_W'(j) &&
+          state_q[j] == E_DESC && !landed_q[j] && beat_is_cmd) begin
+        alloc_q[j].cmd <= landed_cmd(beat_cmd, alloc_q[j].cq);
+      end
       if (adm_fire && adm_idx == job_idx_t'(j) && adm_acquire) begin
         buf_q[j]         <= prof_acq.buf_idx;
         version_q[j]     <= prof_acq.version;
@@ -659,8 +773,56 @@ module mel_sched_jobs
 
   a_ctxu_rsp_known :
   assert property (@(posedge clk) disable iff (!rst_n) ctxu_rsp_valid |->
-                   state_q[job_idx_t'(ctxu_rsp.job)] == E_UPWAIT)
+                   state_q[job_idx_t'(ctxu_rsp.job)] == E_UPWAIT ||
+                   ahead_open_q[job_idx_t'(ctxu_rsp.job)])
   else $error("mel_sched: ctxu response for entry %0d not waiting", ctxu_rsp.job);
+
+  // write-ahead and rollback updates as they leave
+  job_vec_t ahead_sent_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ahead_sent_q <= '0;
+    end else begin
+      for (int j = 0; j < NumJobs; j++) begin
+        if (alloc_fire && alloc_idx == MEL_JOB_W'(j)) begin
+          ahead_sent_q[j] <= 1'b0;
+        end else if (ctxu_valid && ctxu_ready && ctxu.op == MEL_CTXU_AHEAD &&
+                     ctxu.job == MEL_JOB_W'(j)) begin
+          ahead_sent_q[j] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the update is read in parts
+  function automatic logic rollback_in_range(input ctxu_t u);
+    logic [32:0] heads_allowed;
+    logic        allowed;
+    heads_allowed = (33'd1 << u.fields.head_count) - 33'd1;
+    allowed = u.positions != '0 && 32'(u.positions) <= MEL_MAX_ROLLBACK && u.head_mask != '0 &&
+        (u.head_mask & ~heads_allowed[31:0]) == '0;
+    for (int h = 0; h < MEL_MAX_HEADS; h++) begin
+      if (u.head_mask[h] && (u.fields.fresh[h] || u.fields.run[h] < u.positions)) begin
+        allowed = 1'b0;
+      end
+    end
+    return allowed;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  a_one_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) ctxu_valid && ctxu_ready &&
+                   ctxu.op == MEL_CTXU_AHEAD |->
+                   !ahead_sent_q[job_idx_t'(ctxu.job)] && !cmd_q[job_idx_t'(ctxu.job)])
+  else $error("mel_sched: second write-ahead of entry %0d", ctxu.job);
+
+  a_rollback_range :
+  assert property (@(posedge clk) disable iff (!rst_n) ctxu_valid &&
+                   ctxu.op == MEL_CTXU_ROLLBACK |-> rollback_in_range(
+      ctxu
+  ))
+  else $error("mel_sched: rollback of entry %0d outside the range its start allows", ctxu.job);
 
   a_lookup_rsp_known :
   assert property (@(posedge clk) disable iff (!rst_n) ctx_lookup_rsp_valid |->

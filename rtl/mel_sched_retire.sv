@@ -14,6 +14,7 @@ module mel_sched_retire
     input logic [CFG.num_jobs-1:0] update_cand,
     input logic [CFG.num_jobs-1:0] record_cand,
     input logic [CFG.num_jobs-1:0] desc_err,
+    input logic [CFG.num_jobs-1:0] is_cmd,
     input logic [CFG.num_jobs-1:0] acquired,
     input logic [CFG.num_jobs-1:0] pinned,
     /* verilator lint_off UNUSEDSIGNAL */  // descriptor and command are read in parts
@@ -57,12 +58,30 @@ module mel_sched_retire
 
   typedef logic [EntryW-1:0] job_idx_t;
 
-  // heads of a job
-  /* verilator lint_off UNUSEDSIGNAL */  // only the head range of the descriptor is read
-  function automatic logic [31:0] head_mask(input mel_desc_t d);
+  // heads of a job or rollback
+  /* verilator lint_off UNUSEDSIGNAL */  // the carry out of the mask is dropped
+  function automatic logic [31:0] head_mask(input logic [4:0] first, input logic [5:0] count);
     logic [32:0] ones;
-    ones = (33'd1 << d.head_count) - 33'd1;
-    return ones[31:0] << d.head0;
+    ones = (33'd1 << count) - 33'd1;
+    return ones[31:0] << first;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // a migration keeps the current state and as much of the run as the new ring holds
+  /* verilator lint_off UNUSEDSIGNAL */  // only the areas of the command are read
+  function automatic mel_ctx_fields_t migrated(input mel_ctx_fields_t f, input mel_cmd_t c);
+    mel_ctx_fields_t                  moved;
+    logic            [MEL_AREA_W-1:0] limit;
+    moved        = f;
+    moved.area_a = c.area_a;
+    moved.area_b = c.area_b;
+    moved.ring   = c.ring;
+    moved.cur    = '0;
+    limit        = mel_area_count(c.ring) - MEL_AREA_W'(2);
+    for (int h = 0; h < MEL_MAX_HEADS; h++) begin
+      moved.run[h] = f.fresh[h] ? '0 : f.run[h] < limit ? f.run[h] : limit;
+    end
+    return moved;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -84,22 +103,31 @@ module mel_sched_retire
   assign update_load = update_any && (!ctxu_valid || ctxu_ready);
 
   always_comb begin
+    /* verilator lint_off UNUSEDSIGNAL */  // read in parts
+    alloc_t    a;
+    mel_desc_t d;
+    /* verilator lint_on UNUSEDSIGNAL */
+    a                      = alloc_q[update_idx];
+    d                      = desc_q[update_idx];
     update_next            = '0;
     update_next.op         = op_q[update_idx];
     update_next.cslot      = cslot_q[update_idx];
     update_next.job        = MEL_JOB_W'(update_idx);
     update_next.fields     = fields_q[update_idx];
     update_next.fault_code = fail_code_q[update_idx];
-    if (alloc_q[update_idx].is_cmd) begin
-      update_next.host_tag = alloc_q[update_idx].cmd.tag;
-      if (alloc_q[update_idx].cmd.op == MEL_CMD_MIGRATE) begin
-        update_next.fields.area_a = alloc_q[update_idx].cmd.area_a;
-        update_next.fields.area_b = alloc_q[update_idx].cmd.area_b;
-        update_next.fields.select = '0;
+    if (is_cmd[update_idx]) begin
+      update_next.host_tag = a.cmd.tag;
+      if (a.cmd.op == MEL_CMD_MIGRATE) begin
+        update_next.fields = migrated(fields_q[update_idx], a.cmd);
+      end
+      if (a.cmd.op == MEL_CMD_ROLLBACK) begin
+        update_next.head_mask = head_mask(a.cmd.head0, a.cmd.head_count);
+        update_next.positions = a.cmd.positions;
       end
     end else begin
-      update_next.head_mask = head_mask(desc_q[update_idx]);
-      update_next.host_tag  = desc_q[update_idx].host_tag;
+      update_next.head_mask = head_mask(d.head0, d.head_count);
+      update_next.tokens    = d.tokens;
+      update_next.host_tag  = d.host_tag;
     end
   end
 
@@ -137,8 +165,8 @@ module mel_sched_retire
   assign record_load = record_any && (!rec_valid || rec_ready);
 
   always_comb begin
-    alloc_t    a;
     /* verilator lint_off UNUSEDSIGNAL */  // read in parts
+    alloc_t    a;
     mel_desc_t d;
     /* verilator lint_on UNUSEDSIGNAL */
     a                    = alloc_q[record_idx];
@@ -150,7 +178,7 @@ module mel_sched_retire
     record_next.sq       = a.sq;
     record_next.sq_index = a.sq_index;
     record_next.version  = version_q[record_idx];
-    if (a.is_cmd) begin
+    if (is_cmd[record_idx] && !desc_err[record_idx]) begin
       record_next.kind     = a.cmd.op == MEL_CMD_INVALIDATE ? MEL_REC_FENCE : MEL_REC_CMD;
       record_next.ctx      = a.cmd.ctx;
       record_next.host_tag = a.cmd.tag;

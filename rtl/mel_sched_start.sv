@@ -8,6 +8,7 @@ module mel_sched_start
     input logic rst_n,
     // runnable entries
     input logic [CFG.num_jobs-1:0] cand,
+    input logic [CFG.num_jobs-1:0] is_cmd,
     input logic [CFG.num_jobs-1:0] global_key,
     input logic [CFG.num_jobs-1:0] prof_dim128,
     input logic [MEL_CSLOT_W-1:0] cslot_q[CFG.num_jobs],
@@ -24,7 +25,9 @@ module mel_sched_start
     output logic [$clog2(CFG.num_jobs > 1 ? CFG.num_jobs : 2)-1:0] start_idx,
     output mel_err_e start_code,
     output mel_ctx_fields_t start_fields,
-    output mel_ctxu_op_e start_op
+    output mel_ctxu_op_e start_op,
+    output mel_err_e start_fault_code,
+    output logic start_ahead
 );
 
   localparam int unsigned NumJobs = CFG.num_jobs;
@@ -87,11 +90,24 @@ module mel_sched_start
   assign desc = desc_q[chosen_idx_q];
   assign fields = ctx_read_fields;
 
+  // ring sizes the engine does not run count as an invalid context
+  function automatic logic ring_valid(input logic [MEL_AREA_W-1:0] ring);
+    return !(ring inside {4'd1, 4'd2}) && 32'(ring) <= CFG.ring_slots;
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the carry out of the mask is dropped
+  function automatic logic [31:0] range_mask(input logic [4:0] first, input logic [5:0] count);
+    logic [32:0] ones;
+    ones = (33'd1 << count) - 33'd1;
+    return ones[31:0] << first;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   /* verilator lint_off UNUSEDSIGNAL */  // descriptor and fields are read in parts
   function automatic mel_err_e check_ctx(input mel_ctx_fields_t f, input mel_desc_t d,
                                          input logic profile_dim128);
     mel_err_e code;
-    if (f.state == MEL_CTX_INVALID) begin
+    if (f.state == MEL_CTX_INVALID || !ring_valid(f.ring)) begin
       code = MEL_ERR_CTX_INVALID;
     end else if (f.state == MEL_CTX_SUSPENDED) begin
       code = MEL_ERR_CTX_SUSPENDED;
@@ -106,14 +122,45 @@ module mel_sched_start
     end
     return code;
   endfunction
+
+  // a head of the job whose run reaches into the areas the job writes
+  function automatic logic needs_ahead(input mel_ctx_fields_t f, input mel_desc_t d);
+    logic [          31:0] heads;
+    logic [MEL_AREA_W-1:0] keep;
+    logic                  over;
+    heads = range_mask(d.head0, d.head_count) & ~f.fresh;
+    keep  = mel_area_count(f.ring) - 1'b1 - mel_area_writes(f.ring, d.tokens);
+    over  = 1'b0;
+    for (int h = 0; h < MEL_MAX_HEADS; h++) begin
+      over = over || (heads[h] && f.run[h] > keep);
+    end
+    return over;
+  endfunction
+
+  function automatic logic rollback_allowed(input mel_ctx_fields_t f, input mel_cmd_t c);
+    logic [31:0] heads;
+    logic        allowed;
+    heads = range_mask(c.head0, c.head_count);
+    allowed = c.positions != '0 && 32'(c.positions) <= MEL_MAX_ROLLBACK && c.head_count != '0 &&
+        7'(c.head0) + 7'(c.head_count) <= 7'(f.head_count);
+    for (int h = 0; h < MEL_MAX_HEADS; h++) begin
+      if (heads[h] && (f.fresh[h] || f.run[h] < c.positions)) begin
+        allowed = 1'b0;
+      end
+    end
+    return allowed;
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    start_code   = MEL_ERR_OK;
-    start_fields = fields;
-    start_op     = MEL_CTXU_WRITE;
-    if (!alloc.is_cmd) begin
-      start_code = check_ctx(fields, desc, prof_dim128[chosen_idx_q]);
+    start_code       = MEL_ERR_OK;
+    start_fields     = fields;
+    start_op         = MEL_CTXU_WRITE;
+    start_fault_code = MEL_ERR_OK;
+    start_ahead      = 1'b0;
+    if (!is_cmd[chosen_idx_q]) begin
+      start_code  = check_ctx(fields, desc, prof_dim128[chosen_idx_q]);
+      start_ahead = needs_ahead(fields, desc);
     end else begin
       unique case (alloc.cmd.op)
         MEL_CMD_RESUME:  start_fields.state = MEL_CTX_ACTIVE;
@@ -123,8 +170,10 @@ module mel_sched_start
           if (alloc.cmd.new_areas) begin
             start_fields.area_a = alloc.cmd.area_a;
             start_fields.area_b = alloc.cmd.area_b;
+            start_fields.ring   = alloc.cmd.ring;
           end
-          start_fields.select       = '0;
+          start_fields.cur          = '0;
+          start_fields.run          = '0;
           start_fields.fresh        = '1;
           start_fields.state        = MEL_CTX_ACTIVE;
           start_fields.head_count   = alloc.cmd.head_count;
@@ -135,15 +184,32 @@ module mel_sched_start
         end
         // the new areas go in only after the copies, so the old ones are kept here
         MEL_CMD_MIGRATE: ;
+        MEL_CMD_ROLLBACK: begin
+          if (rollback_allowed(fields, alloc.cmd)) begin
+            start_op = MEL_CTXU_ROLLBACK;
+          end else begin
+            start_op         = MEL_CTXU_FAULT;
+            start_fault_code = MEL_ERR_ROLLBACK_RANGE;
+          end
+        end
         default:         start_op = alloc.cmd.all ? MEL_CTXU_REFILL_ALL : MEL_CTXU_REFILL;
       endcase
-      // suspend needs an active context, resume a suspended or faulted one
-      if (alloc.cmd.op inside {MEL_CMD_RESUME, MEL_CMD_SUSPEND, MEL_CMD_MIGRATE} &&
+      // suspend needs an active context, resume a suspended or faulted one, rollback an active
+      // one without a fault
+      if (alloc.cmd.op inside {MEL_CMD_RESUME, MEL_CMD_SUSPEND, MEL_CMD_MIGRATE, MEL_CMD_ROLLBACK} &&
           fields.state == MEL_CTX_INVALID) begin
         start_code = MEL_ERR_CTX_INVALID;
-      end else if (alloc.cmd.op == MEL_CMD_SUSPEND && fields.state == MEL_CTX_SUSPENDED) begin
+      end else if (alloc.cmd.op != MEL_CMD_INVALIDATE &&
+                   !(alloc.cmd.op == MEL_CMD_RESET && alloc.cmd.new_areas) &&
+                   !ring_valid(
+              fields.ring
+          )) begin
+        start_code = MEL_ERR_CTX_INVALID;
+      end else if (alloc.cmd.op inside {MEL_CMD_SUSPEND, MEL_CMD_ROLLBACK} &&
+                   fields.state == MEL_CTX_SUSPENDED) begin
         start_code = MEL_ERR_CTX_SUSPENDED;
-      end else if (alloc.cmd.op == MEL_CMD_SUSPEND && fields.state == MEL_CTX_FAULTED) begin
+      end else if (alloc.cmd.op inside {MEL_CMD_SUSPEND, MEL_CMD_ROLLBACK} &&
+                   fields.state == MEL_CTX_FAULTED) begin
         start_code = MEL_ERR_CTX_FAULTED;
       end else if (alloc.cmd.op == MEL_CMD_RESUME && fields.state == MEL_CTX_ACTIVE) begin
         start_code = MEL_ERR_CTX_INVALID;
