@@ -131,6 +131,12 @@ module mel_sched
   logic            [                                 MEL_ADDR_W-1:0] disp_spill_state_addr;
   logic            [                                 MEL_ADDR_W-1:0] disp_spill_z_addr;
   logic            [                                 MEL_ADDR_W-1:0] disp_out_addr;
+  logic            [                                 MEL_AREA_W-1:0] disp_area;
+  logic            [                                 MEL_AREA_W-1:0] disp_areas;
+  logic            [                                 MEL_AREA_W-1:0] disp_writes;
+  logic            [                                           31:0] disp_stride;
+  logic            [                                MEL_AREA_W+31:0] disp_span;
+  logic            [                               CFG.num_jobs-1:0] ahead_wait;
   logic            [                               CFG.num_jobs-1:0] job_stop;
   logic            [                               CFG.num_jobs-1:0] job_holds;
   logic                                                              jobs_idle;
@@ -140,10 +146,19 @@ module mel_sched
   logic            [$clog2(CFG.num_jobs > 1 ? CFG.num_jobs : 2)-1:0] claim_job;
   mel_ctx_fields_t                                                   claim_fields;
   logic            [                                 MEL_ADDR_W-1:0] claim_dest;
+  logic            [                                 MEL_AREA_W-1:0] claim_ring;
+  logic            [                                           31:0] claim_stride;
   logic                                                              release_valid;
   logic            [                                  MEL_JOB_W-1:0] release_job;
 
   assign idle = jobs_idle && pages_idle && copy_idle;
+
+  // every head task as an A/B head until the dispatch gives its ring
+  assign disp_area = '0;
+  assign disp_areas = MEL_AREA_W'(2);
+  assign disp_writes = MEL_AREA_W'(1);
+  assign disp_stride = '0;
+  assign disp_span = '0;
 
   mel_sched_jobs #(
       .CFG         (CFG),
@@ -204,10 +219,13 @@ module mel_sched
       .disp_out_addr        (disp_out_addr),
       .job_stop             (job_stop),
       .job_holds            (job_holds),
+      .ahead_wait           (ahead_wait),
       .copy_waiting         (copy_waiting),
       .claim_job            (claim_job),
       .claim_fields         (claim_fields),
       .claim_dest           (claim_dest),
+      .claim_ring           (claim_ring),
+      .claim_stride         (claim_stride),
       .release_valid        (release_valid),
       .release_job          (release_job),
       .job_wr_busy          (job_wr_busy),
@@ -248,7 +266,13 @@ module mel_sched
       .disp_spill_state_addr(disp_spill_state_addr),
       .disp_spill_z_addr    (disp_spill_z_addr),
       .disp_out_addr        (disp_out_addr),
+      .disp_area            (disp_area),
+      .disp_areas           (disp_areas),
+      .disp_writes          (disp_writes),
+      .disp_stride          (disp_stride),
+      .disp_span            (disp_span),
       .job_stop             (job_stop),
+      .ahead_wait           (ahead_wait),
       .job_holds            (job_holds),
       .fill_req_valid       (fill_req_valid),
       .fill_req_ready       (fill_req_ready),
@@ -298,6 +322,8 @@ module mel_sched
       .claim_job         (claim_job),
       .claim_fields      (claim_fields),
       .claim_dest        (claim_dest),
+      .claim_ring        (claim_ring),
+      .claim_stride      (claim_stride),
       .release_valid     (release_valid),
       .release_job       (release_job),
       .copy_rd_req_valid (copy_rd_req_valid),
@@ -325,27 +351,53 @@ module mel_sched
 
   typedef logic [EntryW-1:0] entry_t;
 
-  logic [MEL_JOB_W-1:0] page_owner_q     [NumPages];
-  logic [ NumPages-1:0] page_held_q;
-  logic [ NumPages-1:0] page_sdone_q;
-  logic [ NumPages-1:0] page_ndone_q;
-  logic [MEL_CTX_W-1:0] entry_ctx_q      [ NumJobs];
-  logic [  NumJobs-1:0] entry_live_q;
-  logic [  NumJobs-1:0] entry_recorded_q;
-  logic [         31:0] entry_seq_q      [ NumJobs];
-  logic [         31:0] alloc_seq_q;
-  logic [         31:0] lookup_seq_q;
-  logic                 lookup_seen_q;
-  logic [          7:0] copy_reads_q     [ NumJobs];
-  logic [MEL_JOB_W-1:0] grant_job;
+  logic [       MEL_JOB_W-1:0] page_owner_q     [NumPages];
+  logic [        NumPages-1:0] page_held_q;
+  logic [        NumPages-1:0] page_sdone_q;
+  logic [        NumPages-1:0] page_ndone_q;
+  logic [       MEL_CTX_W-1:0] entry_ctx_q      [ NumJobs];
+  logic [         NumJobs-1:0] entry_live_q;
+  logic [         NumJobs-1:0] entry_recorded_q;
+  logic [                31:0] entry_seq_q      [ NumJobs];
+  logic [                31:0] alloc_seq_q;
+  logic [                31:0] lookup_seq_q;
+  logic                        lookup_seen_q;
+  logic [                 7:0] copy_reads_q     [ NumJobs];
+  logic [       MEL_JOB_W-1:0] grant_job;
+
+  // areas of each page's head as the start fields name them, and its spills so far
+  logic [        NumPages-1:0] page_spilling_q;
+  logic [        NumPages-1:0] page_snapshot_q;
+  logic [        NumPages-1:0] page_fresh_q;
+  logic [      MEL_AREA_W-1:0] page_cur_q       [NumPages];
+  logic [      MEL_AREA_W-1:0] page_run_q       [NumPages];
+  logic [      MEL_AREA_W-1:0] page_areas_q     [NumPages];
+  logic [      MEL_AREA_W-1:0] page_writes_q    [NumPages];
+  logic [      MEL_AREA_W-1:0] page_spills_q    [NumPages];
+  logic [      MEL_AREA_W-1:0] spill_offset;
+  logic [        MEL_AREA_W:0] spill_reach;
+  logic [      MEL_AREA_W-1:0] spill_area;
+  logic [$clog2(NumPages)-1:0] spill_slot;
+  logic                        spill_in_run;
 
   assign grant_job = u_jobs.disp_task.job;
+  assign spill_slot = spill.page[$clog2(NumPages)-1:0];
+  assign spill_offset = page_spills_q[spill_slot] + 1'b1;
+  assign spill_reach = (MEL_AREA_W + 1)'(spill_offset) + (MEL_AREA_W + 1)'(page_run_q[spill_slot]);
+  assign spill_in_run = !page_fresh_q[spill_slot] &&
+      32'(spill_reach) >= 32'(page_areas_q[spill_slot]);
+  assign spill_area = 32'(page_cur_q[spill_slot]) + 32'(spill_offset) >=
+      32'(page_areas_q[spill_slot]) ?
+      page_cur_q[spill_slot] + spill_offset - page_areas_q[spill_slot] :
+      page_cur_q[spill_slot] + spill_offset;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       page_held_q      <= '0;
       page_sdone_q     <= '0;
       page_ndone_q     <= '0;
+      page_spilling_q  <= '0;
+      page_snapshot_q  <= '0;
       entry_live_q     <= '0;
       entry_recorded_q <= '0;
       alloc_seq_q      <= '0;
@@ -357,16 +409,36 @@ module mel_sched
     end else begin
       for (int p = 0; p < NumPages; p++) begin
         if (page_setup_valid && page_setup.page == MEL_PAGE_W'(p)) begin
-          page_held_q[p]  <= 1'b1;
+          page_held_q[p] <= 1'b1;
           page_sdone_q[p] <= 1'b0;
           page_ndone_q[p] <= 1'b0;
           page_owner_q[p] <= grant_job;
+          page_spilling_q[p] <= 1'b0;
+          page_snapshot_q[p] <= 1'b0;
+          page_spills_q[p] <= '0;
+          page_fresh_q[p] <= u_jobs.fields_q[entry_t'(grant_job)].fresh[u_jobs.disp_task.head];
+          page_cur_q[p] <= u_jobs.fields_q[entry_t'(grant_job)].cur[u_jobs.disp_task.head];
+          page_run_q[p] <= u_jobs.fields_q[entry_t'(grant_job)].run[u_jobs.disp_task.head];
+          page_areas_q[p] <= mel_area_count(u_jobs.fields_q[entry_t'(grant_job)].ring);
+          page_writes_q[p] <= mel_area_writes(
+              u_jobs.fields_q[entry_t'(grant_job)].ring, u_jobs.disp_task.tokens
+          );
+        end else if (spill_valid && spill.page == MEL_PAGE_W'(p)) begin
+          page_sdone_q[p]    <= 1'b0;
+          page_ndone_q[p]    <= 1'b0;
+          page_spilling_q[p] <= 1'b1;
+          page_snapshot_q[p] <= spill.snapshot;
+          page_spills_q[p]   <= page_spills_q[p] + 1'b1;
         end else begin
           if (sbuf_spill_done_valid && sbuf_spill_done_page == MEL_PAGE_W'(p))
             page_sdone_q[p] <= 1'b1;
           if (norm_spill_done_valid && norm_spill_done_page == MEL_PAGE_W'(p))
             page_ndone_q[p] <= 1'b1;
-          if (page_abort[p] || (page_sdone_q[p] && page_ndone_q[p])) page_held_q[p] <= 1'b0;
+          if (page_sdone_q[p] && page_ndone_q[p]) page_spilling_q[p] <= 1'b0;
+          if (page_abort[p] || (page_spilling_q[p] && !page_snapshot_q[p] &&
+                                page_sdone_q[p] && page_ndone_q[p])) begin
+            page_held_q[p] <= 1'b0;
+          end
         end
       end
       if (alloc_valid && alloc_ready) begin
@@ -470,6 +542,41 @@ module mel_sched
         "mel_sched: spill of entry %0d from page %0d, which it does not hold", spill.job, spill.page
     );
 
+  // areas and snapshots
+  a_spill_area :
+  assert property (@(posedge clk) disable iff (!rst_n) spill_valid |->
+                   spill_offset <= page_writes_q[spill_slot] &&
+                   spill.snapshot == (spill_offset != page_writes_q[spill_slot]) &&
+                   u_pages.area_q[spill_slot] == spill_area)
+  else
+    $error(
+        "mel_sched: spill %0d of page %0d outside areas cur+1 to cur+W", spill_offset, spill.page
+    );
+
+  a_spill_run_after_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) spill_valid && spill_in_run |->
+                   !ahead_wait[entry_t'(spill.job)])
+  else
+    $error(
+        "mel_sched: spill of entry %0d into area %0d of its run before the write-ahead",
+        spill.job,
+        spill_area
+    );
+
+  for (genvar p = 0; p < NumPages; p++) begin : g_snapshot
+    a_snapshot_read_out :
+    assert property (@(posedge clk) disable iff (!rst_n) pass_start &&
+                     pass.page == MEL_PAGE_W'(p) |-> !page_spilling_q[p])
+    else $error("mel_sched: pass on page %0d while its snapshot is read out", p);
+
+    c_snapshot_beside_pass :
+    cover property (@(posedge clk) disable iff (!rst_n) page_spilling_q[p] &&
+                    page_snapshot_q[p] && pass_start && pass.page != MEL_PAGE_W'(p));
+  end
+
+  c_spill_into_shortened_run :
+  cover property (@(posedge clk) disable iff (!rst_n) spill_valid && spill_in_run);
+
   // ordering
   a_lookup_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) ctx_lookup_valid && ctx_lookup_ready &&
@@ -488,7 +595,8 @@ module mel_sched
 
   // no table write or record while a read or write of the entry is open
   a_update_after_io :
-  assert property (@(posedge clk) disable iff (!rst_n) ctxu_valid && ctxu_ready |->
+  assert property (@(posedge clk) disable iff (!rst_n) ctxu_valid && ctxu_ready &&
+                   ctxu.op != MEL_CTXU_AHEAD |->
                    !job_wr_busy[ctxu.job] && copy_reads_q[entry_t'(ctxu.job)] == '0)
   else $error("mel_sched: table update of entry %0d with reads or writes open", ctxu.job);
 

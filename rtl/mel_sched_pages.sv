@@ -25,7 +25,13 @@ module mel_sched_pages
     input  logic        [  MEL_ADDR_W-1:0] disp_spill_state_addr,
     input  logic        [  MEL_ADDR_W-1:0] disp_spill_z_addr,
     input  logic        [  MEL_ADDR_W-1:0] disp_out_addr,
+    input  logic        [  MEL_AREA_W-1:0] disp_area,
+    input  logic        [  MEL_AREA_W-1:0] disp_areas,
+    input  logic        [  MEL_AREA_W-1:0] disp_writes,
+    input  logic        [            31:0] disp_stride,
+    input  logic        [ MEL_AREA_W+31:0] disp_span,
     input  logic        [CFG.num_jobs-1:0] job_stop,
+    input  logic        [CFG.num_jobs-1:0] ahead_wait,
     output logic        [CFG.num_jobs-1:0] job_holds,
     // fills
     output logic                           fill_req_valid,
@@ -71,11 +77,14 @@ module mel_sched_pages
   localparam int unsigned SettleCycles = 2;
   localparam int unsigned SlotW = NumPages > 1 ? $clog2(NumPages) : 1;
   localparam int unsigned EntryW = NumJobs > 1 ? $clog2(NumJobs) : 1;
+  localparam int unsigned SpanW = MEL_AREA_W + 32;
+  localparam int unsigned LowW = 32;
 
   typedef logic [SlotW-1:0] page_idx_t;
   typedef logic [EntryW-1:0] job_idx_t;
   typedef logic [NumPages-1:0] page_vec_t;
   typedef logic [CountW-1:0] count_t;
+  typedef logic [MEL_AREA_W-1:0] area_t;
 
   typedef enum logic [2:0] {
     P_FREE,
@@ -116,6 +125,13 @@ module mel_sched_pages
   logic                         ndone_q      [NumPages];
   logic                         abort_sent_q [NumPages];
   logic        [           1:0] settle_q     [NumPages];
+  logic                         snap_q       [NumPages];
+  area_t                        snap_left_q  [NumPages];
+  logic        [ MEL_TOK_W-1:0] snap_at_q    [NumPages];
+  area_t                        area_q       [NumPages];
+  area_t                        areas_q      [NumPages];
+  logic        [          31:0] ring_stride_q[NumPages];
+  logic        [     SpanW-1:0] span_q       [NumPages];
 
   page_vec_t                    stop_vec;
   page_vec_t                    free_vec;
@@ -241,6 +257,7 @@ module mel_sched_pages
   );
 
   // pass arbiter
+  page_vec_t snap_due;
   page_vec_t pass_cand;
   logic      pass_any;
   page_idx_t pass_page;
@@ -251,8 +268,9 @@ module mel_sched_pages
   always_comb begin
     pass_cand = '0;
     for (int p = 0; p < NumPages; p++) begin
+      snap_due[p] = snap_left_q[p] != '0 && issued_q[p] == snap_at_q[p];
       pass_cand[p] = state_q[p] == P_RUN && !stop_vec[p] && opnd_ready[p] && !page_hold[p] &&
-          issued_q[p] != tokens_q[p] && !out_carry_q[p];
+          issued_q[p] != tokens_q[p] && !snap_due[p] && !out_carry_q[p];
     end
   end
 
@@ -282,14 +300,15 @@ module mel_sched_pages
     end
   end
 
-  // spill
+  // spill, held while the entry waits for its write-ahead
   page_vec_t spill_cand;
   page_idx_t spill_page;
+  logic      spill_fire;
 
   always_comb begin
     spill_page = '0;
     for (int p = NumPages - 1; p >= 0; p--) begin
-      spill_cand[p] = state_q[p] == P_SPILL;
+      spill_cand[p] = state_q[p] == P_SPILL && !ahead_wait[job_idx_t'(job_q[p])];
       if (spill_cand[p]) begin
         spill_page = page_idx_t'(p);
       end
@@ -304,6 +323,62 @@ module mel_sched_pages
   assign spill.job = job_q[spill_page];
   assign spill.state_addr = spill_state_q[spill_page];
   assign spill.z_addr = spill_z_q[spill_page];
+  assign spill.snapshot = snap_q[spill_page];
+  assign spill_fire = spill_valid;
+
+  // Each snapshot moves the page's spill addresses on to the next area of the ring, going back
+  // by R-1 strides at the wrap. The sums run in halves over the two cycles after the spill,
+  // long before the page can spill again.
+  logic                 step_q;
+  page_idx_t            step_page_q;
+  logic                 step_wrap_q;
+  logic                 step_high_q;
+  page_idx_t            step_high_page_q;
+  logic                 step_high_wrap_q;
+  logic                 step_state_carry_q;
+  logic                 step_z_carry_q;
+  logic      [LowW-1:0] step_low;
+  logic                 step_carry_in;
+  logic      [LowW-1:0] step_high;
+  logic      [  LowW:0] step_state_low;
+  logic      [  LowW:0] step_z_low;
+  logic      [LowW-1:0] step_state_high;
+  logic      [LowW-1:0] step_z_high;
+
+  assign step_low = step_wrap_q ? ~span_q[step_page_q][LowW-1:0] : ring_stride_q[step_page_q];
+  assign step_carry_in = step_wrap_q;
+  assign step_high = step_high_wrap_q ? ~LowW'(span_q[step_high_page_q][SpanW-1:LowW]) : '0;
+  assign step_state_low = {1'b0, spill_state_q[step_page_q][LowW-1:0]} + {1'b0, step_low} +
+      (LowW + 1)'(step_carry_in);
+  assign step_z_low = {1'b0, spill_z_q[step_page_q][LowW-1:0]} + {1'b0, step_low} +
+      (LowW + 1)'(step_carry_in);
+  assign step_state_high = spill_state_q[step_high_page_q][MEL_ADDR_W-1:LowW] + step_high +
+      LowW'(step_state_carry_q);
+  assign step_z_high = spill_z_q[step_high_page_q][MEL_ADDR_W-1:LowW] + step_high +
+      LowW'(step_z_carry_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_q      <= 1'b0;
+      step_high_q <= 1'b0;
+    end else begin
+      step_q      <= spill_fire && snap_q[spill_page];
+      step_high_q <= step_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (spill_fire) begin
+      step_page_q <= spill_page;
+      step_wrap_q <= area_q[spill_page] == areas_q[spill_page] - 1'b1;
+    end
+    if (step_q) begin
+      step_high_page_q   <= step_page_q;
+      step_high_wrap_q   <= step_wrap_q;
+      step_state_carry_q <= step_state_low[LowW];
+      step_z_carry_q     <= step_z_low[LowW];
+    end
+  end
 
   // an abort waits for the passes in flight, because the feature map drops its operand
   // slot counts on abort and a stream still running would take one back from zero
@@ -334,6 +409,11 @@ module mel_sched_pages
         settle_q[p]     <= '0;
         out_addr_q[p]   <= '0;
         out_carry_q[p]  <= 1'b0;
+        snap_q[p]       <= 1'b0;
+        snap_left_q[p]  <= '0;
+        snap_at_q[p]    <= '0;
+        area_q[p]       <= '0;
+        areas_q[p]      <= '0;
       end
     end else begin
       for (int p = 0; p < NumPages; p++) begin
@@ -372,6 +452,13 @@ module mel_sched_pages
         if (task_valid && task_ready && task_cmd.page == MEL_PAGE_W'(p)) begin
           task_sent_q[p] <= 1'b1;
         end
+        if (spill_fire && spill_page == page_idx_t'(p)) begin
+          sdone_q[p] <= 1'b0;
+          ndone_q[p] <= 1'b0;
+          if (snap_q[p]) begin
+            area_q[p] <= area_q[p] == areas_q[p] - 1'b1 ? '0 : area_q[p] + 1'b1;
+          end
+        end
         if (sbuf_spill_done_valid && sbuf_spill_done_page == MEL_PAGE_W'(p)) begin
           sdone_q[p] <= 1'b1;
         end
@@ -395,6 +482,11 @@ module mel_sched_pages
               ndone_q[p]      <= 1'b0;
               abort_sent_q[p] <= 1'b0;
               settle_q[p]     <= '0;
+              snap_q[p]       <= 1'b0;
+              snap_left_q[p]  <= disp_writes - 1'b1;
+              snap_at_q[p]    <= disp_task.tokens - MEL_TOK_W'(disp_writes) + 1'b1;
+              area_q[p]       <= disp_area;
+              areas_q[p]      <= disp_areas;
             end
           end
 
@@ -411,6 +503,9 @@ module mel_sched_pages
               state_q[p] <= P_ABORT;
             end else if (issued_q[p] == tokens_q[p]) begin
               state_q[p] <= P_FINISH;
+            end else if (snap_due[p]) begin
+              snap_q[p]  <= 1'b1;
+              state_q[p] <= P_FINISH;
             end
           end
 
@@ -425,14 +520,22 @@ module mel_sched_pages
           P_SPILL: begin
             if (stop_vec[p]) begin
               state_q[p] <= P_ABORT;
-            end else if (spill_valid && spill_page == page_idx_t'(p)) begin
+            end else if (spill_fire && spill_page == page_idx_t'(p)) begin
               state_q[p] <= P_SPWAIT;
             end
           end
 
+          // after a snapshot the page goes back to its passes, and a stop waits for the read-out
           P_SPWAIT: begin
             if (sdone_q[p] && ndone_q[p]) begin
-              state_q[p] <= P_DRAIN;
+              if (!snap_q[p]) begin
+                state_q[p] <= P_DRAIN;
+              end else begin
+                snap_q[p]      <= 1'b0;
+                snap_left_q[p] <= snap_left_q[p] - 1'b1;
+                snap_at_q[p]   <= snap_at_q[p] + 1'b1;
+                state_q[p]     <= stop_vec[p] ? P_ABORT : P_RUN;
+              end
             end
           end
 
@@ -472,6 +575,16 @@ module mel_sched_pages
         stride_q[p]      <= disp_task.token_stride;
         spill_state_q[p] <= disp_spill_state_addr;
         spill_z_q[p]     <= disp_spill_z_addr;
+        ring_stride_q[p] <= disp_stride;
+        span_q[p]        <= disp_span;
+      end
+      if (step_q && step_page_q == page_idx_t'(p)) begin
+        spill_state_q[p][LowW-1:0] <= step_state_low[LowW-1:0];
+        spill_z_q[p][LowW-1:0]     <= step_z_low[LowW-1:0];
+      end
+      if (step_high_q && step_high_page_q == page_idx_t'(p)) begin
+        spill_state_q[p][MEL_ADDR_W-1:LowW] <= step_state_high;
+        spill_z_q[p][MEL_ADDR_W-1:LowW]     <= step_z_high;
       end
     end
   end
@@ -508,6 +621,23 @@ module mel_sched_pages
     assert property (@(posedge clk) disable iff (!rst_n) pass_start &&
                      pass_page == page_idx_t'(p) |-> !out_carry_q[p])
     else $error("mel_sched: pass on page %0d before its output address took the carry", p);
+
+    a_step_settled :
+    assert property (@(posedge clk) disable iff (!rst_n) spill_fire &&
+                     spill_page == page_idx_t'(p) |->
+                     !(step_q && step_page_q == page_idx_t'(p)) &&
+                     !(step_high_q && step_high_page_q == page_idx_t'(p)))
+    else $error("mel_sched: spill of page %0d before its address took the last step", p);
+
+    a_spill_not_waiting :
+    assert property (@(posedge clk) disable iff (!rst_n) spill_fire &&
+                     spill_page == page_idx_t'(p) |-> !ahead_wait[job_idx_t'(job_q[p])])
+    else $error("mel_sched: spill of page %0d while its entry waits for the write-ahead", p);
+
+    a_snapshot_count :
+    assert property (@(posedge clk) disable iff (!rst_n) state_q[p] != P_FREE |->
+                     32'(snap_at_q[p]) + 32'(snap_left_q[p]) == 32'(tokens_q[p]))
+    else $error("mel_sched: snapshots of page %0d do not end at its last token", p);
 
     a_free_quiet :
     assert property (@(posedge clk) disable iff (!rst_n) state_q[p] != P_FREE ##1
