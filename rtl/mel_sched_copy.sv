@@ -19,6 +19,8 @@ module mel_sched_copy
     input  mel_ctx_fields_t                                                   claim_fields,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic            [                                 MEL_ADDR_W-1:0] claim_dest,
+    input  logic            [                                 MEL_AREA_W-1:0] claim_ring,
+    input  logic            [                                           31:0] claim_stride,
     output logic                                                              release_valid,
     output logic            [                                  MEL_JOB_W-1:0] release_job,
     // copy reads
@@ -48,12 +50,24 @@ module mel_sched_copy
   localparam int unsigned SegW = 5;
   localparam int unsigned LowW = 32;
   localparam int unsigned OutDepth = 2;
+  localparam int unsigned SpanW = MEL_AREA_W + 32;
 
   typedef logic [EntryW-1:0] job_idx_t;
   typedef logic [BeatW-1:0] beat_idx_t;
   typedef logic [BeatW:0] beat_count_t;
   typedef logic [LowW:0] addr_low_t;
   typedef logic [MEL_ADDR_W-1:LowW] addr_high_t;
+  typedef logic [MEL_AREA_W-1:0] area_t;
+  typedef logic [SpanW-1:0] span_t;
+
+  typedef enum logic [2:0] {
+    C_IDLE,
+    C_AREA,
+    C_PRODUCT,
+    C_LOW,
+    C_HIGH,
+    C_COPY
+  } cursor_state_e;
 
   typedef enum logic [2:0] {
     H_FREE,
@@ -69,14 +83,28 @@ module mel_sched_copy
     logic     last;
   } out_entry_t;
 
+  function automatic span_t area_offset(input area_t area, input logic [31:0] stride);
+    span_t sum;
+    sum = '0;
+    for (int b = 0; b < MEL_AREA_W; b++) begin
+      if (area[b]) begin
+        sum = sum + (span_t'(stride) << b);
+      end
+    end
+    return sum;
+  endfunction
+
   // owner and its heads
   logic                      owner_valid_q;
   job_idx_t                  owner_q;
   logic     [  NumHeads-1:0] todo_q;
-  logic     [  NumHeads-1:0] select_q;
   logic                      dim128_q;
   logic     [MEL_ADDR_W-1:0] area_a_q;
   logic     [MEL_ADDR_W-1:0] area_b_q;
+  area_t                     ring_q;
+  logic     [MEL_ADDR_W-1:0] dest_base_q;
+  area_t                     dest_ring_q;
+  logic     [          31:0] dest_stride_q;
   logic     [MEL_ADDR_W-1:0] dest_q;
   job_idx_t                  claim_ptr_q;
   logic                      claim_any;
@@ -98,16 +126,20 @@ module mel_sched_copy
   logic                claim_valid;
   logic [NumHeads-1:0] claim_todo;
 
+  // the owner keeps the claim, so its fields can be read head by head
   assign claim_valid = !owner_valid_q && claim_any;
-  assign claim_job   = claim_idx;
+  assign claim_job   = owner_valid_q ? owner_q : claim_idx;
   assign claim_todo  = NumHeads'((33'd1 << claim_fields.head_count) - 33'd1) & ~claim_fields.fresh;
 
-  // burst cursor within the current head
-  logic                  head_valid_q;
-  logic [MEL_HEAD_W-1:0] head_q;
-  logic [      SegW-1:0] seg_q;
-  logic [MEL_ADDR_W-1:0] source_q;
-  logic [MEL_HEAD_W-1:0] next_head;
+  // burst cursor within the current area of the current head
+  cursor_state_e                  cursor_q;
+  logic                           head_valid_q;
+  logic          [MEL_HEAD_W-1:0] head_q;
+  logic          [      SegW-1:0] seg_q;
+  logic          [MEL_ADDR_W-1:0] source_q;
+  logic          [MEL_HEAD_W-1:0] next_head;
+
+  assign head_valid_q = cursor_q == C_COPY;
 
   always_comb begin
     next_head = '0;
@@ -140,6 +172,64 @@ module mel_sched_copy
   always_ff @(posedge clk) begin
     source_low_q <= {1'b0, source_q[LowW-1:0]} + addr_low_t'(seg_offset);
     dest_low_q   <= {1'b0, dest_q[LowW-1:0]} + addr_low_t'(seg_offset);
+  end
+
+  // Area i of a head is copied from area cur-i of the old ring to area -i of the new one, for
+  // i up to min(run, R'-2). The area number times the stride is registered ahead of the base
+  // sum, which runs in halves as the other address sums do.
+  area_t                  back_q;
+  area_t                  last_back_q;
+  area_t                  source_area_q;
+  area_t                  dest_area_q;
+  span_t                  source_step_q;
+  span_t                  dest_step_q;
+  logic                   source_carry_q;
+  logic                   dest_carry_q;
+  area_t                  head_cur;
+  area_t                  head_run;
+  area_t                  old_count;
+  area_t                  new_count;
+  area_t                  keep;
+  area_t                  source_area;
+  logic  [        LowW:0] source_area_low;
+  logic  [        LowW:0] dest_area_low;
+  logic  [MEL_ADDR_W-1:0] source_base;
+
+  assign head_cur = claim_fields.cur[head_q];
+  assign head_run = claim_fields.run[head_q];
+  assign old_count = mel_area_count(ring_q);
+  assign new_count = mel_area_count(dest_ring_q);
+  assign keep = head_run < new_count - area_t'(2) ? head_run : new_count - area_t'(2);
+  assign source_area = head_cur >= back_q ? head_cur - back_q : head_cur + old_count - back_q;
+  assign source_base = ring_q == '0 && source_area_q[0] ? area_b_q : area_a_q;
+  assign source_area_low = {1'b0, source_base[LowW-1:0]} + {1'b0, source_step_q[LowW-1:0]};
+  assign dest_area_low = {1'b0, dest_base_q[LowW-1:0]} + {1'b0, dest_step_q[LowW-1:0]};
+
+  always_ff @(posedge clk) begin
+    unique case (cursor_q)
+      C_AREA: begin
+        source_area_q <= source_area;
+        dest_area_q   <= back_q == '0 ? '0 : new_count - back_q;
+        last_back_q   <= keep;
+      end
+      C_PRODUCT: begin
+        source_step_q <= ring_q == '0 ? '0 : area_offset(source_area_q, area_b_q[31:0]);
+        dest_step_q   <= area_offset(dest_area_q, dest_stride_q);
+      end
+      C_LOW: begin
+        source_q[LowW-1:0] <= source_area_low[LowW-1:0];
+        dest_q[LowW-1:0]   <= dest_area_low[LowW-1:0];
+        source_carry_q     <= source_area_low[LowW];
+        dest_carry_q       <= dest_area_low[LowW];
+      end
+      C_HIGH: begin
+        source_q[MEL_ADDR_W-1:LowW] <= source_base[MEL_ADDR_W-1:LowW] +
+            addr_high_t'(source_step_q[SpanW-1:LowW]) + addr_high_t'(source_carry_q);
+        dest_q[MEL_ADDR_W-1:LowW] <= dest_base_q[MEL_ADDR_W-1:LowW] +
+            addr_high_t'(dest_step_q[SpanW-1:LowW]) + addr_high_t'(dest_carry_q);
+      end
+      default: ;
+    endcase
   end
 
   // halves of the copy buffer
@@ -324,7 +414,8 @@ module mel_sched_copy
 
   assign in_flight = copy_rd_req_valid || copy_wr_req_valid || half_q[0] inside {H_READ, H_WRITE} ||
       half_q[1] inside {H_READ, H_WRITE};
-  assign copy_done_all = !head_valid_q && todo_q == '0 && half_q[0] == H_FREE && half_q[1] == H_FREE;
+  assign copy_done_all = cursor_q == C_IDLE && todo_q == '0 && half_q[0] == H_FREE &&
+      half_q[1] == H_FREE;
   assign release_valid = owner_valid_q && !in_flight && (owner_stop || copy_done_all);
   assign release_job = MEL_JOB_W'(owner_q);
   assign idle = !owner_valid_q;
@@ -378,9 +469,10 @@ module mel_sched_copy
       owner_q       <= '0;
       todo_q        <= '0;
       claim_ptr_q   <= '0;
-      head_valid_q  <= 1'b0;
+      cursor_q      <= C_IDLE;
       head_q        <= '0;
       seg_q         <= '0;
+      back_q        <= '0;
     end else if (claim_valid) begin
       owner_valid_q <= 1'b1;
       owner_q       <= claim_idx;
@@ -389,32 +481,51 @@ module mel_sched_copy
     end else if (release_valid) begin
       owner_valid_q <= 1'b0;
       todo_q        <= '0;
-      head_valid_q  <= 1'b0;
-    end else if (!head_valid_q) begin
-      if (todo_q != '0 && !owner_stop) begin
-        head_valid_q      <= 1'b1;
-        head_q            <= next_head;
-        seg_q             <= '0;
-        todo_q[next_head] <= 1'b0;
-      end
-    end else if (rd_load) begin
-      seg_q <= seg_q + 1'b1;
-      if (seg_is_z) begin
-        head_valid_q <= 1'b0;
-      end
+      cursor_q      <= C_IDLE;
+    end else begin
+      unique case (cursor_q)
+        C_IDLE: begin
+          if (todo_q != '0 && !owner_stop) begin
+            cursor_q          <= C_AREA;
+            head_q            <= next_head;
+            back_q            <= '0;
+            todo_q[next_head] <= 1'b0;
+          end
+        end
+        C_AREA:    cursor_q <= C_PRODUCT;
+        C_PRODUCT: cursor_q <= C_LOW;
+        C_LOW:     cursor_q <= C_HIGH;
+        C_HIGH: begin
+          cursor_q <= C_COPY;
+          seg_q    <= '0;
+        end
+        C_COPY: begin
+          if (rd_load) begin
+            seg_q <= seg_q + 1'b1;
+            if (seg_is_z) begin
+              if (back_q == last_back_q) begin
+                cursor_q <= C_IDLE;
+              end else begin
+                cursor_q <= C_AREA;
+                back_q   <= back_q + 1'b1;
+              end
+            end
+          end
+        end
+        default:   cursor_q <= C_IDLE;
+      endcase
     end
   end
 
   always_ff @(posedge clk) begin
     if (claim_valid) begin
-      select_q <= claim_fields.select;
-      dim128_q <= claim_fields.dim128;
-      area_a_q <= claim_fields.area_a;
-      area_b_q <= claim_fields.area_b;
-      dest_q   <= claim_dest;
-    end
-    if (owner_valid_q && !head_valid_q) begin
-      source_q <= select_q[next_head] ? area_b_q : area_a_q;
+      dim128_q      <= claim_fields.dim128;
+      area_a_q      <= claim_fields.area_a;
+      area_b_q      <= claim_fields.area_b;
+      ring_q        <= claim_fields.ring;
+      dest_base_q   <= claim_dest;
+      dest_ring_q   <= claim_ring;
+      dest_stride_q <= claim_stride;
     end
   end
 
