@@ -11,3 +11,4 @@ rtl/mel_sched_jobs.sv
 rtl/mel_sched_pages.sv
 rtl/mel_sched.sv
 dv/unit/sched/tb_sched.sv
+dv/unit/sched/tb_sched_dp.sv
