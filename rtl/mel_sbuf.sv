@@ -29,7 +29,7 @@ module mel_sbuf
     // spill toward the write engine
     input  logic                          spill_valid,
     output logic                          spill_ready,
-    /* verilator lint_off UNUSEDSIGNAL */  // the z address is for mel_norm
+    /* verilator lint_off UNUSEDSIGNAL */  // the z address is for mel_norm, the kind for the checks
     input  spill_t                        spill,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                          wr_req_valid,
@@ -279,6 +279,36 @@ module mel_sbuf
 
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */  // rst_n also gates the assertions, which is no logic
+
+  // a page stays with its head after a snapshot spill and is let go by the last spill
+  logic [NumPages-1:0] page_released;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      page_released <= '0;
+    end else begin
+      for (int page = 0; page < NumPages; page++) begin
+        if (page_setup_valid && 32'(page_setup.page) == page) begin
+          page_released[page] <= 1'b0;
+        end else if (spill_valid && spill_ready && !spill.snapshot && 32'(spill.page) == page) begin
+          page_released[page] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  a_released_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(arr_rd_valid && page_released[index_t'(arr_rd_page)]) &&
+                   !(arr_wr_valid && page_released[index_t'(arr_wr_page)]) &&
+                   !(fill_hit && page_released[index_t'(fill_page_in)]))
+  else $error("mel_sbuf: array or fill access to a page after its last spill");
+
+  a_spill_held_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   spill_valid |-> !page_released[index_t'(spill.page)])
+  else $error("mel_sbuf: spill of page %0d after its last spill", spill.page);
+
   a_spill_strobe :
   assert property (@(posedge clk) disable iff (!rst_n) spill_valid |-> spill_ready)
   else $error("mel_sbuf: spill while a spill is running");

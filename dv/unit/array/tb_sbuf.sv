@@ -10,7 +10,8 @@ module tb_sbuf;
     PAGE_FILL,
     PAGE_ARRAY,
     PAGE_SPILL_WAIT,
-    PAGE_SPILL
+    PAGE_SPILL,
+    PAGE_SNAPSHOT
   } phase_e;
 
   localparam int unsigned NumPages = MEL_CFG_DEFAULT.num_pages;
@@ -79,6 +80,7 @@ module tb_sbuf;
   int unsigned req_ready_one_in = 3;
   int unsigned data_stall_one_in = 3;
   int unsigned reset_at = 0;
+  int unsigned snapshot_one_in = 0;
 
   // page contents in memory order, beat = row * d / 16 + column tile
   mel_beat_t contents[NumPages][MaxBeats];
@@ -98,6 +100,7 @@ module tb_sbuf;
   int unsigned beats_filled = 0;
   int unsigned beats_spilled = 0;
   int unsigned foreign_beats = 0;
+  int unsigned snapshots_done = 0;
 
   // pending array read, checked one cycle later
   logic read_pending = 1'b0;
@@ -108,6 +111,7 @@ module tb_sbuf;
   logic spill_req_seen = 1'b0;
   int unsigned spill_beats_seen = 0;
   logic spill_all_seen = 1'b0;
+  logic spill_snapshot = 1'b0;
   longint unsigned spill_start = 0;
   logic previous_req_stall = 1'b0;
   mel_wr_req_t previous_req;
@@ -236,8 +240,14 @@ module tb_sbuf;
           fail("spill_done before the request and every beat were taken");
         end else begin
           if (spill_done_page != page_t'(spill_page)) fail("spill_done for another page");
-          phase[spill_page] = PAGE_IDLE;
-          tasks_done++;
+          if (spill_snapshot) begin
+            phase[spill_page] = PAGE_ARRAY;
+            array_ops[spill_page] += 5 + $urandom % 10;
+            snapshots_done++;
+          end else begin
+            phase[spill_page] = PAGE_IDLE;
+            tasks_done++;
+          end
         end
         spill_page = -1;
       end
@@ -325,12 +335,23 @@ module tb_sbuf;
       end
     end
 
-    // one spill at a time
+    // one spill at a time, a snapshot of a page that goes on with its array work now and then
     if (spill_ready && spill_page < 0) begin
-      page = pick_page(PAGE_SPILL_WAIT);
+      logic snapshot = 1'b0;
+      page = -1;
+      if (coin(snapshot_one_in)) begin
+        page = pick_page(coin(2) ? PAGE_ARRAY : PAGE_SPILL_WAIT);
+        if (page >= 0 && ((arr_rd_valid && arr_rd_page == page_t'(page)) ||
+                          (arr_wr_valid && arr_wr_page == page_t'(page)))) begin
+          page = -1;
+        end
+        snapshot = page >= 0;
+      end
+      if (page < 0) page = pick_page(PAGE_SPILL_WAIT);
       if (page >= 0) begin
         spill_valid = 1'b1;
         spill = '0;
+        spill.snapshot = snapshot;
         spill.page = page_t'(page);
         spill.dim128 = dim128[page];
         spill.job = 5'($urandom);
@@ -338,7 +359,8 @@ module tb_sbuf;
         spill.z_addr = {$urandom, $urandom};
         spill_job[page] = spill.job;
         spill_addr[page] = spill.state_addr;
-        phase[page] = PAGE_SPILL;
+        phase[page] = snapshot ? PAGE_SNAPSHOT : PAGE_SPILL;
+        spill_snapshot = snapshot;
         spill_page = page;
         spill_req_seen = 1'b0;
         spill_all_seen = 1'b0;
@@ -373,6 +395,7 @@ module tb_sbuf;
     int unsigned watchdog_cycles;
 
     void'($value$plusargs("tasks=%d", task_count));
+    void'($value$plusargs("snapshot=%d", snapshot_one_in));
     if ($test$plusargs("reset")) reset_at = 2000 + $urandom % 3000;
     watchdog_cycles = task_count * 6000 + 5000;
     fork
@@ -411,8 +434,10 @@ module tb_sbuf;
 
     repeat (8) @(posedge clk);
     if (wr_req_valid || wr_data_valid || !spill_ready) fail("spill activity after the last task");
-    $display("%0d tasks, %0d reads, %0d fill beats, %0d foreign beats, %0d spill beats",
-             tasks_done, reads_checked, beats_filled, foreign_beats, beats_spilled);
+    $display(
+        "%0d tasks, %0d snapshots, %0d reads, %0d fill beats, %0d foreign beats, %0d spill beats",
+        tasks_done, snapshots_done, reads_checked, beats_filled, foreign_beats, beats_spilled);
+    if (snapshot_one_in != 0 && snapshots_done == 0) fail("no snapshot spill was taken");
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
