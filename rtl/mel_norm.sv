@@ -673,6 +673,15 @@ module mel_norm
   assert property (@(posedge clk) disable iff (!rst_n) spill_valid |-> spill_ready)
   else $error("mel_norm: spill strobe while a spill is running");
 
+  // z of a page being spilled is read out in place, so nothing may write it meanwhile
+  a_spill_z_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) spill_busy |->
+                   !(zin_valid && zin_ctrl.page == spill_page) &&
+                   !(z_wb_valid && z_wb_page == spill_page) &&
+                   !(fill_take && fill_page == spill_page) &&
+                   !(page_setup_valid && setup_page == spill_page))
+  else $error("mel_norm: z of page %0d written while it is spilled", spill_page);
+
   // case equality, because the copies hold unknowns until the first pass has a reciprocal
   for (genvar group = 1; group < Groups; group++) begin : g_recip_copy
     a_recip_copies :

@@ -405,6 +405,10 @@ module tb_norm;
   // scheduler side
   int unsigned job_counter = 0;
   int unsigned next_start = 0;
+  int unsigned snapshot_percent = 0;
+  int unsigned snapshots_taken = 0;
+  bit snapshot_busy[NumPages];
+  semaphore spill_lock = new(1);
 
   task automatic setup_page(int unsigned page, logic dim128, bit clear);
     @(posedge clk) #1;
@@ -444,7 +448,7 @@ module tb_norm;
     int dim;
     int sign_mode;
     @(posedge clk) #1;
-    while (!(pass_ready && cycle >= next_start)) @(posedge clk) #1;
+    while (!(pass_ready && cycle >= next_start && !snapshot_busy[page])) @(posedge clk) #1;
     rec.page = page;
     rec.dim128 = page_dim[page];
     rec.job = job_counter % 16;
@@ -496,7 +500,8 @@ module tb_norm;
     pass_start <= 1'b0;
   endtask
 
-  task automatic spill_page(int unsigned page);
+  task automatic spill_page(int unsigned page, bit snapshot = 1'b0);
+    spill_lock.get();
     @(posedge clk) #1;
     while (!spill_ready) @(posedge clk) #1;
     spill_page_expected = page;
@@ -510,17 +515,36 @@ module tb_norm;
         dim128: page_dim[page],
         job: MEL_JOB_W'(page),
         state_addr: 64'h0,
-        z_addr: spill_addr_expected
+        z_addr: spill_addr_expected,
+        snapshot: snapshot
     };
     @(posedge clk) #1;
     spill_valid <= 1'b0;
     while (spills_done == 0 || spill_beat != spill_dim_expected / 16) @(posedge clk);
     spills_done = 0;
+    spill_lock.put();
+  endtask
+
+  function automatic bit page_in_flight(int unsigned page);
+    foreach (streaming[i]) if (streaming[i].page == page) return 1;
+    foreach (writing[i]) if (writing[i].page == page) return 1;
+    foreach (requesting[i]) if (requesting[i].page == page) return 1;
+    foreach (finishing[i]) if (finishing[i].page == page) return 1;
+    return 0;
+  endfunction
+
+  // A snapshot spills z once the page's passes are done, while the other pages go on. The page's
+  // next pass waits for it, and z must come through unchanged for the passes after it.
+  task automatic snapshot_page(int unsigned page);
+    while (page_in_flight(page)) @(posedge clk);
+    spill_page(page, 1'b1);
+    snapshots_taken++;
+    snapshot_busy[page] = 1'b0;
   endtask
 
   task automatic wait_idle();
     while (streaming.size() != 0 || writing.size() != 0 || finishing.size() != 0 ||
-           requesting.size() != 0) begin
+           requesting.size() != 0 || snapshot_busy.or() != 0) begin
       @(posedge clk);
     end
     repeat (5) @(posedge clk);
@@ -536,7 +560,16 @@ module tb_norm;
       buf_of[p] = $urandom_range(0, MEL_NUM_BUFS - 1);
     end
     for (int t = 0; t < tokens; t++) begin
-      for (int p = 0; p < pages; p++) start_pass(p, buf_of[p], t == tokens - 1);
+      for (int p = 0; p < pages; p++) begin
+        start_pass(p, buf_of[p], t == tokens - 1);
+        if (t != tokens - 1 && $urandom_range(0, 99) < snapshot_percent) begin
+          snapshot_busy[p] = 1'b1;
+          fork
+            automatic int unsigned page = p;
+            snapshot_page(page);
+          join_none
+        end
+      end
     end
     wait_idle();
     for (int p = 0; p < pages; p++) spill_page(p);
@@ -554,7 +587,10 @@ module tb_norm;
       prof_params[b].eps = (b % 8 == 5) ?
           32'h3F00_0000 : {1'b0, 8'($urandom_range(100, 118)), 23'($urandom)};
     end
-    for (int p = 0; p < NumPages; p++) page_dim[p] = 1'b0;
+    for (int p = 0; p < NumPages; p++) begin
+      page_dim[p] = 1'b0;
+      snapshot_busy[p] = 1'b0;
+    end
 
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
@@ -586,6 +622,7 @@ module tb_norm;
         repeat (300) @(posedge clk);
         #1;
         disable fork;
+        spill_lock = new(1);
         rst_n <= 1'b0;
         pass_start <= 1'b0;
         spill_valid <= 1'b0;
@@ -618,6 +655,19 @@ module tb_norm;
         spill_page(0);
         run_pages(3, 4, 2);
       end
+      "snapshot": begin
+        snapshot_percent = 40;
+        run_pages(3, 6, 2);
+        write_ready_percent = 40;
+        run_pages(NumPages, 5, 2);
+        snapshot_percent = 80;
+        write_ready_percent = 100;
+        run_pages(2, 8, 1);
+        if (snapshots_taken == 0) begin
+          errors++;
+          $error("no snapshot spill was taken");
+        end
+      end
       "backtoback": begin
         write_ready_percent = 100;
         run_pages(NumPages, 8, 0);
@@ -633,8 +683,8 @@ module tb_norm;
       errors++;
       $error("nonfinite flags %0d, expected %0d", nonfinite_seen, nonfinite_wanted);
     end
-    $display("mode %s: %0d passes done, %0d nonfinite, %0d cycles", mode, passes_done,
-             nonfinite_seen, cycle);
+    $display("mode %s: %0d passes done, %0d nonfinite, %0d snapshots, %0d cycles", mode,
+             passes_done, nonfinite_seen, snapshots_taken, cycle);
     if (errors == 0 && passes_done == job_counter) begin
       $display("TEST PASSED");
       $finish;
