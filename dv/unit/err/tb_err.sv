@@ -166,6 +166,7 @@ module tb_err;
   int unsigned records_written = 0;
   int unsigned records_dropped = 0;
   int unsigned error_codes_seen = 0;
+  int unsigned rollback_codes_seen = 0;
   int unsigned copy_read_codes_seen = 0;
   int unsigned copy_write_codes_seen = 0;
 
@@ -220,20 +221,21 @@ module tb_err;
 
   function automatic mel_rec_req_t random_rec(input int unsigned job);
     mel_rec_req_t r;
-    r.job        = MEL_JOB_W'(job);
-    r.cq         = 2'($urandom_range(0, Rings - 1));
-    r.code       = $urandom_range(0, 3) == 0 ? MEL_ERR_BAD_HEADS : MEL_ERR_OK;
-    r.nonfinite  = 1'b0;
-    r.kind       = mel_rec_kind_e'($urandom_range(0, 2));
-    r.sq         = 2'($urandom());
-    r.sq_index   = MEL_RING_W'($urandom());
-    r.ctx        = 16'($urandom());
-    r.slot       = 3'($urandom());
-    r.head0      = 5'($urandom());
+    r.job = MEL_JOB_W'(job);
+    r.cq = 2'($urandom_range(0, Rings - 1));
+    r.code = $urandom_range(0, 3) != 0 ? MEL_ERR_OK :
+        $urandom_range(0, 1) ? MEL_ERR_ROLLBACK_RANGE : MEL_ERR_BAD_HEADS;
+    r.nonfinite = 1'b0;
+    r.kind = mel_rec_kind_e'($urandom_range(0, 2));
+    r.sq = 2'($urandom());
+    r.sq_index = MEL_RING_W'($urandom());
+    r.ctx = 16'($urandom());
+    r.slot = 3'($urandom());
+    r.head0 = 5'($urandom());
     r.head_count = 6'($urandom());
-    r.version    = 16'($urandom());
-    r.tokens     = 13'($urandom());
-    r.host_tag   = $urandom();
+    r.version = 16'($urandom());
+    r.tokens = 13'($urandom());
+    r.host_tag = $urandom();
     return r;
   endfunction
 
@@ -301,11 +303,11 @@ module tb_err;
           used_job.push_back(j);
         end else if (!rd_done_valid && $urandom_range(0, 8) == 0) begin
           rd_done_valid = 1'b1;
-          rd_done.job   = MEL_JOB_W'(j);
-          rd_done.dst   = ($urandom_range(0, 99) < copy_percent) ? MEL_RD_COPY :
+          rd_done.job = MEL_JOB_W'(j);
+          rd_done.dst = ($urandom_range(0, 99) < copy_percent) ? MEL_RD_COPY :
               mel_rd_dst_e'($urandom_range(0, 4));
-          rd_done.err   = $urandom_range(0, 30) == 0;
-          rd_done.resp  = rd_done.err ? MEL_RESP_SLVERR : MEL_RESP_OKAY;
+          rd_done.err = $urandom_range(0, 30) == 0;
+          rd_done.resp = rd_done.err ? MEL_RESP_SLVERR : MEL_RESP_OKAY;
           used_job.push_back(j);
         end else if (!nonfinite_valid && $urandom_range(0, 80) == 0) begin
           nonfinite_valid = 1'b1;
@@ -430,6 +432,7 @@ module tb_err;
             ring_phase[cq_take]
         ));
         if (job_code[r.job] != MEL_ERR_OK) error_codes_seen++;
+        else if (r.code == MEL_ERR_ROLLBACK_RANGE) rollback_codes_seen++;
         if (job_copy_read[r.job]) copy_read_codes_seen++;
         if (job_copy_write[r.job]) copy_write_codes_seen++;
         expected_writes.push_back(w);
@@ -720,20 +723,24 @@ module tb_err;
         traffic(20000, 1'b0);
         drain();
         if (copy_read_codes_seen == 0 || copy_write_codes_seen == 0)
-          fail($sformatf("%0d records with a copy read error, %0d with a copy write error",
-                         copy_read_codes_seen, copy_write_codes_seen));
+          fail($sformatf(
+               "%0d records with a copy read error, %0d with a copy write error",
+               copy_read_codes_seen,
+               copy_write_codes_seen
+               ));
       end
       "watchdog": test_watchdog();
       "watchdog_top": test_watchdog_top(1'b0);
       "watchdog_late": test_watchdog_top(1'b1);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
-    $display("%s: %0d records written, %0d dropped, %0d with a job error, %0d copy read, %0d copy write",
-             test_name, records_written, records_dropped, error_codes_seen, copy_read_codes_seen,
-             copy_write_codes_seen);
+    $display(
+        "%s: %0d records written, %0d dropped, %0d with a job error, %0d copy read, %0d copy write, %0d refused rollbacks",
+        test_name, records_written, records_dropped, error_codes_seen, copy_read_codes_seen,
+        copy_write_codes_seen, rollback_codes_seen);
     if (!(test_name inside {"watchdog", "watchdog_top", "watchdog_late"}) &&
-        (records_written == 0 || error_codes_seen == 0))
-      fail("traffic reached no record or no job error");
+        (records_written == 0 || error_codes_seen == 0 || rollback_codes_seen == 0))
+      fail("traffic reached no record, no job error or no refused rollback");
     end_test();
   end
 
