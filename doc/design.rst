@@ -49,7 +49,8 @@ Units
    * - mel_sbuf
      - the resident pages, each 16 banks of a 64 by 512-bit RAM, with a
        tile read and a tile write per cycle for the array, a fill port, a
-       spill port and page clear by a mask of written words
+       spill port and page clear by a mask of written words. A spill reads
+       the page out and leaves its contents as they were
    * - mel_fmap
      - token-input prefetch into a raw buffer per page, BF16 widening, the
        feature maps and the exponential in 16 lanes, and two operand slots
@@ -59,7 +60,8 @@ Units
        trees and the row-tile sum
    * - mel_norm
      - the normalizer store per page, z update, denominator, reciprocal,
-       output scaling, BF16 rounding, output packing and the z spill
+       output scaling, BF16 rounding, output packing and the z spill, which
+       reads the store in place and leaves it as it was
    * - mel_err
      - the first error of every job, completion record formatting and
        writes, the record drop of a faulted ring, and the response watchdog
@@ -117,7 +119,11 @@ pass takes 64 cycles at d = 128 and 16 at d = 64, and passes of different
 pages and dimensions follow each other without a gap. mel_norm turns the
 pass's readout into an output row and writes it.
 
-After the head's last pass the page is spilled to the other area. The job
+A head reads area ``cur`` and writes W = min(T, R-1) areas, where R is the
+ring's area count and an A/B pair counts as a ring of two. After the pass
+of token T-W+i, for i from 1 to W-1, the page is spilled as a snapshot to
+area ``cur+i`` and keeps its head. After the head's last pass the page is
+spilled to area ``cur+W``, which for an A/B pair is the other area. The job
 commits when every head is spilled and every write of the job has
 returned: mel_ctx writes the table entry with the job's heads flipped and
 updates the cache on the OKAY response. mel_err then writes the completion
@@ -157,10 +163,10 @@ into an adder or a table write.
        ``mel_head_z_offset`` in mel_pkg, which the copy engine uses too. A
        task of a job that has stopped is dropped from the register
    * - mel_sched_pages
-     - page states, fills, the pass arbiter and spills. A page's output
-       address steps by the token stride at each pass start in its lower
-       32 bits, and a carry out of them is added to the upper half in the
-       next cycle, in which the page starts no pass
+     - page states, fills, the pass arbiter, spills and snapshots. A page's
+       output address steps by the token stride at each pass start in its
+       lower 32 bits, and a carry out of them is added to the upper half in
+       the next cycle, in which the page starts no pass
    * - mel_sched_copy
      - the migration copy engine
    * - mel_sched_retire
@@ -170,13 +176,72 @@ into an adder or a table write.
 A page abort is held until the page has no pass in flight, because the
 feature map clears its operand slot counts on abort.
 
+Snapshots
+~~~~~~~~~
+
+A page counts its passes against its next snapshot point, which starts at
+pass T-W+1. Once the pass of a snapshot point is issued the page takes no
+further pass. When that pass has left the array and the normalizer, the
+page is spilled with ``snapshot`` set and keeps its head, its state and its
+``z``. It returns to its passes after mel_sbuf and mel_norm have both
+reported the spill done, which is when the page has been read out, and the
+next snapshot point is one pass later. The spill after the last pass has
+``snapshot`` clear and frees the page as before. An A/B head and a job of
+one token have W = 1 and take no snapshot. Other pages keep the array busy
+while a page is read out, and a snapshot never needs a new page, so it
+cannot wait on the page pool.
+
+The first spill of a head goes to area ``cur+1``, whose addresses come with
+the head task. After each snapshot the page's state and ``z`` spill
+addresses move on by one stride, or back by R-1 strides when the area
+number wraps from R-1 to 0. The dispatch supplies the stride and the
+product of R-1 and the stride. One adder pair serves every page: it sums
+the lower halves in the cycle after the spill and the upper halves with the
+carry in the cycle after that, long before the page can spill again.
+
+While the job-table entry of a page has ``ahead_wait`` high, the page is
+kept out of the spill arbiter, for snapshots and for the last spill alike.
+Its passes and fills go on, and the pages of other entries spill past it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Page state
+     - Meaning
+   * - FREE
+     - no head task
+   * - LOAD
+     - the head task is set up and its fills are outstanding
+   * - RUN
+     - passes are issued up to the next snapshot point or the last token
+   * - FINISH
+     - the passes issued are leaving the array and the normalizer
+   * - SPILL
+     - waiting for the spill port, and for ``ahead_wait`` to fall
+   * - SPWAIT
+     - spilled, waiting for both spill dones. A snapshot returns to RUN,
+       or to ABORT when its job has stopped, and the last spill goes on to
+       DRAIN
+   * - DRAIN
+     - waiting for the page's token reads to finish before it is freed
+   * - ABORT
+     - the job stopped. The page waits for its fills and passes and is
+       freed without a spill
+
 Migration copy engine
 ~~~~~~~~~~~~~~~~~~~~~
 
 A MIGRATE takes no page. After its start checks it waits in the copy state
 until the copy engine claims it. The engine serves one migration at a time
-and streams every non-FRESH head of it, in head order, from
-``area[select[h]]`` to the same offsets of the new area A. A head is 16
+and streams every non-FRESH head of it, in head order. For each head it
+copies k+1 areas, area ``cur-i`` of the old ring to area ``-i`` (modulo R')
+of the new one for i from 0 to k = min(run, R'-2), where R' is the area
+count of the command. Between two A/B pairs this is the copy from
+``area[select[h]]`` to the new area A. The claimed entry stays on the
+engine's claim port until it is let go, so the engine reads ``cur`` and
+``run`` of each head from the entry's fields as it reaches the head. An
+area is 16
 bursts of 64 beats of state and one burst of 8 beats of ``z`` at d = 128,
 and 4 bursts and one of 4 beats at d = 64, so no burst crosses 4 KiB.
 
@@ -206,8 +271,12 @@ its last beat has been taken by the write engine.
    * - FAILED
      - the read returned SLVERR or DECERR. The half is never drained
 
-The read address of a burst is the source area plus the burst's offset, and
-its write address is the new area plus the same offset. The offset is the
+Before the bursts of an area the cursor spends four cycles on its bases: it
+registers the source and destination area numbers, then their products with
+the old and new strides, then the lower halves of the base sums with their
+carries, and then the upper halves. An area of an A/B pair is its own base
+with no product. The read address of a burst is the source area plus the
+burst's offset, and its write address is the new area plus the same offset. The offset is the
 head's state offset plus 4 KiB per burst, or its z offset. The lower 32 bits
 of both sums and their carries are registered in the cycle after the burst
 cursor moves, and the upper halves take the carries as the read is issued.
