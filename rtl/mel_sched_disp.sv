@@ -29,18 +29,27 @@ module mel_sched_disp
     output logic            [  MEL_ADDR_W-1:0] disp_fill_z_addr,
     output logic            [  MEL_ADDR_W-1:0] disp_spill_state_addr,
     output logic            [  MEL_ADDR_W-1:0] disp_spill_z_addr,
-    output logic            [  MEL_ADDR_W-1:0] disp_out_addr
+    output logic            [  MEL_ADDR_W-1:0] disp_out_addr,
+    output logic            [  MEL_AREA_W-1:0] disp_area,
+    output logic            [  MEL_AREA_W-1:0] disp_areas,
+    output logic            [  MEL_AREA_W-1:0] disp_writes,
+    output logic            [            31:0] disp_stride,
+    output logic            [ MEL_AREA_W+31:0] disp_span
 );
 
   localparam int unsigned NumJobs = CFG.num_jobs;
   localparam int unsigned EntryW = NumJobs > 1 ? $clog2(NumJobs) : 1;
   localparam int unsigned OffsetW = 32 + MEL_HEAD_W;
   localparam int unsigned LowW = 32;
+  localparam int unsigned SpanW = MEL_AREA_W + LowW;
 
   typedef logic [EntryW-1:0] job_idx_t;
   typedef logic [NumJobs-1:0] job_vec_t;
   typedef logic [LowW:0] addr_low_t;
   typedef logic [MEL_ADDR_W-1:LowW] addr_high_t;
+  typedef logic [LowW+1:0] area_low_t;
+  typedef logic [MEL_AREA_W-1:0] area_t;
+  typedef logic [SpanW-1:0] span_t;
 
   // address sums, split so that no carry runs through more than half of an address in a cycle
   function automatic addr_low_t add_low(input logic [LowW-1:0] base, input logic [LowW-1:0] offset);
@@ -52,8 +61,26 @@ module mel_sched_disp
     return base + addr_high_t'(offset) + addr_high_t'(carry);
   endfunction
 
-  function automatic addr_high_t carry_high(input addr_high_t base, input logic carry);
-    return base + addr_high_t'(carry);
+  // area sums take the area step beside the head offset, so their carry is up to two
+  function automatic area_low_t add_area_low(
+      input logic [LowW-1:0] base, input logic [LowW-1:0] step, input logic [LowW-1:0] offset);
+    return area_low_t'(base) + area_low_t'(step) + area_low_t'(offset);
+  endfunction
+
+  function automatic addr_high_t add_area_high(
+      input addr_high_t base, input logic [SpanW-1:LowW] step, input logic [1:0] carry);
+    return base + addr_high_t'(step) + addr_high_t'(carry);
+  endfunction
+
+  function automatic span_t area_offset(input area_t area, input logic [31:0] stride);
+    span_t sum;
+    sum = '0;
+    for (int b = 0; b < MEL_AREA_W; b++) begin
+      if (area[b]) begin
+        sum = sum + (span_t'(stride) << b);
+      end
+    end
+    return sum;
   endfunction
 
   logic     [MEL_HCNT_W-1:0] sent_q       [NumJobs];
@@ -68,6 +95,7 @@ module mel_sched_disp
   job_idx_t                  pick_idx;
   job_idx_t                  pick_ptr_q;
   logic                      picked_q;
+  logic                      stepped_q;
   job_idx_t                  picked_idx_q;
   logic                      high_q;
   logic                      out_valid_q;
@@ -81,7 +109,7 @@ module mel_sched_disp
       cand[j] = run[j] && !stop_q[j] && sent_q[j] != desc_q[j].head_count;
       heads_done[j] = sent_q[j] == desc_q[j].head_count;
       pending[j]    = ((high_q || out_valid_q) && out_job_q == job_idx_t'(j)) ||
-          (picked_q && picked_idx_q == job_idx_t'(j));
+          ((picked_q || stepped_q) && picked_idx_q == job_idx_t'(j));
     end
   end
 
@@ -95,8 +123,8 @@ module mel_sched_disp
       .grant  (pick_idx)
   );
 
-  assign pick       = pick_any && !picked_q && !high_q && !out_valid_q;
-  assign load       = picked_q && run[picked_idx_q] && !stop_q[picked_idx_q];
+  assign pick       = pick_any && !picked_q && !stepped_q && !high_q && !out_valid_q;
+  assign load       = stepped_q && run[picked_idx_q] && !stop_q[picked_idx_q];
   assign out_drop   = out_valid_q && job_stop[out_job_q];
   assign disp_valid = out_valid_q && !job_stop[out_job_q];
 
@@ -107,7 +135,9 @@ module mel_sched_disp
   mel_desc_t                        op_desc_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic            [MEL_HEAD_W-1:0] head;
-  logic                             select;
+  area_t                            count;
+  area_t                            cur;
+  area_t                            next;
   logic            [MEL_HCNT_W-1:0] op_sent_q;
   logic            [MEL_HEAD_W-1:0] op_head_q;
   logic            [   OffsetW-1:0] op_offset_q;
@@ -120,7 +150,9 @@ module mel_sched_disp
   assign desc   = desc_q[pick_idx];
   assign fields = fields_q[pick_idx];
   assign head   = desc.head0 + MEL_HEAD_W'(sent_q[pick_idx]);
-  assign select = fields.select[head];
+  assign count  = mel_area_count(fields.ring);
+  assign cur    = fields.cur[head];
+  assign next   = cur == count - 1'b1 ? '0 : cur + 1'b1;
 
   always_ff @(posedge clk) begin
     if (pick) begin
@@ -137,14 +169,40 @@ module mel_sched_disp
     end
   end
 
-  // area bases of the head, the fill from the selected area and the spill to the other
-  logic [MEL_ADDR_W-1:0] fill_base_q;
-  logic [MEL_ADDR_W-1:0] spill_base_q;
+  // The fill reads area cur and the first spill writes area cur+1. A ring places area s at its
+  // base plus s strides, and an A/B pair names areas 0 and 1 by their own bases. The product of
+  // the area and the stride is registered in the cycle after the pick.
+  logic  [MEL_ADDR_W-1:0] fill_base_q;
+  logic  [MEL_ADDR_W-1:0] spill_base_q;
+  area_t                  fill_area_q;
+  area_t                  spill_area_q;
+  area_t                  count_q;
+  area_t                  writes_q;
+  logic  [          31:0] stride_q;
+  span_t                  fill_step_q;
+  span_t                  spill_step_q;
+  span_t                  span_q;
 
   always_ff @(posedge clk) begin
     if (pick) begin
-      fill_base_q  <= select ? fields.area_b : fields.area_a;
-      spill_base_q <= select ? fields.area_a : fields.area_b;
+      fill_area_q  <= cur;
+      spill_area_q <= next;
+      count_q      <= count;
+      writes_q     <= mel_area_writes(fields.ring, desc.tokens);
+      if (fields.ring == '0) begin
+        fill_base_q  <= cur[0] ? fields.area_b : fields.area_a;
+        spill_base_q <= next[0] ? fields.area_b : fields.area_a;
+        stride_q     <= '0;
+      end else begin
+        fill_base_q  <= fields.area_a;
+        spill_base_q <= fields.area_a;
+        stride_q     <= fields.area_b[31:0];
+      end
+    end
+    if (picked_q) begin
+      fill_step_q  <= area_offset(fill_area_q, stride_q);
+      spill_step_q <= area_offset(spill_area_q, stride_q);
+      span_q       <= area_offset(count_q - 1'b1, stride_q);
     end
   end
 
@@ -154,6 +212,7 @@ module mel_sched_disp
       out_valid_q  <= 1'b0;
       out_job_q    <= '0;
       picked_q     <= 1'b0;
+      stepped_q    <= 1'b0;
       picked_idx_q <= '0;
       pick_ptr_q   <= '0;
       stop_q       <= '0;
@@ -163,8 +222,9 @@ module mel_sched_disp
         gate_offset_q[j] <= '0;
       end
     end else begin
-      stop_q   <= job_stop;
+      stop_q <= job_stop;
       picked_q <= pick;
+      stepped_q <= picked_q;
       if (pick) begin
         picked_idx_q <= pick_idx;
         pick_ptr_q   <= pick_idx + 1'b1;
@@ -195,24 +255,24 @@ module mel_sched_disp
   // head task and its fill and spill records, added up from registered operands: lower halves on
   // load, upper halves in the next cycle. The operands stay put until the task leaves, because no
   // pick is made meanwhile.
-  addr_low_t q_low;
-  addr_low_t k_low;
-  addr_low_t v_low;
-  addr_low_t g_low;
-  addr_low_t out_low;
-  addr_low_t fill_state_low;
-  addr_low_t fill_z_low;
-  addr_low_t spill_state_low;
-  addr_low_t spill_z_low;
-  logic      q_carry_q;
-  logic      k_carry_q;
-  logic      v_carry_q;
-  logic      g_carry_q;
-  logic      out_carry_q;
-  logic      fill_state_carry_q;
-  logic      fill_z_carry_q;
-  logic      spill_state_carry_q;
-  logic      spill_z_carry_q;
+  addr_low_t       q_low;
+  addr_low_t       k_low;
+  addr_low_t       v_low;
+  addr_low_t       g_low;
+  addr_low_t       out_low;
+  area_low_t       fill_state_low;
+  area_low_t       fill_z_low;
+  area_low_t       spill_state_low;
+  area_low_t       spill_z_low;
+  logic            q_carry_q;
+  logic            k_carry_q;
+  logic            v_carry_q;
+  logic            g_carry_q;
+  logic            out_carry_q;
+  logic      [1:0] fill_state_carry_q;
+  logic      [1:0] fill_z_carry_q;
+  logic      [1:0] spill_state_carry_q;
+  logic      [1:0] spill_z_carry_q;
 
   assign q_low = add_low(op_desc_q.q_addr[LowW-1:0], op_offset_q[LowW-1:0]);
   assign k_low = add_low(op_desc_q.k_addr[LowW-1:0], op_offset_q[LowW-1:0]);
@@ -220,11 +280,19 @@ module mel_sched_disp
   assign g_low = add_low(op_desc_q.g_addr[LowW-1:0], op_gate_step_q[LowW-1:0]);
   assign out_low = add_low(op_desc_q.o_addr[LowW-1:0], op_offset_q[LowW-1:0]);
 
-  // fill and spill records, the area base plus the head offset
-  assign fill_state_low = add_low(fill_base_q[LowW-1:0], LowW'(mel_head_state_offset(op_head_q)));
-  assign fill_z_low = add_low(fill_base_q[LowW-1:0], LowW'(mel_head_z_offset(op_head_q)));
-  assign spill_state_low = add_low(spill_base_q[LowW-1:0], LowW'(mel_head_state_offset(op_head_q)));
-  assign spill_z_low = add_low(spill_base_q[LowW-1:0], LowW'(mel_head_z_offset(op_head_q)));
+  // fill and spill records, the area base plus the area step and the head offset
+  assign fill_state_low = add_area_low(
+      fill_base_q[LowW-1:0], fill_step_q[LowW-1:0], LowW'(mel_head_state_offset(op_head_q))
+  );
+  assign fill_z_low = add_area_low(
+      fill_base_q[LowW-1:0], fill_step_q[LowW-1:0], LowW'(mel_head_z_offset(op_head_q))
+  );
+  assign spill_state_low = add_area_low(
+      spill_base_q[LowW-1:0], spill_step_q[LowW-1:0], LowW'(mel_head_state_offset(op_head_q))
+  );
+  assign spill_z_low = add_area_low(
+      spill_base_q[LowW-1:0], spill_step_q[LowW-1:0], LowW'(mel_head_z_offset(op_head_q))
+  );
 
   always_ff @(posedge clk) begin
     if (load) begin
@@ -250,10 +318,15 @@ module mel_sched_disp
       v_carry_q <= v_low[LowW];
       g_carry_q <= g_low[LowW];
       out_carry_q <= out_low[LowW];
-      fill_state_carry_q <= fill_state_low[LowW];
-      fill_z_carry_q <= fill_z_low[LowW];
-      spill_state_carry_q <= spill_state_low[LowW];
-      spill_z_carry_q <= spill_z_low[LowW];
+      fill_state_carry_q <= fill_state_low[LowW+1:LowW];
+      fill_z_carry_q <= fill_z_low[LowW+1:LowW];
+      spill_state_carry_q <= spill_state_low[LowW+1:LowW];
+      spill_z_carry_q <= spill_z_low[LowW+1:LowW];
+      disp_area <= spill_area_q;
+      disp_areas <= count_q;
+      disp_writes <= writes_q;
+      disp_stride <= stride_q;
+      disp_span <= span_q;
     end
 
     if (high_q) begin
@@ -272,17 +345,17 @@ module mel_sched_disp
       disp_out_addr[MEL_ADDR_W-1:LowW] <= add_high(
           op_desc_q.o_addr[MEL_ADDR_W-1:LowW], op_offset_q[OffsetW-1:LowW], out_carry_q
       );
-      disp_fill_state_addr[MEL_ADDR_W-1:LowW] <= carry_high(
-          fill_base_q[MEL_ADDR_W-1:LowW], fill_state_carry_q
+      disp_fill_state_addr[MEL_ADDR_W-1:LowW] <= add_area_high(
+          fill_base_q[MEL_ADDR_W-1:LowW], fill_step_q[SpanW-1:LowW], fill_state_carry_q
       );
-      disp_fill_z_addr[MEL_ADDR_W-1:LowW] <= carry_high(
-          fill_base_q[MEL_ADDR_W-1:LowW], fill_z_carry_q
+      disp_fill_z_addr[MEL_ADDR_W-1:LowW] <= add_area_high(
+          fill_base_q[MEL_ADDR_W-1:LowW], fill_step_q[SpanW-1:LowW], fill_z_carry_q
       );
-      disp_spill_state_addr[MEL_ADDR_W-1:LowW] <= carry_high(
-          spill_base_q[MEL_ADDR_W-1:LowW], spill_state_carry_q
+      disp_spill_state_addr[MEL_ADDR_W-1:LowW] <= add_area_high(
+          spill_base_q[MEL_ADDR_W-1:LowW], spill_step_q[SpanW-1:LowW], spill_state_carry_q
       );
-      disp_spill_z_addr[MEL_ADDR_W-1:LowW] <= carry_high(
-          spill_base_q[MEL_ADDR_W-1:LowW], spill_z_carry_q
+      disp_spill_z_addr[MEL_ADDR_W-1:LowW] <= add_area_high(
+          spill_base_q[MEL_ADDR_W-1:LowW], spill_step_q[SpanW-1:LowW], spill_z_carry_q
       );
     end
   end
@@ -298,7 +371,9 @@ module mel_sched_disp
   else $error("mel_sched: head task changed while stalled");
 
   a_one_head :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({picked_q, high_q, out_valid_q}))
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {picked_q, stepped_q, high_q, out_valid_q}
+  ))
   else $error("mel_sched: more than one head between pick and dispatch");
 
   a_gate_sum :
@@ -318,10 +393,20 @@ module mel_sched_disp
   logic [MEL_ADDR_W-1:0] spill_state_sum;
   logic [MEL_ADDR_W-1:0] spill_z_sum;
 
-  assign fill_state_sum  = fill_base_q + MEL_ADDR_W'(mel_head_state_offset(op_head_q));
-  assign fill_z_sum      = fill_base_q + MEL_ADDR_W'(mel_head_z_offset(op_head_q));
-  assign spill_state_sum = spill_base_q + MEL_ADDR_W'(mel_head_state_offset(op_head_q));
-  assign spill_z_sum     = spill_base_q + MEL_ADDR_W'(mel_head_z_offset(op_head_q));
+  assign fill_state_sum = fill_base_q + MEL_ADDR_W'(fill_step_q) +
+      MEL_ADDR_W'(mel_head_state_offset(
+      op_head_q
+  ));
+  assign fill_z_sum = fill_base_q + MEL_ADDR_W'(fill_step_q) + MEL_ADDR_W'(mel_head_z_offset(
+      op_head_q
+  ));
+  assign spill_state_sum = spill_base_q + MEL_ADDR_W'(spill_step_q) +
+      MEL_ADDR_W'(mel_head_state_offset(
+      op_head_q
+  ));
+  assign spill_z_sum = spill_base_q + MEL_ADDR_W'(spill_step_q) + MEL_ADDR_W'(mel_head_z_offset(
+      op_head_q
+  ));
 
   a_fill_sum :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -336,6 +421,20 @@ module mel_sched_disp
       {spill_state_sum, spill_z_sum}
   ))
   else $error("mel_sched: spill address is not the area base plus the head offset");
+
+  a_area_product :
+  assert property (@(posedge clk) disable iff (!rst_n) stepped_q |->
+                   fill_step_q == SpanW'(fill_area_q) * SpanW'(stride_q) &&
+                   spill_step_q == SpanW'(spill_area_q) * SpanW'(stride_q) &&
+                   span_q == SpanW'(count_q - 1'b1) * SpanW'(stride_q))
+  else $error("mel_sched: area step is not the area number times the stride");
+
+  a_areas_in_ring :
+  assert property (@(posedge clk) disable iff (!rst_n) picked_q |->
+                   fill_area_q < count_q && spill_area_q < count_q &&
+                   writes_q != '0 && writes_q < count_q)
+  else
+    $error("mel_sched: area %0d or %0d outside a ring of %0d", fill_area_q, spill_area_q, count_q);
 
   a_records_held :
   assert property (@(posedge clk) disable iff (!rst_n) disp_valid && !disp_ready |=> $stable(
