@@ -108,7 +108,7 @@ entry also keeps the set of older entries of its context whose records are
 not yet loaded, and loads its own record only once that set is empty. A job
 refused at admission or aborted before its start loads its record at once. Each head of a started job is a head
 task on a free page. The task clears the page when the head is FRESH,
-otherwise it fills the page from the selected area (1,024 beats of state
+otherwise it fills the page from area ``cur`` (1,024 beats of state
 and 8 of ``z`` at d = 128). mel_fmap prefetches the head's token inputs and
 prepares the operands of the next token while the array runs the current
 one.
@@ -155,7 +155,7 @@ into an adder or a table write.
    * - mel_sched_disp
      - picks a running entry, registers the operands of its next head and
        adds up the head's task and its fill and spill records in two
-       halves, so a task is offered three cycles after its pick (see
+       halves, so a task is offered four cycles after its pick (see
        Dispatch addresses). A task of a job that has stopped is dropped
        from the register
    * - mel_sched_pages
@@ -230,8 +230,8 @@ Dispatch addresses
 
 Every address of a head task is a 64-bit base plus an offset, and no such
 sum is formed in one cycle. The lower 32 bits and their carry are registered
-in the cycle after the pick, and the upper 32 bits take the carry in the
-next cycle. The task and its records are offered together from the third
+two cycles after the pick, and the upper 32 bits take the carry in the next
+cycle. The task and its records are offered together from the fourth
 cycle.
 
 .. list-table::
@@ -250,18 +250,24 @@ cycle.
      - the gate offset for scalar gating, otherwise the head offset
    * - fill state and z
      - the fill area base
-     - ``mel_head_state_offset`` or ``mel_head_z_offset`` of the head
+     - the fill area step, plus ``mel_head_state_offset`` or
+       ``mel_head_z_offset`` of the head
    * - spill state and z
      - the spill area base
-     - as for the fill
+     - the spill area step, plus the head offset as for the fill
 
-The fill and spill area bases are registered per head task at the pick,
-the fill base from ``area[select[h]]`` and the spill base from the other
-area, so the lower add starts from a register and the upper add reads only
-their upper halves a cycle later. The head offsets of
+The fill reads area ``cur`` of the head and the first spill writes area
+``cur+1`` modulo R. For a ring both area bases are the ring base, and the
+area steps are the area numbers times the stride. For an A/B pair the bases
+are the areas that ``cur`` and ``cur+1`` name, and the steps are 0. The
+bases and area numbers are registered at the pick, and the steps in the next
+cycle, as products of a 4-bit area number and the 32-bit stride. The lower
+add then takes three operands and carries up to two into the upper half,
+which adds the upper bits of the step as well. The head offsets of
 ``mel_head_state_offset`` and ``mel_head_z_offset`` in mel_pkg, which the
-copy engine uses too, are below 4 MiB, so the upper half of a record
-address is the upper half of its base plus the carry.
+copy engine uses too, are below 4 MiB. The same cycle registers R-1 times
+the stride, which the page uses to wrap its spill addresses (section
+Snapshots).
 
 .. list-table::
    :header-rows: 1
@@ -271,18 +277,22 @@ address is the upper half of its base plus the carry.
      - Registered
    * - 0 (pick)
      - the descriptor, the head index, the head and gate offsets, the
-       area bases and the other task fields of the chosen entry
+       area bases and numbers, the ring stride and W, and the other task
+       fields of the chosen entry
    * - 1
-     - the lower halves of the nine address sums and their carries, the
-       task fields. The job's head and gate offsets step to the next head
+     - the fill and spill area steps and R-1 strides
    * - 2
-     - the upper halves of the nine sums
+     - the lower halves of the nine address sums and their carries, the
+       task fields and the ring fields of the page. The job's head and
+       gate offsets step to the next head
    * - 3
+     - the upper halves of the nine sums
+   * - 4
      - the task is offered on ``disp_valid`` with its four record
        addresses
 
 The next pick waits until the task has left, so the dispatch offers at
-most one head task every four cycles. The operands stay in their registers
+most one head task every five cycles. The operands stay in their registers
 until then, which keeps the task and its records stable while the page
 pool holds the ready low.
 
