@@ -452,12 +452,8 @@ module mel_sched_pages
         if (task_valid && task_ready && task_cmd.page == MEL_PAGE_W'(p)) begin
           task_sent_q[p] <= 1'b1;
         end
-        if (spill_fire && spill_page == page_idx_t'(p)) begin
-          sdone_q[p] <= 1'b0;
-          ndone_q[p] <= 1'b0;
-          if (snap_q[p]) begin
-            area_q[p] <= area_q[p] == areas_q[p] - 1'b1 ? '0 : area_q[p] + 1'b1;
-          end
+        if (spill_fire && spill_page == page_idx_t'(p) && snap_q[p]) begin
+          area_q[p] <= area_q[p] == areas_q[p] - 1'b1 ? '0 : area_q[p] + 1'b1;
         end
         if (sbuf_spill_done_valid && sbuf_spill_done_page == MEL_PAGE_W'(p)) begin
           sdone_q[p] <= 1'b1;
@@ -534,6 +530,8 @@ module mel_sched_pages
                 snap_q[p]      <= 1'b0;
                 snap_left_q[p] <= snap_left_q[p] - 1'b1;
                 snap_at_q[p]   <= snap_at_q[p] + 1'b1;
+                sdone_q[p]     <= 1'b0;
+                ndone_q[p]     <= 1'b0;
                 state_q[p]     <= stop_vec[p] ? P_ABORT : P_RUN;
               end
             end
