@@ -86,6 +86,7 @@ module tb_sched_dp
   int unsigned     snapshots = 0;
   int unsigned     passes_beside_snapshot = 0;
   int unsigned     copies_checked = 0;
+  int unsigned     spills_into_run = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -204,6 +205,12 @@ module tb_sched_dp
                  ));
           end
           if (spill.snapshot) snapshots++;
+          if (!page_fields[p].fresh[page_head[p]] &&
+              i + int'(page_fields[p].run[page_head[p]]) >= areas_of(
+                  page_fields[p].ring
+              )) begin
+            spills_into_run++;
+          end
         end
         page_reading[p]    = spill.snapshot;
         page_sbuf_done[p]  = 0;
@@ -314,8 +321,8 @@ module tb_sched_dp
   end
 
   final begin
-    $display("tb_sched_dp: %0d snapshots, %0d passes beside them, %0d migrations checked",
-             snapshots, passes_beside_snapshot, copies_checked);
+    $display("tb_sched_dp: %0d snapshots, %0d passes beside, %0d spills into runs, %0d copies",
+             snapshots, passes_beside_snapshot, spills_into_run, copies_checked);
     if (errors != 0) $display("TEST FAILED: %0d datapath check errors", errors);
   end
 
