@@ -513,6 +513,14 @@ page for two entries of one context.
 Its copy model checks that a MIGRATE reads only non-FRESH heads, fills a
 free half of the copy buffer, drains each half once to the same offset of
 the new area A, and writes the table only after every copy has returned.
+A second set of checks is bound into mel_sched in every scheduler test. It
+takes each head's areas from the start fields of its entry and checks that
+spill i of a head leaves after the pass of token T-W+i has finished, writes
+area ``cur+i`` at the head's state and ``z`` offsets, is a snapshot exactly
+when i is below W, and waits for the write-ahead. It also checks that no
+pass of a page starts while its snapshot is read out, and that a migration
+reads and writes each burst of areas ``cur-i`` and ``-i`` once and nothing
+else.
 The table lists the unit tests of the copy engine, the pass order, the
 record order, the refused commands, the address carries, the response
 watchdog and the macro RAMs.
@@ -674,6 +682,20 @@ watchdog and the macro RAMs.
        copy, with at most the four queued records ahead of it. The copy
        without data appears on AW, at least three bursts follow it, and the
        next W beat belongs to the copy.
+   * - sbuf_snapshot_1, sbuf_snapshot_2
+     - The random page traffic of sbuf_random_1, with snapshot spills of
+       pages that then take more array reads and writes before their last
+       spill.
+     - Every spill beat and array read against the page contents kept by
+       the testbench, so a snapshot must leave the page as it was, and at
+       least one snapshot taken.
+   * - norm_snapshot_1, norm_snapshot_2
+     - Runs of two, three and eight pages, with a snapshot spill of
+       ``z`` after 40 or 80 percent of the passes that are not a head's
+       last, while the other pages' passes go on.
+     - Each snapshot and last spill of ``z`` and every output element
+       against the reference model, so ``z`` must come through a snapshot
+       unchanged.
 
 Target runs
 -----------
