@@ -63,6 +63,11 @@ module mel_sched_jobs
     output logic [MEL_ADDR_W-1:0] disp_spill_state_addr,
     output logic [MEL_ADDR_W-1:0] disp_spill_z_addr,
     output logic [MEL_ADDR_W-1:0] disp_out_addr,
+    output logic [MEL_AREA_W-1:0] disp_area,
+    output logic [MEL_AREA_W-1:0] disp_areas,
+    output logic [MEL_AREA_W-1:0] disp_writes,
+    output logic [31:0] disp_stride,
+    output logic [MEL_AREA_W+31:0] disp_span,
     output logic [CFG.num_jobs-1:0] job_stop,
     input logic [CFG.num_jobs-1:0] job_holds,
     output logic [CFG.num_jobs-1:0] ahead_wait,
@@ -355,7 +360,12 @@ module mel_sched_jobs
       .disp_fill_z_addr     (disp_fill_z_addr),
       .disp_spill_state_addr(disp_spill_state_addr),
       .disp_spill_z_addr    (disp_spill_z_addr),
-      .disp_out_addr        (disp_out_addr)
+      .disp_out_addr        (disp_out_addr),
+      .disp_area            (disp_area),
+      .disp_areas           (disp_areas),
+      .disp_writes          (disp_writes),
+      .disp_stride          (disp_stride),
+      .disp_span            (disp_span)
   );
 
   // migrations

@@ -152,6 +152,10 @@ module mel_sched_start
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  logic known_ring;
+
+  assign known_ring = ring_valid(fields.ring);
+
   always_comb begin
     start_code       = MEL_ERR_OK;
     start_fields     = fields;
@@ -199,11 +203,7 @@ module mel_sched_start
       if (alloc.cmd.op inside {MEL_CMD_RESUME, MEL_CMD_SUSPEND, MEL_CMD_MIGRATE, MEL_CMD_ROLLBACK} &&
           fields.state == MEL_CTX_INVALID) begin
         start_code = MEL_ERR_CTX_INVALID;
-      end else if (alloc.cmd.op != MEL_CMD_INVALIDATE &&
-                   !(alloc.cmd.op == MEL_CMD_RESET && alloc.cmd.new_areas) &&
-                   !ring_valid(
-              fields.ring
-          )) begin
+      end else if (alloc.cmd.op inside {MEL_CMD_MIGRATE, MEL_CMD_ROLLBACK} && !known_ring) begin
         start_code = MEL_ERR_CTX_INVALID;
       end else if (alloc.cmd.op inside {MEL_CMD_SUSPEND, MEL_CMD_ROLLBACK} &&
                    fields.state == MEL_CTX_SUSPENDED) begin
