@@ -219,6 +219,10 @@ module tb_sched;
     bit              dim128;
     logic [31:0]     copy_mask;
     int              gate_after;
+    bit              ring_cmd;
+    logic [511:0]    rsvd_bits;
+    bit              need_ahead;
+    bit              ahead_err;
   } sub_t;
 
   sub_t subs[MaxSubs];
@@ -226,6 +230,7 @@ module tb_sched;
   int load_jobs = 0;
   int abort_sub = -1;
   int commit_sub = -1;
+  int aborted_subs[$];
   longint unsigned rec_cycle[MaxSubs];
 
   // runtime bookkeeping per submission
@@ -244,6 +249,108 @@ module tb_sched;
   int entry_sub[32];
   int next_alloc = 0;
   int last_admitted = -1;
+
+  // ring arithmetic, as the interface gives it
+  function automatic int areas_of(logic [3:0] ring);
+    return ring == 0 ? 2 : int'(ring);
+  endfunction
+
+  function automatic int writes_of(logic [3:0] ring, int tokens);
+    return tokens < areas_of(ring) - 1 ? tokens : areas_of(ring) - 1;
+  endfunction
+
+  function automatic int wrap(int area, int count);
+    return ((area % count) + count) % count;
+  endfunction
+
+  function automatic bit ring_ok(logic [3:0] ring);
+    return !(ring inside {4'd1, 4'd2}) && ring <= 4'd10;
+  endfunction
+
+  function automatic logic [63:0] area_base(mel_ctx_fields_t f, int area);
+    if (f.ring == 0) return area == 0 ? f.area_a : f.area_b;
+    return f.area_a + 64'(area) * 64'(f.area_b[31:0]);
+  endfunction
+
+  function automatic logic [31:0] heads_of(int first, int count);
+    logic [31:0] mask;
+    mask = 0;
+    for (int h = first; h < first + count && h < 32; h++) mask[h] = 1'b1;
+    return mask;
+  endfunction
+
+  function automatic bit ahead_needed(mel_ctx_fields_t f, logic [31:0] mask, int tokens);
+    int keep;
+    keep = areas_of(f.ring) - 1 - writes_of(f.ring, tokens);
+    for (int h = 0; h < 32; h++) if (mask[h] && !f.fresh[h] && int'(f.run[h]) > keep) return 1;
+    return 0;
+  endfunction
+
+  function automatic mel_ctx_fields_t ahead_applied(mel_ctx_fields_t f, logic [31:0] mask,
+                                                    int tokens);
+    int keep;
+    keep = areas_of(f.ring) - 1 - writes_of(f.ring, tokens);
+    for (int h = 0; h < 32; h++)
+    if (mask[h] && !f.fresh[h] && int'(f.run[h]) > keep) f.run[h] = 4'(keep);
+    return f;
+  endfunction
+
+  function automatic mel_ctx_fields_t commit_applied(mel_ctx_fields_t f, logic [31:0] mask,
+                                                     int tokens);
+    int r;
+    int w;
+    int run;
+    r = areas_of(f.ring);
+    w = writes_of(f.ring, tokens);
+    for (int h = 0; h < 32; h++) begin
+      if (!mask[h]) continue;
+      if (f.fresh[h]) run = tokens - 1 < r - 2 ? tokens - 1 : r - 2;
+      else if (tokens <= r - 2) run = int'(f.run[h]) + tokens < r - 2 ? int'(f.run[h]) + tokens : r - 2;
+      else run = r - 2;
+      f.cur[h] = 4'(wrap(int'(f.cur[h]) + w, r));
+      f.run[h] = 4'(run);
+      f.fresh[h] = 1'b0;
+    end
+    return f;
+  endfunction
+
+  function automatic bit rollback_ok(mel_ctx_fields_t f, mel_cmd_t c);
+    logic [31:0] mask;
+    if (c.positions == 0 || c.positions > 8 || c.head_count == 0 ||
+        int'(c.head0) + int'(c.head_count) > int'(f.head_count))
+      return 0;
+    mask = heads_of(int'(c.head0), int'(c.head_count));
+    for (int h = 0; h < 32; h++) if (mask[h] && (f.fresh[h] || f.run[h] < c.positions)) return 0;
+    return 1;
+  endfunction
+
+  function automatic mel_ctx_fields_t rollback_applied(mel_ctx_fields_t f, logic [31:0] mask,
+                                                       int positions);
+    for (int h = 0; h < 32; h++) begin
+      if (!mask[h]) continue;
+      f.cur[h] = 4'(wrap(int'(f.cur[h]) - positions, areas_of(f.ring)));
+      f.run[h] = 4'(wrap(int'(f.run[h]) - positions, areas_of(f.ring)));
+    end
+    return f;
+  endfunction
+
+  function automatic bit new_ring_bad(mel_cmd_t c);
+    if (c.ring inside {4'd1, 4'd2} || c.ring > 4'd10) return 1;
+    return c.ring != 0 && (c.area_b[31:0] == 0 || c.area_b[63:32] != 0);
+  endfunction
+
+  function automatic mel_ctx_fields_t migrated(mel_ctx_fields_t f, mel_cmd_t c);
+    int keep;
+    keep = areas_of(c.ring) - 2;
+    f.area_a = c.area_a;
+    f.area_b = c.area_b;
+    f.ring = c.ring;
+    for (int h = 0; h < 32; h++) begin
+      f.cur[h] = 0;
+      f.run[h] = f.fresh[h] ? 4'd0 : int'(f.run[h]) < keep ? f.run[h] : 4'(keep);
+    end
+    return f;
+  endfunction
 
   // reference state of every context, advanced in submission order
   mel_ctx_fields_t ref_ctx[NumCtx];
@@ -305,17 +412,30 @@ module tb_sched;
     int   c;
     u = subs[s];
     u.may_abort = 0;
+    u.need_ahead = 0;
     if (u.is_cmd) begin
       c = int'(u.cmd.ctx);
       u.exp_code = MEL_ERR_OK;
       u.start = c < NumCtx ? ref_ctx[c] : '0;
       u.dim128 = u.start.dim128;
       u.copy_mask = 0;
-      if (!(u.cmd.op inside {MEL_CMD_RESET, MEL_CMD_DELETE, MEL_CMD_SUSPEND, MEL_CMD_RESUME,
-                             MEL_CMD_MIGRATE, MEL_CMD_INVALIDATE})) begin
+      // a command from a ring fails like a job of its ring first
+      if (u.ring_cmd && u.desc_err) begin
+        u.exp_code = MEL_ERR_DESC_READ;
+        sq_halt_ref[u.sq] = 1;
+      end else if (u.ring_cmd && sq_halt_ref[u.sq]) begin
+        u.exp_code = MEL_ERR_SQ_HALTED;
+      end else if (u.ring_cmd && u.rsvd_bits != 0) begin
+        u.exp_code = MEL_ERR_BAD_DESC;
+      end else if (!(u.cmd.op inside {MEL_CMD_RESET, MEL_CMD_DELETE, MEL_CMD_SUSPEND,
+                                      MEL_CMD_RESUME, MEL_CMD_MIGRATE, MEL_CMD_INVALIDATE,
+                                      MEL_CMD_ROLLBACK})) begin
         u.exp_code = MEL_ERR_BAD_CMD;
       end else if (u.cmd.op == MEL_CMD_RESET &&
                    (u.cmd.head_count == 0 || int'(u.cmd.head_count) > 32)) begin
+        u.exp_code = MEL_ERR_BAD_CMD;
+      end else if ((u.cmd.op == MEL_CMD_MIGRATE || (u.cmd.op == MEL_CMD_RESET && u.cmd.new_areas))
+                   && new_ring_bad(u.cmd)) begin
         u.exp_code = MEL_ERR_BAD_CMD;
       end else if (u.cmd.op == MEL_CMD_INVALIDATE && u.cmd.all) begin
         u.exp_code = MEL_ERR_OK;
@@ -326,64 +446,80 @@ module tb_sched;
       end else begin
         if (u.cmd.op inside {MEL_CMD_RESET, MEL_CMD_DELETE}) begin
           for (int k = 0; k < s; k++) begin
-            if ((!subs[k].is_cmd || subs[k].cmd.op == MEL_CMD_MIGRATE) && ctx_of(
-                    k
-                ) == c && subs[k].exp_code == MEL_ERR_OK) begin
+            if ((!subs[k].is_cmd || subs[k].cmd.op inside {MEL_CMD_MIGRATE, MEL_CMD_ROLLBACK}) &&
+                ctx_of(k) == c && subs[k].exp_code inside {MEL_ERR_OK, MEL_ERR_ROLLBACK_RANGE,
+                                                         MEL_ERR_STATE_READ,
+                                                         MEL_ERR_STATE_WRITE,
+                                                         MEL_ERR_TABLE_WRITE}) begin
               subs[k].may_abort = 1;
             end
           end
         end
-        unique case (u.cmd.op)
-          MEL_CMD_RESUME: begin
-            if (ref_ctx[c].state inside {MEL_CTX_INVALID, MEL_CTX_ACTIVE}) begin
-              u.exp_code = MEL_ERR_CTX_INVALID;
-            end else begin
+        if (u.cmd.op inside {MEL_CMD_RESUME, MEL_CMD_SUSPEND, MEL_CMD_MIGRATE, MEL_CMD_ROLLBACK} &&
+            ref_ctx[c].state == MEL_CTX_INVALID) begin
+          u.exp_code = MEL_ERR_CTX_INVALID;
+        end else if (u.cmd.op inside {MEL_CMD_MIGRATE, MEL_CMD_ROLLBACK} &&
+                     !ring_ok(ref_ctx[c].ring)) begin
+          u.exp_code = MEL_ERR_CTX_INVALID;
+        end else begin
+          unique case (u.cmd.op)
+            MEL_CMD_RESUME: begin
+              if (ref_ctx[c].state == MEL_CTX_ACTIVE) u.exp_code = MEL_ERR_CTX_INVALID;
+              else ref_ctx[c].state = MEL_CTX_ACTIVE;
+            end
+            MEL_CMD_SUSPEND: begin
+              if (ref_ctx[c].state == MEL_CTX_SUSPENDED) u.exp_code = MEL_ERR_CTX_SUSPENDED;
+              else if (ref_ctx[c].state == MEL_CTX_FAULTED) u.exp_code = MEL_ERR_CTX_FAULTED;
+              else ref_ctx[c].state = MEL_CTX_SUSPENDED;
+            end
+            MEL_CMD_DELETE: ref_ctx[c].state = MEL_CTX_INVALID;
+            MEL_CMD_MIGRATE: begin
+              for (int h = 0; h < int'(ref_ctx[c].head_count); h++) begin
+                u.copy_mask[h] = !ref_ctx[c].fresh[h];
+              end
+              if (u.fill_err_head >= 0 && u.copy_mask[u.fill_err_head]) begin
+                u.exp_code = MEL_ERR_STATE_READ;
+              end else if (u.wr_err && u.copy_mask != 0) begin
+                u.exp_code = MEL_ERR_STATE_WRITE;
+              end
+              if (s == abort_sub) u.exp_code = MEL_ERR_ABORTED;
+              // a failed migration leaves the context as it was
+              if (u.exp_code == MEL_ERR_OK) ref_ctx[c] = migrated(ref_ctx[c], u.cmd);
+            end
+            MEL_CMD_ROLLBACK: begin
+              if (ref_ctx[c].state == MEL_CTX_SUSPENDED) u.exp_code = MEL_ERR_CTX_SUSPENDED;
+              else if (ref_ctx[c].state == MEL_CTX_FAULTED) u.exp_code = MEL_ERR_CTX_FAULTED;
+              else if (!rollback_ok(ref_ctx[c], u.cmd)) begin
+                u.exp_code = MEL_ERR_ROLLBACK_RANGE;
+                ref_ctx[c].state = MEL_CTX_FAULTED;
+                ref_ctx[c].fault_code = MEL_ERR_ROLLBACK_RANGE;
+              end else begin
+                ref_ctx[c] = rollback_applied(
+                    ref_ctx[c], heads_of(int'(u.cmd.head0), int'(u.cmd.head_count)),
+                    int'(u.cmd.positions)
+                );
+                ref_ctx[c].host_tag = u.cmd.tag;
+              end
+            end
+            default: begin
+              if (u.cmd.new_areas) begin
+                ref_ctx[c].area_a = u.cmd.area_a;
+                ref_ctx[c].area_b = u.cmd.area_b;
+                ref_ctx[c].ring = u.cmd.ring;
+              end
+              ref_ctx[c].cur = '0;
+              ref_ctx[c].run = '0;
+              ref_ctx[c].fresh = '1;
               ref_ctx[c].state = MEL_CTX_ACTIVE;
+              ref_ctx[c].head_count = u.cmd.head_count;
+              ref_ctx[c].dim128 = u.cmd.dim128;
+              ref_ctx[c].fault_code = 0;
+              ref_ctx[c].host_tag = u.cmd.tag;
+              ref_ctx[c].commit_count = 0;
+              ref_unknown[c] = 0;
             end
-          end
-          MEL_CMD_SUSPEND: begin
-            if (ref_ctx[c].state == MEL_CTX_INVALID) u.exp_code = MEL_ERR_CTX_INVALID;
-            else if (ref_ctx[c].state == MEL_CTX_SUSPENDED) u.exp_code = MEL_ERR_CTX_SUSPENDED;
-            else if (ref_ctx[c].state == MEL_CTX_FAULTED) u.exp_code = MEL_ERR_CTX_FAULTED;
-            else ref_ctx[c].state = MEL_CTX_SUSPENDED;
-          end
-          MEL_CMD_DELETE: ref_ctx[c].state = MEL_CTX_INVALID;
-          MEL_CMD_MIGRATE: begin
-            for (int h = 0; h < int'(ref_ctx[c].head_count); h++) begin
-              u.copy_mask[h] = !ref_ctx[c].fresh[h];
-            end
-            if (ref_ctx[c].state == MEL_CTX_INVALID) begin
-              u.exp_code  = MEL_ERR_CTX_INVALID;
-              u.copy_mask = 0;
-            end else if (u.fill_err_head >= 0 && u.copy_mask[u.fill_err_head]) begin
-              u.exp_code = MEL_ERR_STATE_READ;
-            end else if (u.wr_err && u.copy_mask != 0) begin
-              u.exp_code = MEL_ERR_STATE_WRITE;
-            end
-            if (s == abort_sub) u.exp_code = MEL_ERR_ABORTED;
-            // a failed migration leaves the context as it was
-            if (u.exp_code == MEL_ERR_OK) begin
-              ref_ctx[c].area_a = u.cmd.area_a;
-              ref_ctx[c].area_b = u.cmd.area_b;
-              ref_ctx[c].select = 0;
-            end
-          end
-          default: begin
-            if (u.cmd.new_areas) begin
-              ref_ctx[c].area_a = u.cmd.area_a;
-              ref_ctx[c].area_b = u.cmd.area_b;
-            end
-            ref_ctx[c].select = 0;
-            ref_ctx[c].fresh = '1;
-            ref_ctx[c].state = MEL_CTX_ACTIVE;
-            ref_ctx[c].head_count = u.cmd.head_count;
-            ref_ctx[c].dim128 = u.cmd.dim128;
-            ref_ctx[c].fault_code = 0;
-            ref_ctx[c].host_tag = u.cmd.tag;
-            ref_ctx[c].commit_count = 0;
-            ref_unknown[c] = 0;
-          end
-        endcase
+          endcase
+        end
       end
       subs[s] = u;
       return;
@@ -404,24 +540,32 @@ module tb_sched;
     if (u.exp_code == MEL_ERR_OK) begin
       c = int'(u.desc.ctx);
       u.start = ref_ctx[c];
-      if (ref_ctx[c].state == MEL_CTX_INVALID) u.exp_code = MEL_ERR_CTX_INVALID;
+      if (ref_ctx[c].state == MEL_CTX_INVALID || !ring_ok(ref_ctx[c].ring))
+        u.exp_code = MEL_ERR_CTX_INVALID;
       else if (ref_ctx[c].state == MEL_CTX_SUSPENDED) u.exp_code = MEL_ERR_CTX_SUSPENDED;
       else if (ref_ctx[c].state == MEL_CTX_FAULTED) u.exp_code = MEL_ERR_CTX_FAULTED;
       else if (int'(u.desc.head0) + int'(u.desc.head_count) > int'(ref_ctx[c].head_count))
         u.exp_code = MEL_ERR_HEAD_RANGE;
       else if (u.dim128 != ref_ctx[c].dim128) u.exp_code = MEL_ERR_DIM_MISMATCH;
       if (u.exp_code == MEL_ERR_OK) begin
-        if (u.fill_err_head >= 0 || u.wr_err) begin
-          u.exp_code = u.fill_err_head >= 0 ? MEL_ERR_STATE_READ : MEL_ERR_STATE_WRITE;
+        logic [31:0] mask;
+        mask = heads_of(int'(u.desc.head0), int'(u.desc.head_count));
+        u.need_ahead = ahead_needed(ref_ctx[c], mask, int'(u.desc.tokens));
+        if (u.need_ahead && u.ahead_err) begin
+          // a failed entry write shows the context faulted and changes nothing else
+          u.exp_code = MEL_ERR_TABLE_WRITE;
           ref_ctx[c].state = MEL_CTX_FAULTED;
-          ref_ctx[c].fault_code = u.exp_code;
         end else begin
-          for (int h = 0; h < int'(u.desc.head_count); h++) begin
-            ref_ctx[c].select[int'(u.desc.head0)+h] = ~ref_ctx[c].select[int'(u.desc.head0)+h];
-            ref_ctx[c].fresh[int'(u.desc.head0)+h]  = 1'b0;
+          ref_ctx[c] = ahead_applied(ref_ctx[c], mask, int'(u.desc.tokens));
+          if (u.fill_err_head >= 0 || u.wr_err) begin
+            u.exp_code = u.fill_err_head >= 0 ? MEL_ERR_STATE_READ : MEL_ERR_STATE_WRITE;
+            ref_ctx[c].state = MEL_CTX_FAULTED;
+            ref_ctx[c].fault_code = u.exp_code;
+          end else begin
+            ref_ctx[c] = commit_applied(ref_ctx[c], mask, int'(u.desc.tokens));
+            ref_ctx[c].host_tag = u.desc.host_tag;
+            ref_ctx[c].commit_count = ref_ctx[c].commit_count + 1;
           end
-          ref_ctx[c].host_tag = u.desc.host_tag;
-          ref_ctx[c].commit_count = ref_ctx[c].commit_count + 1;
         end
       end
     end
@@ -490,6 +634,50 @@ module tb_sched;
     return s;
   endfunction
 
+  // a command placed in a submission ring, which fetches it as a descriptor
+  function automatic int add_ring_cmd(mel_cmd_op_e op, int ctx, int sq);
+    int s;
+    s = add_cmd(op, ctx, sq);
+    subs[s].ring_cmd = 1;
+    subs[s].sq = sq;
+    subs[s].sq_index = s;
+    return s;
+  endfunction
+
+  function automatic int add_rollback(int ctx, int cq, int head0, int heads, int positions);
+    int s;
+    s = add_cmd(MEL_CMD_ROLLBACK, ctx, cq);
+    subs[s].cmd.head0 = 5'(head0);
+    subs[s].cmd.head_count = 6'(heads);
+    subs[s].cmd.positions = 4'(positions);
+    return s;
+  endfunction
+
+  // the descriptor of a ring command, laid out by byte offset
+  function automatic mel_desc_t command_desc(int s);
+    logic [511:0] d;
+    mel_cmd_t c;
+    c = subs[s].cmd;
+    d = 0;
+    d[15:0] = c.ctx;
+    d[32+:6] = c.head_count;
+    d[32+8] = c.dim128;
+    d[32+9] = c.new_areas;
+    d[32+12+:4] = c.ring;
+    d[32+16+:5] = c.head0;
+    d[32+24+:4] = c.positions;
+    d[64+:32] = c.tag;
+    d[96+:4] = c.op;
+    d[96+8] = c.all;
+    d[128+:64] = c.area_a;
+    d[192+:64] = c.area_b;
+    return mel_desc_t'(d | subs[s].rsvd_bits);
+  endfunction
+
+  function automatic bit is_posted(int s);
+    return subs[s].is_cmd && !subs[s].ring_cmd;
+  endfunction
+
   // timed events of the behavioural neighbours
   typedef struct {
     longint unsigned due;
@@ -539,8 +727,9 @@ module tb_sched;
   int page_fill_done[16];
   int page_done_passes[16];
   int page_done_norm[16];
-  bit page_sdone[16];
-  bit page_ndone[16];
+  int page_sdone[16];
+  int page_ndone[16];
+  int page_spills[16];
   bit page_aborted[16];
   bit page_spilled[16];
   int page_token_busy[16];
@@ -563,6 +752,11 @@ module tb_sched;
   int copy_writes_seen[MaxSubs];
   bit sub_ctxu[MaxSubs];
   bit copy_written[logic [63:0]];
+  bit sub_ahead_sent[MaxSubs];
+  bit sub_ahead_answered[MaxSubs];
+  bit sub_ahead_ok[MaxSubs];
+  int ahead_lat = 8;
+  int ahead_spills_held = 0;
 
   typedef struct {
     longint unsigned due;
@@ -641,8 +835,27 @@ module tb_sched;
     return -1;
   endfunction
 
-  function automatic logic [63:0] source_area(int s, int h);
-    return subs[s].start.select[h] ? subs[s].start.area_b : subs[s].start.area_a;
+  // a migration copies area cur-i of the old ring to area -i of the new one, i = 0 .. k
+  function automatic int copy_depth(int s, int h);
+    int keep;
+    keep = areas_of(subs[s].cmd.ring) - 2;
+    return int'(subs[s].start.run[h]) < keep ? int'(subs[s].start.run[h]) : keep;
+  endfunction
+
+  function automatic logic [63:0] source_area(int s, int h, int i);
+    return area_base(subs[s].start,
+                     wrap(int'(subs[s].start.cur[h]) - i, areas_of(subs[s].start.ring)));
+  endfunction
+
+  function automatic logic [63:0] dest_area(int s, int i);
+    return area_base(migrated(subs[s].start, subs[s].cmd), wrap(-i, areas_of(subs[s].cmd.ring)));
+  endfunction
+
+  function automatic int copy_areas(int s);
+    int n;
+    n = 0;
+    for (int h = 0; h < 32; h++) if (subs[s].copy_mask[h]) n += copy_depth(s, h) + 1;
+    return n;
   endfunction
 
   function automatic bit is_migration(int s);
@@ -663,9 +876,12 @@ module tb_sched;
     end
     h = -1;
     for (int k = 0; k < 32; k++) begin
-      if (subs[s].copy_mask[k] && record_head(s, copy_rd_req.addr - source_area(s, k)) == k) begin
-        h   = k;
-        off = copy_rd_req.addr - source_area(s, k);
+      for (int i = 0; i <= copy_depth(s, k); i++) begin
+        if (subs[s].copy_mask[k] && record_head(s, copy_rd_req.addr - source_area(s, k, i)) == k)
+        begin
+          h   = k;
+          off = copy_rd_req.addr - source_area(s, k, i);
+        end
       end
     end
     if (h < 0) fail($sformatf("copy read at %h outside the heads to copy", copy_rd_req.addr));
@@ -712,13 +928,17 @@ module tb_sched;
       fail($sformatf("copy write for entry %0d, which is no migration", copy_wr_req.job));
       return;
     end
-    off = copy_wr_req.addr - subs[s].cmd.area_a;
-    h   = record_head(s, off);
-    if (h < 0 || !subs[s].copy_mask[h]) begin
-      fail($sformatf("copy write at %h outside the heads to copy", copy_wr_req.addr));
+    h = -1;
+    for (int i = 0; i < areas_of(subs[s].cmd.ring) && h < 0; i++) begin
+      off = copy_wr_req.addr - dest_area(s, i);
+      h   = record_head(s, off);
+      if (h >= 0 && (!subs[s].copy_mask[h] || i > copy_depth(s, h))) h = -1;
+      if (h >= 0) src = source_area(s, h, i) + off;
+    end
+    if (h < 0) begin
+      fail($sformatf("copy write at %h outside the areas to copy", copy_wr_req.addr));
       return;
     end
-    src = source_area(s, h) + off;
     x   = -1;
     for (int k = 0; k < 2; k++) begin
       if (half_sub[k] == s && half_src[k] == src && half_state[k] == HalfFailed)
@@ -803,7 +1023,7 @@ module tb_sched;
       int h;
       logic [63:0] area;
       h = first + i;
-      area = f.select[h] ? f.area_b : f.area_a;
+      area = area_base(f, int'(f.cur[h]));
       if (addr == area + offset + 64'(h) * shift) return h;
     end
     return -1;
@@ -812,11 +1032,14 @@ module tb_sched;
   function automatic mel_alloc_t make_alloc(int s);
     mel_alloc_t a;
     a = '0;
-    a.is_cmd = subs[s].is_cmd;
-    a.sq = 2'(subs[s].sq);
-    a.sq_index = MEL_RING_W'(subs[s].sq_index);
+    a.is_cmd = is_posted(s);
     a.cq = 2'(subs[s].cq);
-    a.cmd = subs[s].cmd;
+    if (is_posted(s)) begin
+      a.cmd = subs[s].cmd;
+    end else begin
+      a.sq = 2'(subs[s].sq);
+      a.sq_index = MEL_RING_W'(subs[s].sq_index);
+    end
     return a;
   endfunction
 
@@ -826,8 +1049,10 @@ module tb_sched;
 
   function automatic bit updates_ctx(int s);
     if (subs[s].is_cmd && subs[s].cmd.op == MEL_CMD_MIGRATE) return subs[s].exp_code == MEL_ERR_OK;
-    if (subs[s].is_cmd) return subs[s].exp_code == MEL_ERR_OK && !subs[s].cmd.all;
-    return subs[s].exp_code inside {MEL_ERR_OK, MEL_ERR_STATE_READ, MEL_ERR_STATE_WRITE};
+    if (subs[s].is_cmd)
+      return subs[s].exp_code inside {MEL_ERR_OK, MEL_ERR_ROLLBACK_RANGE} && !subs[s].cmd.all;
+    return subs[s].exp_code inside {MEL_ERR_OK, MEL_ERR_STATE_READ, MEL_ERR_STATE_WRITE,
+                                    MEL_ERR_TABLE_WRITE};
   endfunction
 
   // entries that leave the context unchanged, or may be aborted, carry no order to check
@@ -955,7 +1180,7 @@ module tb_sched;
       job_failed[alloc_idx] <= 1'b0;
       tb_code[alloc_idx] = MEL_ERR_OK;
       job_writes[alloc_idx] = 0;
-      if (!subs[s].is_cmd) begin
+      if (!is_posted(s)) begin
         post(EvDescBeat, lat(8), int'(alloc_idx), s, 0);
       end
     end else if (alloc_valid) begin
@@ -1019,21 +1244,52 @@ module tb_sched;
           fail($sformatf("update of submission %0d while migration %0d still copies", s, k));
       end
       sub_ctxu[s] = 1;
+      if (sub_ahead_answered[s] && !sub_ahead_ok[s])
+        fail($sformatf("table update of submission %0d after its write-ahead failed", s));
+      if (ctxu.op != MEL_CTXU_AHEAD && sub_ahead_sent[s] && !sub_ahead_answered[s])
+        fail($sformatf("table update of submission %0d with its write-ahead open", s));
       unique case (ctxu.op)
         MEL_CTXU_COMMIT:
         if (c >= 0) begin
           logic [31:0] mask;
-          mask = 0;
-          for (int h = 0; h < int'(subs[s].desc.head_count); h++)
-          mask[int'(subs[s].desc.head0)+h] = 1;
+          mask = heads_of(int'(subs[s].desc.head0), int'(subs[s].desc.head_count));
           if (ctxu.head_mask != mask) fail("commit head mask");
+          if (ctxu.tokens != subs[s].desc.tokens) fail("commit tokens");
           if (sub_spilled[s] != mask) fail("commit before every head spilled");
           if (job_wr_busy[ctxu.job]) fail("commit with writes outstanding");
-          table_ctx[c].select = table_ctx[c].select ^ mask;
-          table_ctx[c].fresh = table_ctx[c].fresh & ~mask;
+          if (subs[s].need_ahead && !subs[s].may_abort && !sub_ahead_ok[s])
+            fail($sformatf("commit of submission %0d without its write-ahead", s));
+          table_ctx[c] = commit_applied(table_ctx[c], mask, int'(ctxu.tokens));
           table_ctx[c].host_tag = ctxu.host_tag;
           table_ctx[c].commit_count++;
           sub_committed[s] = 1;
+        end
+        MEL_CTXU_AHEAD: begin
+          logic [31:0] mask;
+          mask = heads_of(int'(subs[s].desc.head0), int'(subs[s].desc.head_count));
+          if (subs[s].is_cmd) fail("write-ahead of a command");
+          if (sub_ahead_sent[s]) fail($sformatf("second write-ahead of submission %0d", s));
+          if (!subs[s].may_abort && !subs[s].need_ahead)
+            fail($sformatf("write-ahead of submission %0d, which needs none", s));
+          if (ctxu.head_mask != mask || ctxu.tokens != subs[s].desc.tokens)
+            fail("write-ahead head mask or tokens");
+          sub_ahead_sent[s] = 1;
+          if (c >= 0 && !subs[s].ahead_err)
+            table_ctx[c] = ahead_applied(table_ctx[c], mask, int'(ctxu.tokens));
+          if (c >= 0 && subs[s].ahead_err) table_ctx[c].state = MEL_CTX_FAULTED;
+        end
+        MEL_CTXU_ROLLBACK:
+        if (c >= 0) begin
+          logic [31:0] mask;
+          mask = heads_of(int'(subs[s].cmd.head0), int'(subs[s].cmd.head_count));
+          if (!subs[s].is_cmd || subs[s].cmd.op != MEL_CMD_ROLLBACK) fail("rollback of no ROLLBACK");
+          if (!rollback_ok(table_ctx[c], subs[s].cmd))
+            fail($sformatf("rollback of submission %0d outside its range", s));
+          if (ctxu.head_mask != mask || ctxu.positions != subs[s].cmd.positions ||
+              ctxu.host_tag != subs[s].cmd.tag)
+            fail("rollback head mask, positions or tag");
+          table_ctx[c] = rollback_applied(table_ctx[c], mask, int'(ctxu.positions));
+          table_ctx[c].host_tag = ctxu.host_tag;
         end
         MEL_CTXU_FAULT:
         if (c >= 0) begin
@@ -1044,14 +1300,12 @@ module tb_sched;
         if (c >= 0) begin
           if (subs[s].is_cmd && subs[s].cmd.op == MEL_CMD_MIGRATE) begin
             mel_ctx_fields_t want;
-            want = subs[s].start;
-            want.area_a = subs[s].cmd.area_a;
-            want.area_b = subs[s].cmd.area_b;
-            want.select = 0;
+            want = migrated(subs[s].start, subs[s].cmd);
             if (ctxu.fields != want) fail($sformatf("migration %0d writes other fields", s));
             for (int h = 0; h < 32; h++) begin
               int want_beats;
-              want_beats = !subs[s].copy_mask[h] ? 0 : subs[s].start.dim128 ? 1024 + 8 : 256 + 4;
+              want_beats = !subs[s].copy_mask[h] ? 0 :
+                  (copy_depth(s, h) + 1) * (subs[s].start.dim128 ? 1024 + 8 : 256 + 4);
               if (copy_beats[s][h] != want_beats)
                 fail($sformatf(
                      "migration %0d written with %0d beats of head %0d copied, expected %0d",
@@ -1067,7 +1321,10 @@ module tb_sched;
           end
           if (subs[s].is_cmd && subs[s].cmd.op == MEL_CMD_RESET &&
               (ctxu.fields.host_tag != subs[s].cmd.tag || ctxu.fields.commit_count != 0 ||
-               ctxu.fields.fresh != '1 || ctxu.fields.select != 0))
+               ctxu.fields.fresh != '1 || ctxu.fields.cur != 0 || ctxu.fields.run != 0 ||
+               (subs[s].cmd.new_areas && (ctxu.fields.ring != subs[s].cmd.ring ||
+                                          ctxu.fields.area_a != subs[s].cmd.area_a ||
+                                          ctxu.fields.area_b != subs[s].cmd.area_b))))
             fail($sformatf(
                  "RESET %0d writes tag %h count %0d",
                  s,
@@ -1078,7 +1335,11 @@ module tb_sched;
         end
         default: ;
       endcase
-      post(EvCtxuRsp, lat(8), int'(ctxu.job), 0, 0);
+      if (ctxu.op == MEL_CTXU_AHEAD) begin
+        post(EvCtxuRsp, lat(ahead_lat), int'(ctxu.job), subs[s].ahead_err, 1);
+      end else begin
+        post(EvCtxuRsp, lat(8), int'(ctxu.job), 0, 0);
+      end
     end
     ctxu_ready <= chance(rate_ready);
 
@@ -1109,11 +1370,24 @@ module tb_sched;
         if (is_migration(s) && (copy_reads_open[s] != 0 || job_writes[rec.job] != 0))
           fail($sformatf("migration %0d completed with copies outstanding", s));
         if (rec.cq != 2'(subs[s].cq)) fail("record cq");
-        if (subs[s].is_cmd && rec.host_tag != subs[s].cmd.tag) fail("command record tag");
-        if (!subs[s].is_cmd && !subs[s].desc_err && rec.host_tag != subs[s].desc.host_tag)
-          fail("job record tag");
-        if (subs[s].is_cmd && subs[s].cmd.op == MEL_CMD_INVALIDATE && rec.kind != MEL_REC_FENCE)
-          fail("invalidate record kind");
+        if (is_posted(s) ? rec.sq != 0 || rec.sq_index != 0 :
+            rec.sq != 2'(subs[s].sq) || rec.sq_index != MEL_RING_W'(subs[s].sq_index))
+          fail("record ring or ring index");
+        if (subs[s].desc_err) begin
+          if (rec.host_tag != 0 || rec.ctx != 0 || rec.kind != MEL_REC_JOB)
+            fail("record of a failed descriptor read carries fields");
+        end else if (subs[s].is_cmd) begin
+          if (rec.host_tag != subs[s].cmd.tag) fail("command record tag");
+          if (rec.ctx != subs[s].cmd.ctx) fail("command record context");
+          if (rec.kind != (subs[s].cmd.op == MEL_CMD_INVALIDATE ? MEL_REC_FENCE : MEL_REC_CMD))
+            fail("command record kind");
+        end else if (rec.host_tag != subs[s].desc.host_tag || rec.kind != MEL_REC_JOB) begin
+          fail("job record tag or kind");
+        end
+        if (sub_ahead_sent[s] && !sub_ahead_answered[s])
+          fail($sformatf("record of submission %0d with its write-ahead open", s));
+        if (subs[s].need_ahead && !subs[s].may_abort && rec.code == MEL_ERR_OK && !sub_ahead_ok[s])
+          fail($sformatf("submission %0d completed without its write-ahead", s));
         post(EvRecDone, lat(rec_lat), int'(rec.job), 0, 0);
       end
     end
@@ -1136,6 +1410,7 @@ module tb_sched;
       page_done_norm[p] = 0;
       page_sdone[p] = 0;
       page_ndone[p] = 0;
+      page_spills[p] = 0;
       page_aborted[p] = 0;
       page_spilled[p] = 0;
       page_fill_req[p] = 0;
@@ -1316,13 +1591,39 @@ module tb_sched;
       h = page_head[p];
       if (!page_used[p] || !page_task[p]) fail("spill of an idle page");
       else begin
-        area = subs[s].start.select[h] ? subs[s].start.area_a : subs[s].start.area_b;
-        if (page_done_passes[p] != page_tokens[p] || page_done_norm[p] != page_tokens[p])
-          fail("spill before the last pass finished");
+        mel_ctx_fields_t f;
+        int r;
+        int t;
+        int w;
+        int i;
+        f = subs[s].start;
+        r = areas_of(f.ring);
+        t = page_tokens[p];
+        w = writes_of(f.ring, t);
+        // the states after the last W-1 tokens go to the areas ahead of the final one
+        if (spill.snapshot === 1'b1) begin
+          i = page_done_passes[p] - (t - w);
+          if (i < 1 || i >= w)
+            fail($sformatf("snapshot spill after pass %0d of %0d", page_done_passes[p], t));
+          if (page_passes[p] != page_done_passes[p] || page_done_norm[p] != page_done_passes[p])
+            fail("snapshot spill with a pass in flight");
+        end else begin
+          i = w;
+          if (page_done_passes[p] != t || page_done_norm[p] != t)
+            fail("spill before the last pass finished");
+        end
+        area = area_base(f, wrap(int'(f.cur[h]) + i, r));
         if (spill.state_addr != area + 64'(h) * 64'h1_0000) fail("spill state address");
         if (spill.z_addr != area + MEL_NORM_OFFSET + 64'(h) * 512) fail("spill z address");
         if (spill.job != 5'(sub_entry[s])) fail("spill job");
-        page_spilled[p] = 1;
+        // every spill of a job waits for its write-ahead, those into the run first of all
+        if (!f.fresh[h] && r - i <= int'(f.run[h]) && !sub_ahead_ok[s])
+          fail($sformatf("spill of submission %0d into the run of head %0d before the write-ahead",
+                         s, h));
+        if (subs[s].need_ahead && !sub_ahead_ok[s])
+          fail($sformatf("spill of submission %0d before its write-ahead returned OKAY", s));
+        page_spills[p]++;
+        if (spill.snapshot !== 1'b1) page_spilled[p] = 1;
         post(EvSbufDone, lat(spill_lat), p, 0, 0);
         post(EvNormSpillDone, lat(6), p, 0, 0);
         job_writes[sub_entry[s]] += 2;
@@ -1447,10 +1748,27 @@ module tb_sched;
           end
           EvCtxuRsp:
           if (!ursp_sent) begin
+            int k;
+            k = entry_sub[e.a];
             ctxu_rsp.job   <= 5'(e.a);
-            ctxu_rsp.err   <= 1'b0;
+            ctxu_rsp.err   <= e.b != 0;
             ctxu_rsp_valid <= 1'b1;
-            sub_retired[entry_sub[e.a]] = 1;
+            if (e.c == 1) begin
+              for (int p = 0; p < 16; p++) begin
+                if (page_used[p] && page_task[p] && page_sub[p] == k && page_spills[p] == 0 &&
+                    page_done_passes[p] > page_tokens[p] -
+                    writes_of(subs[k].start.ring, page_tokens[p])) begin
+                  ahead_spills_held++;
+                  break;
+                end
+              end
+              sub_ahead_answered[k] = 1;
+              sub_ahead_ok[k] = e.b == 0;
+              // the error unit takes the failed table write as the job's first error
+              if (e.b != 0) set_failed(e.a, MEL_ERR_TABLE_WRITE);
+            end else begin
+              sub_retired[k] = 1;
+            end
             ursp_sent = 1;
             taken = 1;
           end
@@ -1470,7 +1788,7 @@ module tb_sched;
           if (!sdone_sent) begin
             sbuf_spill_done_valid <= 1'b1;
             sbuf_spill_done_page  <= 4'(e.a);
-            page_sdone[e.a] = 1;
+            page_sdone[e.a]++;
             post(EvWriteB, lat(15), sub_entry[page_sub[e.a]], 0, 0);
             sdone_sent = 1;
             taken = 1;
@@ -1479,7 +1797,7 @@ module tb_sched;
           if (!ndone_sent) begin
             norm_spill_done_valid <= 1'b1;
             norm_spill_done_page  <= 4'(e.a);
-            page_ndone[e.a] = 1;
+            page_ndone[e.a]++;
             post(EvWriteB, lat(10), sub_entry[page_sub[e.a]], 0, 0);
             ndone_sent = 1;
             taken = 1;
@@ -1515,9 +1833,11 @@ module tb_sched;
       if (page_used[p] && page_task[p]) begin
         bit normal_end;
         bit abort_end;
-        normal_end = page_spilled[p] && page_sdone[p] && page_ndone[p];
+        normal_end = page_spilled[p] && page_sdone[p] == page_spills[p] &&
+            page_ndone[p] == page_spills[p];
         abort_end = page_aborted[p] && page_done_passes[p] == page_passes[p] &&
-            page_done_norm[p] == page_passes[p];
+            page_done_norm[p] == page_passes[p] && page_sdone[p] == page_spills[p] &&
+            page_ndone[p] == page_spills[p] && page_fill_req[p] == page_fill_done[p];
         if ((normal_end || abort_end) && page_token_busy[p] == 0) begin
           if (normal_end) sub_spilled[page_sub[p]][page_head[p]] = 1;
           page_used[p] = 0;
@@ -1537,7 +1857,7 @@ module tb_sched;
         ref_ctx[c].area_a = 64'h10_0000_0000 + 64'(c) * 64'h1_0000_0000 - 64'h10_0000;
         ref_ctx[c].area_b = 64'h20_0000_0000 + 64'(c) * 64'h1_0000_0000 - 64'h8_0000;
       end
-      ref_ctx[c].select = $urandom;
+      for (int h = 0; h < 32; h++) ref_ctx[c].cur[h] = 4'($urandom % 2);
       ref_ctx[c].fresh = c >= 8 ? '0 : c % 3 == 0 ? '1 : $urandom;
       ref_ctx[c].state = MEL_CTX_ACTIVE;
       ref_ctx[c].head_count = 32;
@@ -1555,6 +1875,32 @@ module tb_sched;
   function automatic void sync_table();
     for (int c = 0; c < NumCtx; c++) table_ctx[c] = ref_ctx[c];
   endfunction
+
+  // a ring of the given size at a base of its own, every head with a random current area
+  function automatic void make_ring(int c, int ring, int heads, int run_max, logic [31:0] fresh);
+    ref_ctx[c].ring = 4'(ring);
+    ref_ctx[c].area_a = 64'h80_0000_0000 + 64'(c) * 64'h1_0000_0000;
+    ref_ctx[c].area_b = 64'h40_0000;
+    ref_ctx[c].head_count = 6'(heads);
+    ref_ctx[c].fresh = fresh;
+    for (int h = 0; h < 32; h++) begin
+      ref_ctx[c].cur[h] = ring < 3 ? 4'd0 : 4'($urandom % ring);
+      ref_ctx[c].run[h] = fresh[h] || ring < 3 ? 4'd0 : 4'($urandom % (run_max + 1));
+    end
+  endfunction
+
+  // a ring command whose descriptor sets reserved bits
+  function automatic void add_bad_desc(int ctx, int sq, int bit_index);
+    int s;
+    s = add_ring_cmd(MEL_CMD_SUSPEND, ctx, sq);
+    subs[s].rsvd_bits[bit_index] = 1'b1;
+  endfunction
+
+  // reserved bits of a command descriptor, one of every field
+  int reserved_bits[$] = '{16, 38, 39, 42, 43, 53, 54, 55, 60, 63, 100, 103, 105, 127, 128, 139, 192,
+                           203, 256, 511};
+  int bad_rings[$] = '{1, 2, 11, 15};
+  int bad_positions[$] = '{0, 9, 15};
 
   function automatic void build_test();
     int s;
@@ -1857,15 +2203,245 @@ module tb_sched;
           ));
         end
       end
+    end else if (test_name == "ring_cmds") begin
+      // commands of every opcode as descriptors, among posted commands and jobs
+      rate_ready = 80;
+      ref_ctx[15].head_count = 4;
+      make_ring(13, 5, 6, 3, 32'h0000_0002);
+      sync_table();
+      void'(add_job(1, 2, 0, 0, 2, 3));
+      void'(add_ring_cmd(MEL_CMD_SUSPEND, 2, 1));
+      void'(add_job(1, 2, 0, 0, 1, 1));
+      void'(add_ring_cmd(MEL_CMD_RESUME, 2, 1));
+      void'(add_job(1, 2, 0, 0, 2, 2));
+      void'(add_ring_cmd(MEL_CMD_INVALIDATE, 0, 0));
+      s = add_ring_cmd(MEL_CMD_INVALIDATE, 0, 2);
+      subs[s].cmd.all = 1;
+      s = add_ring_cmd(MEL_CMD_RESET, 4, 2);
+      subs[s].cmd.head_count = 8;
+      void'(add_job(2, 4, 0, 0, 8, 2));
+      void'(add_ring_cmd(MEL_CMD_DELETE, 6, 3));
+      void'(add_job(3, 6, 0, 0, 1, 1));
+      s = add_ring_cmd(MEL_CMD_MIGRATE, 8, 0);
+      subs[s].cmd.area_a = 64'h31_0000_0000;
+      subs[s].cmd.area_b = 64'h41_0000_0000;
+      void'(add_job(0, 8, 0, 0, 4, 2));
+      // an A/B context has no run, so ROLLBACK faults it
+      s = add_ring_cmd(MEL_CMD_ROLLBACK, 10, 1);
+      subs[s].cmd.head_count = 2;
+      subs[s].cmd.positions = 1;
+      void'(add_job(1, 10, 0, 0, 1, 1));
+      void'(add_cmd(MEL_CMD_RESUME, 10, 1));
+      void'(add_job(1, 10, 0, 0, 1, 1));
+      s = add_ring_cmd(MEL_CMD_ROLLBACK, 13, 2);
+      subs[s].cmd.head0 = 2;
+      subs[s].cmd.head_count = 3;
+      subs[s].cmd.positions = 1;
+      // opcodes above 7
+      for (int op = 8; op < 16; op++) void'(add_ring_cmd(mel_cmd_op_e'(op), 12, op % 4));
+      // reserved bits of every reserved field
+      foreach (reserved_bits[i]) add_bad_desc(12, i % 4, reserved_bits[i]);
+      // rings that RESET with NEW_AREAS and MIGRATE refuse, and one that RESET ignores
+      foreach (bad_rings[i]) begin
+        s = add_ring_cmd(i % 2 == 0 ? MEL_CMD_RESET : MEL_CMD_MIGRATE, 14, i % 4);
+        subs[s].cmd.new_areas = 1'b1;
+        subs[s].cmd.ring = 4'(bad_rings[i]);
+        subs[s].cmd.area_b = 64'h40_0000;
+      end
+      s = add_ring_cmd(MEL_CMD_RESET, 14, 0);
+      subs[s].cmd.new_areas = 1'b1;
+      subs[s].cmd.ring = 4'd4;
+      subs[s].cmd.area_b = 64'h0;
+      s = add_cmd(MEL_CMD_MIGRATE, 14, 1);
+      subs[s].cmd.ring = 4'd4;
+      subs[s].cmd.area_b = 64'h1_0040_0000;
+      s = add_ring_cmd(MEL_CMD_RESET, 14, 1);
+      subs[s].cmd.ring = 4'd1;
+      subs[s].cmd.head_count = 4;
+      s = add_cmd(MEL_CMD_RESET, 15, 2);
+      subs[s].cmd.new_areas = 1'b1;
+      subs[s].cmd.ring = 4'd10;
+      subs[s].cmd.area_a = 64'h90_0000_0000;
+      subs[s].cmd.area_b = 64'h80_0000;
+      subs[s].cmd.head_count = 4;
+      void'(add_ring_cmd(MEL_CMD_SUSPEND, 5000, 3));
+      // a command descriptor whose read fails halts its ring for the entries behind it
+      s = add_ring_cmd(MEL_CMD_RESUME, 12, 3);
+      subs[s].desc_err = 1;
+      void'(add_ring_cmd(MEL_CMD_SUSPEND, 12, 3));
+      void'(add_job(3, 12, 0, 0, 1, 1));
+    end else if (test_name == "rollback") begin
+      // ROLLBACK accepted and refused, on rings of three, four and ten areas
+      rate_ready = 80;
+      make_ring(1, 4, 8, 2, 0);
+      for (int h = 0; h < 8; h++) ref_ctx[1].run[h] = 2;
+      make_ring(3, 10, 32, 8, 32'h0000_0100);
+      for (int h = 0; h < 32; h++) ref_ctx[3].run[h] = h == 8 ? 4'd0 : 4'(1 + h % 8);
+      make_ring(5, 3, 4, 1, 0);
+      for (int h = 0; h < 4; h++) ref_ctx[5].run[h] = 1;
+      make_ring(7, 4, 4, 2, 0);
+      ref_ctx[7].state = MEL_CTX_SUSPENDED;
+      make_ring(9, 4, 4, 2, 0);
+      ref_ctx[9].state = MEL_CTX_FAULTED;
+      make_ring(11, 4, 4, 2, 0);
+      ref_ctx[11].state = MEL_CTX_INVALID;
+      make_ring(12, 4, 4, 2, 0);
+      ref_ctx[12].ring = 4'd1;
+      make_ring(14, 5, 4, 3, 0);
+      ref_ctx[14].ring = 4'd12;
+      sync_table();
+      void'(add_rollback(1, 0, 0, 4, 1));
+      s = add_rollback(1, 1, 0, 4, 1);
+      subs[s].ring_cmd = 1;
+      subs[s].sq = 1;
+      void'(add_rollback(1, 0, 4, 4, 2));
+      void'(add_rollback(1, 0, 0, 1, 1));
+      void'(add_rollback(1, 2, 4, 1, 1));
+      void'(add_cmd(MEL_CMD_RESUME, 1, 2));
+      // each refusal faults the context, and RESUME brings it back
+      foreach (bad_positions[i]) begin
+        void'(add_rollback(3, i, 0, 2, bad_positions[i]));
+        void'(add_cmd(MEL_CMD_RESUME, 3, i));
+      end
+      void'(add_rollback(3, 1, 0, 0, 1));
+      void'(add_cmd(MEL_CMD_RESUME, 3, 1));
+      void'(add_rollback(3, 2, 30, 3, 1));
+      void'(add_cmd(MEL_CMD_RESUME, 3, 2));
+      void'(add_rollback(3, 3, 6, 3, 1));
+      void'(add_cmd(MEL_CMD_RESUME, 3, 3));
+      void'(add_rollback(3, 0, 0, 8, 2));
+      void'(add_cmd(MEL_CMD_RESUME, 3, 0));
+      void'(add_rollback(3, 1, 9, 23, 1));
+      void'(add_rollback(3, 1, 16, 16, 8));
+      void'(add_rollback(3, 1, 23, 1, 1));
+      void'(add_cmd(MEL_CMD_SUSPEND, 3, 1));
+      void'(add_rollback(3, 1, 0, 1, 1));
+      void'(add_rollback(5, 2, 0, 4, 1));
+      void'(add_rollback(5, 2, 1, 2, 1));
+      void'(add_rollback(7, 3, 0, 1, 1));
+      void'(add_rollback(9, 3, 0, 1, 1));
+      void'(add_rollback(11, 3, 0, 1, 1));
+      void'(add_rollback(12, 3, 0, 1, 1));
+      void'(add_rollback(14, 3, 0, 1, 1));
+      void'(add_rollback(13, 0, 0, 1, 1));
+      void'(add_job(0, 12, 0, 0, 1, 1));
+      void'(add_job(0, 13, 1, 0, 1, 1));
+      // commands that do not read the areas take an entry of any ring
+      void'(add_ring_cmd(MEL_CMD_SUSPEND, 12, 3));
+      void'(add_ring_cmd(MEL_CMD_DELETE, 12, 3));
+      s = add_cmd(MEL_CMD_RESET, 14, 3);
+      subs[s].cmd.new_areas = 1'b1;
+      subs[s].cmd.ring = 4'd4;
+      subs[s].cmd.area_a = 64'h95_0000_0000;
+      subs[s].cmd.area_b = 64'h40_0000;
+      subs[s].cmd.head_count = 4;
+      void'(add_rollback(14, 3, 0, 1, 1));
+      // a RESET aborts a ROLLBACK that still waits behind a long job
+      ref_ctx[6].head_count = 8;
+      void'(add_job(2, 6, 0, 0, 8, 200));
+      aborted_subs.push_back(add_rollback(6, 2, 0, 1, 1));
+      s = add_cmd(MEL_CMD_RESET, 6, 2);
+      subs[s].cmd.head_count = 8;
+      sync_table();
+    end else if (test_name == "ring_jobs") begin
+      // jobs of 1 to 12 tokens and rollbacks on rings, most jobs needing a write-ahead
+      rate_ready = 80;
+      watchdog   = 1000000;
+      make_ring(1, 3, 6, 1, 32'h0000_0003);
+      make_ring(3, 4, 8, 2, 32'h0000_0010);
+      make_ring(5, 6, 4, 4, 0);
+      make_ring(7, 10, 12, 8, 32'h0000_0400);
+      make_ring(9, 8, 4, 6, 32'h0000_000f);
+      for (int c = 1; c < 10; c += 2) ref_ctx[c].dim128 = 1'b0;
+      sync_table();
+      for (int i = 0; i < 70; i++) begin
+        int c;
+        int pick;
+        int heads;
+        int first;
+        c     = 1 + 2 * int'($urandom % 5);
+        pick  = int'($urandom % 100);
+        heads = 1 + int'($urandom % int'(ref_ctx[c].head_count));
+        first = int'($urandom % (int'(ref_ctx[c].head_count) - heads + 1));
+        if (pick < 15) begin
+          s = add_rollback(c, int'($urandom % 4), first, heads, 1 + int'($urandom % 3));
+          if (chance(40)) begin
+            subs[s].ring_cmd = 1;
+            subs[s].sq = int'($urandom % 4);
+          end
+        end else if (pick < 20) begin
+          s = add_ring_cmd(MEL_CMD_RESUME, c, int'($urandom % 4));
+        end else begin
+          void'(add_job(int'($urandom % 4), c, 1, first, heads, 1 + int'($urandom % 12)));
+        end
+      end
+    end else if (test_name == "ahead") begin
+      // every job writes into a run, and the write-ahead answers after the job's last pass
+      rate_ready = 90;
+      ahead_lat  = 700;
+      make_ring(1, 4, 4, 2, 0);
+      make_ring(3, 6, 2, 4, 0);
+      make_ring(5, 10, 3, 8, 0);
+      for (int h = 0; h < 32; h++) begin
+        ref_ctx[1].run[h] = 2;
+        ref_ctx[3].run[h] = 4;
+        ref_ctx[5].run[h] = 8;
+      end
+      for (int c = 1; c < 6; c += 2) ref_ctx[c].dim128 = 1'b0;
+      sync_table();
+      void'(add_job(0, 1, 1, 0, 4, 1));
+      void'(add_job(1, 3, 1, 0, 2, 3));
+      void'(add_job(2, 5, 1, 0, 3, 2));
+      void'(add_job(0, 1, 1, 0, 2, 2));
+      void'(add_job(1, 3, 1, 1, 1, 5));
+      void'(add_job(2, 5, 1, 0, 1, 9));
+      void'(add_job(3, 5, 1, 0, 3, 12));
+    end else if (test_name == "ahead_fail") begin
+      // a failed write-ahead faults the context, and the job behind it finds it faulted
+      rate_ready = 85;
+      make_ring(1, 4, 4, 2, 0);
+      for (int h = 0; h < 32; h++) ref_ctx[1].run[h] = 2;
+      ref_ctx[1].dim128 = 1'b0;
+      sync_table();
+      s = add_job(0, 1, 1, 0, 4, 2);
+      subs[s].ahead_err = 1;
+      void'(add_job(0, 1, 1, 0, 1, 1));
+      void'(add_cmd(MEL_CMD_RESUME, 1, 0));
+      void'(add_job(0, 1, 1, 0, 2, 3));
+    end else if (test_name == "ahead_abort") begin
+      // RESET lands while the write-ahead of the job before it is outstanding
+      rate_ready = 85;
+      ahead_lat  = 3000;
+      make_ring(1, 4, 4, 2, 0);
+      for (int h = 0; h < 32; h++) ref_ctx[1].run[h] = 2;
+      ref_ctx[1].dim128 = 1'b0;
+      sync_table();
+      s = add_job(0, 1, 1, 0, 4, 2);
+      aborted_subs.push_back(s);
+      begin
+        int r;
+        r = add_cmd(MEL_CMD_RESET, 1, 0);
+        subs[r].cmd.head_count = 4;
+        subs[r].cmd.dim128 = 1'b0;
+        subs[r].gate_after = s;
+      end
+      void'(add_job(0, 1, 1, 0, 4, 3));
     end else begin
       $fatal(1, "unknown test %s", test_name);
+    end
+    for (int i = 0; i < num_subs; i++) begin
+      if (subs[i].ring_cmd) begin
+        subs[i].cmd.cq = 2'(subs[i].sq);
+        subs[i].cq = subs[i].sq;
+        subs[i].desc = command_desc(i);
+      end
     end
     // the reference runs over the submissions in order
     for (int i = 0; i < num_subs; i++) begin
       reference(i);
     end
     for (int i = 0; i < num_subs; i++) begin
-      copy_writes_total[i] = $countones(subs[i].copy_mask) * (subs[i].start.dim128 ? 17 : 5);
+      copy_writes_total[i] = copy_areas(i) * (subs[i].start.dim128 ? 17 : 5);
     end
     // the abort test knows which side of the commit point each RESET lands on
     if (abort_sub >= 0) begin
@@ -1873,6 +2449,10 @@ module tb_sched;
       subs[abort_sub].may_abort = 0;
     end
     if (commit_sub >= 0) subs[commit_sub].may_abort = 0;
+    foreach (aborted_subs[i]) begin
+      subs[aborted_subs[i]].exp_code  = MEL_ERR_ABORTED;
+      subs[aborted_subs[i]].may_abort = 0;
+    end
   endfunction
 
   initial begin
@@ -1942,6 +2522,9 @@ module tb_sched;
       sub_fills_z[i] = 0;
       sub_spilled[i] = 0;
       sub_ctxu[i] = 0;
+      sub_ahead_sent[i] = 0;
+      sub_ahead_answered[i] = 0;
+      sub_ahead_ok[i] = 0;
       copy_reads_open[i] = 0;
       copy_writes_seen[i] = 0;
       for (int h = 0; h < 32; h++) copy_beats[i][h] = 0;
@@ -2109,7 +2692,10 @@ module tb_sched;
       end
     end
     for (int c = 0; c < NumCtx; c++) begin
-      if (!ref_unknown[c] && (table_ctx[c].select != ref_ctx[c].select ||
+      if (!ref_unknown[c] && (table_ctx[c].cur != ref_ctx[c].cur ||
+                              table_ctx[c].run != ref_ctx[c].run ||
+                              table_ctx[c].ring != ref_ctx[c].ring ||
+                              table_ctx[c].fault_code != ref_ctx[c].fault_code ||
                               table_ctx[c].state != ref_ctx[c].state ||
                               table_ctx[c].commit_count != ref_ctx[c].commit_count ||
                               table_ctx[c].area_a != ref_ctx[c].area_a ||
@@ -2141,6 +2727,10 @@ module tb_sched;
                order_contested);
       if (test_name == "pass_order" && order_contested < 20)
         fail($sformatf("only %0d passes had a choice of page", order_contested));
+      $display("%s: %0d write-aheads answered while a spill of their job waited", test_name,
+               ahead_spills_held);
+      if (test_name == "ahead" && ahead_spills_held < 3)
+        fail($sformatf("only %0d write-aheads held a spill back", ahead_spills_held));
     end
     if (errors == 0) begin
       $display("TEST PASSED");
