@@ -53,7 +53,7 @@ module mel_sched_formal
     input mel_rec_done_t rec_done
 );
 
-  localparam mel_cfg_t Cfg = '{num_ctx: NUM_CTX, num_pages: PAGES, num_jobs: JOBS};
+  localparam mel_cfg_t Cfg = '{num_ctx: NUM_CTX, num_pages: PAGES, num_jobs: JOBS, ring_slots: 10};
   localparam int unsigned JobIndexW = (JOBS > 1) ? $clog2(JOBS) : 1;
   localparam int unsigned PageIndexW = (PAGES > 1) ? $clog2(PAGES) : 1;
 
@@ -248,6 +248,9 @@ module mel_sched_formal
   logic [JOBS-1:0] entry_refused;
   logic [JOBS-1:0] entry_started;
   logic [JOBS-1:0] older_unrecorded[JOBS];
+  logic [JOBS-1:0] ahead_seen;
+  mel_ctx_fields_t start_fields[JOBS];
+  logic rollback_allowed;
 
   mel_sched_track #(
       .JOBS (JOBS),
@@ -273,6 +276,7 @@ module mel_sched_formal
       .ctxu(ctxu),
       .ctxu_rsp_valid(ctxu_rsp_valid),
       .ctxu_rsp(ctxu_rsp),
+      .ctx_read_fields(ctx_read_fields),
       .fill_req_valid(fill_req_valid),
       .fill_req_ready(fill_req_ready),
       .fill_req(fill_req),
@@ -347,12 +351,19 @@ module mel_sched_formal
       .fetched_ctx(fetched_ctx),
       .entry_refused(entry_refused),
       .entry_started(entry_started),
-      .older_unrecorded(older_unrecorded)
+      .older_unrecorded(older_unrecorded),
+      .ahead_seen(ahead_seen),
+      .start_fields(start_fields),
+      .rollback_allowed(rollback_allowed)
   );
 
   // unit state for the lemmas
   logic [3:0] job_state[JOBS];
   logic [JOBS-1:0] job_cmd;
+  logic [JOBS-1:0] job_posted;
+  mel_ctxu_op_e job_op[JOBS];
+  mel_ctx_fields_t job_fields[JOBS];
+  mel_cmd_t job_command[JOBS];
   logic [15:0] job_key[JOBS];
   logic [JOBS-1:0] job_blockers[JOBS];
   logic [JOBS-1:0] job_rec_blockers[JOBS];
@@ -371,7 +382,11 @@ module mel_sched_formal
   always_comb begin
     for (int job = 0; job < JOBS; job++) begin
       job_state[job] = 4'(dut.u_jobs.state_q[job]);
-      job_cmd[job] = dut.u_jobs.alloc_q[job].is_cmd;
+      job_cmd[job] = dut.u_jobs.cmd_q[job];
+      job_posted[job] = dut.u_jobs.alloc_q[job].is_cmd;
+      job_op[job] = dut.u_jobs.op_q[job];
+      job_fields[job] = dut.u_jobs.fields_q[job];
+      job_command[job] = dut.u_jobs.alloc_q[job].cmd;
       job_key[job] = dut.u_jobs.key_q[job];
       job_blockers[job] = dut.u_jobs.blockers_q[job];
       job_rec_blockers[job] = dut.u_jobs.rec_blockers_q[job];
@@ -404,6 +419,8 @@ module mel_sched_formal
   logic inv_copy;
   logic inv_contexts;
   logic inv_record_order;
+  logic inv_ahead;
+  logic inv_rollback;
 
   mel_sched_inv #(
       .JOBS(JOBS),
@@ -434,8 +451,11 @@ module mel_sched_formal
       .entry_refused(entry_refused),
       .entry_started(entry_started),
       .older_unrecorded(older_unrecorded),
+      .ahead_seen(ahead_seen),
+      .start_fields(start_fields),
       .job_state(job_state),
       .job_cmd(job_cmd),
+      .job_posted(job_posted),
       .key_valid(dut.u_jobs.key_valid_q),
       .key_global(dut.u_jobs.key_global_q),
       .key(job_key),
@@ -446,9 +466,20 @@ module mel_sched_formal
       .cmd_ctx(job_cmd_ctx),
       .code(job_result),
       .rec_blockers(job_rec_blockers),
+      .op(job_op),
+      .fields(job_fields),
+      .command(job_command),
+      .ahead_todo(dut.u_jobs.ahead_todo_q),
+      .ahead_open(dut.u_jobs.ahead_open_q),
+      .ahead_wait(dut.u_jobs.ahead_wait_q),
+      .ahead_fail(dut.u_jobs.ahead_fail_q),
+      .abort(dut.u_jobs.abort_q),
       .held(dut.u_jobs.u_admit.held_q),
       .held_idx(dut.u_jobs.u_admit.held_idx_q),
       .held_cmd(dut.u_jobs.u_admit.held_cmd_q),
+      .held_posted(dut.u_jobs.u_admit.held_posted_q),
+      .held_desc_err(dut.u_jobs.u_admit.held_desc_err_q),
+      .desc_err(dut.u_jobs.desc_err_q),
       .held_global(dut.u_jobs.u_admit.held_global_q),
       .held_code(dut.u_jobs.u_admit.held_code_q),
       .held_ctx(dut.u_jobs.u_admit.held_ctx_q),
@@ -466,6 +497,10 @@ module mel_sched_formal
       .disp_task_job(dut.u_jobs.disp_task.job),
       .ctxu_valid(ctxu_valid),
       .ctxu_job(ctxu.job),
+      .ctxu_op(ctxu.op),
+      .ctxu_fields(ctxu.fields),
+      .ctxu_head_mask(ctxu.head_mask),
+      .ctxu_positions(ctxu.positions),
       .rec_valid(rec_valid),
       .rec_job(rec.job),
       .rec_code(rec.code),
@@ -475,7 +510,7 @@ module mel_sched_formal
       .page_ndone(page_ndone),
       .page_abort_sent(page_abort_sent),
       .copy_owner_valid(dut.u_copy.owner_valid_q),
-      .copy_head_valid(dut.u_copy.head_valid_q),
+      .copy_head_valid(dut.u_copy.cursor_q != 3'd0),
       .copy_todo(dut.u_copy.todo_q != '0),
       .copy_owner(dut.u_copy.owner_q),
       .half_state(half_state),
@@ -492,7 +527,9 @@ module mel_sched_formal
       .inv_pages(inv_pages),
       .inv_copy(inv_copy),
       .inv_contexts(inv_contexts),
-      .inv_record_order(inv_record_order)
+      .inv_record_order(inv_record_order),
+      .inv_ahead(inv_ahead),
+      .inv_rollback(inv_rollback)
   );
 
   // the read engine shows a page busy while a fill of it is open
@@ -625,7 +662,8 @@ module mel_sched_formal
         assume (landed_desc.ctx == '0 && landed_desc.slot == '0 && landed_desc.head0 == '0 &&
                 landed_desc.head_count == 6'd1 && landed_desc.tokens == 13'd1);
         assume (landed_desc.rsvd0 == '0 && landed_desc.rsvd1a == '0 &&
-                landed_desc.rsvd1b == '0 && landed_desc.rsvd1c == '0 && landed_desc.rsvd3 == '0);
+                landed_desc.rsvd1b == '0 && landed_desc.rsvd1c == '0 && landed_desc.rsvd3 == '0 &&
+                landed_desc.opcode == '0);
         assume (landed_desc.q_addr[5:0] == '0 && landed_desc.k_addr[5:0] == '0 &&
                 landed_desc.v_addr[5:0] == '0 && landed_desc.g_addr[5:0] == '0 &&
                 landed_desc.o_addr[5:0] == '0 && landed_desc.head_stride[5:0] == '0 &&
@@ -675,6 +713,18 @@ module mel_sched_formal
   a_record_in_order :
   assert property (@(posedge clk) !rst_n || !(rec_valid && rec_ready) || record_in_order);
 
+  a_spill_after_ahead :
+  assert property (@(posedge clk) !rst_n || !spill_valid ||
+                   !dut.u_jobs.ahead_wait[spill.job[JobIndexW-1:0]]);
+
+  a_one_ahead :
+  assert property (@(posedge clk) !rst_n || !(ctxu_valid && ctxu_ready &&
+                   ctxu.op == MEL_CTXU_AHEAD) || !ahead_seen[ctxu.job[JobIndexW-1:0]]);
+
+  a_rollback_range :
+  assert property (@(posedge clk) !rst_n || !(ctxu_valid && ctxu.op == MEL_CTXU_ROLLBACK) ||
+                   rollback_allowed);
+
   // lemmas for the induction step
   l_encoding :
   assert property (@(posedge clk) !rst_n || inv_encoding);
@@ -709,6 +759,12 @@ module mel_sched_formal
   l_record_order :
   assert property (@(posedge clk) !rst_n || inv_record_order);
 
+  l_ahead :
+  assert property (@(posedge clk) !rst_n || inv_ahead);
+
+  l_rollback :
+  assert property (@(posedge clk) !rst_n || inv_rollback);
+
   // reachability
   c_two_pages :
   cover property (@(posedge clk) rst_n && page_setup_valid && page_held != '0);
@@ -740,6 +796,18 @@ module mel_sched_formal
 
   c_record_order :
   cover property (@(posedge clk) rst_n && rec_valid && rec_ready && record_interleaved);
+
+  c_ahead_answer :
+  cover property (@(posedge clk) rst_n && ctxu_rsp_valid && !ctxu_rsp.err &&
+                  dut.u_jobs.ahead_open_q[ctxu_rsp.job[JobIndexW-1:0]]);
+
+  c_rollback :
+  cover property (@(posedge clk) rst_n && ctxu_valid && ctxu_ready &&
+                  ctxu.op == MEL_CTXU_ROLLBACK);
+
+  c_ring_command :
+  cover property (@(posedge clk) rst_n && rec_valid && rec_ready && rec.kind == MEL_REC_CMD &&
+                  !job_posted[rec.job[JobIndexW-1:0]]);
 
   c_migrate_record :
   cover property (@(posedge clk) rst_n && rec_valid && rec_ready &&

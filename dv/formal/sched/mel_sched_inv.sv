@@ -32,10 +32,13 @@ module mel_sched_inv
     input logic [JOBS-1:0] entry_refused,
     input logic [JOBS-1:0] entry_started,
     input logic [JOBS-1:0] older_unrecorded[JOBS],
+    input logic [JOBS-1:0] ahead_seen,
+    input mel_ctx_fields_t start_fields[JOBS],
 
     // job table
     input logic [3:0] job_state[JOBS],
     input logic [JOBS-1:0] job_cmd,
+    input logic [JOBS-1:0] job_posted,
     input logic [JOBS-1:0] key_valid,
     input logic [JOBS-1:0] key_global,
     input logic [15:0] key[JOBS],
@@ -46,11 +49,22 @@ module mel_sched_inv
     input logic [15:0] cmd_ctx[JOBS],
     input mel_err_e code[JOBS],
     input logic [JOBS-1:0] rec_blockers[JOBS],
+    input mel_ctxu_op_e op[JOBS],
+    input mel_ctx_fields_t fields[JOBS],
+    input mel_cmd_t command[JOBS],
+    input logic [JOBS-1:0] ahead_todo,
+    input logic [JOBS-1:0] ahead_open,
+    input logic [JOBS-1:0] ahead_wait,
+    input logic [JOBS-1:0] ahead_fail,
+    input logic [JOBS-1:0] abort,
 
     // admission
     input logic held,
     input logic [JobIndexW-1:0] held_idx,
     input logic held_cmd,
+    input logic held_posted,
+    input logic held_desc_err,
+    input logic [JOBS-1:0] desc_err,
     input logic held_global,
     input mel_err_e held_code,
     input logic [15:0] held_ctx,
@@ -70,6 +84,10 @@ module mel_sched_inv
     input logic [MEL_JOB_W-1:0] disp_task_job,
     input logic ctxu_valid,
     input logic [MEL_JOB_W-1:0] ctxu_job,
+    input mel_ctxu_op_e ctxu_op,
+    input mel_ctx_fields_t ctxu_fields,
+    input logic [31:0] ctxu_head_mask,
+    input logic [3:0] ctxu_positions,
     input logic rec_valid,
     input logic [MEL_JOB_W-1:0] rec_job,
     input mel_err_e rec_code,
@@ -102,7 +120,9 @@ module mel_sched_inv
     output logic inv_pages,
     output logic inv_copy,
     output logic inv_contexts,
-    output logic inv_record_order
+    output logic inv_record_order,
+    output logic inv_ahead,
+    output logic inv_rollback
 );
 
   // encodings of the unit's state types
@@ -112,6 +132,8 @@ module mel_sched_inv
   localparam logic [3:0] EOrder = 4'd3;
   localparam logic [3:0] ERun = 4'd4;
   localparam logic [3:0] ECopy = 4'd5;
+  localparam logic [3:0] EDrain = 4'd6;
+  localparam logic [3:0] EUpdate = 4'd7;
   localparam logic [3:0] EUpwait = 4'd8;
   localparam logic [3:0] ERecord = 4'd9;
   localparam logic [3:0] ERecwait = 4'd10;
@@ -137,6 +159,28 @@ module mel_sched_inv
 
   function automatic job_idx_t order_at(input int unsigned position);
     return order_slot[order_index(position)];
+  endfunction
+
+  function automatic logic rollback_mask_fits(input mel_ctx_fields_t f, input logic [31:0] mask,
+                                              input logic [3:0] positions);
+    logic [32:0] heads;
+    logic        fits;
+    heads = (33'd1 << f.head_count) - 33'd1;
+    fits = positions != '0 && 32'(positions) <= MEL_MAX_ROLLBACK && mask != '0 &&
+        (mask & ~heads[31:0]) == '0;
+    for (int head = 0; head < MEL_MAX_HEADS; head++) begin
+      if (mask[head] && (f.fresh[head] || f.run[head] < positions)) begin
+        fits = 1'b0;
+      end
+    end
+    return fits;
+  endfunction
+
+  function automatic logic rollback_fits(input mel_ctx_fields_t f, input mel_cmd_t c);
+    logic [32:0] ones;
+    ones = (33'd1 << c.head_count) - 33'd1;
+    return rollback_mask_fits(f, ones[31:0] << c.head0, c.positions) &&
+        7'(c.head0) + 7'(c.head_count) <= 7'(f.head_count);
   endfunction
 
   function automatic logic conflict(input int unsigned a, input int unsigned b);
@@ -174,7 +218,8 @@ module mel_sched_inv
           job_state[job] inside {EDesc, ELookup} && pinned[job]) begin
         inv_entries = 1'b0;
       end
-      if (update_open[job] && job_state[job] != EUpwait) begin
+      if (update_open[job] && job_state[job] != EUpwait && !(ahead_open[job] && ahead_seen[job]))
+      begin
         inv_entries = 1'b0;
       end
       if (job_state[job] == EDesc) begin
@@ -223,8 +268,9 @@ module mel_sched_inv
                        !entry_recorded[job_idx_t'(rec_job)])) begin
       inv_records = 1'b0;
     end
-    if (ctxu_valid && !(int'(ctxu_job) < JOBS && job_state[job_idx_t'(ctxu_job)] == EUpwait &&
-                        !update_open[job_idx_t'(ctxu_job)])) begin
+    if (ctxu_valid && ctxu_op != MEL_CTXU_AHEAD &&
+        !(int'(ctxu_job) < JOBS && job_state[job_idx_t'(ctxu_job)] == EUpwait &&
+          !update_open[job_idx_t'(ctxu_job)])) begin
       inv_records = 1'b0;
     end
 
@@ -233,7 +279,8 @@ module mel_sched_inv
         order_wr_ptr == order_index(int'(order_count));
     if (held) begin
       if (job_state[held_idx] != EDesc || held_cmd != job_cmd[held_idx] ||
-          held_global && !held_cmd) begin
+          held_global && !held_cmd || held_posted != job_posted[held_idx] ||
+          held_desc_err != desc_err[held_idx]) begin
         inv_order = 1'b0;
       end
       if (held_code == MEL_ERR_OK && !held_global && 32'(held_ctx) >= NUM_CTX) begin
@@ -382,22 +429,29 @@ module mel_sched_inv
     // context of each entry from its fetch to its key
     inv_contexts = 1'b1;
     if (held && !(landed[held_idx] && fetched_ctx[held_idx] == held_ctx &&
-                  (job_cmd[held_idx] || desc_beat_seen[held_idx]))) begin
+                  (job_posted[held_idx] || desc_beat_seen[held_idx]))) begin
       inv_contexts = 1'b0;
     end
     for (int job = 0; job < JOBS; job++) begin
-      if (entry_live[job] && job_cmd[job] && (desc_open[job] || desc_beat_seen[job])) begin
+      if (entry_live[job] && job_posted[job] && (desc_open[job] || desc_beat_seen[job])) begin
         inv_contexts = 1'b0;
       end
       if (desc_open[job] && !(job_state[job] == EDesc && !landed[job])) begin
         inv_contexts = 1'b0;
       end
       if (job_state[job] == EDesc) begin
-        if (landed[job] && !job_cmd[job] && !desc_beat_seen[job]) begin
+        if (landed[job] && !job_posted[job] && !desc_beat_seen[job]) begin
           inv_contexts = 1'b0;
         end
-        if ((job_cmd[job] || desc_beat_seen[job]) &&
-            fetched_ctx[job] != (job_cmd[job] ? cmd_ctx[job] : desc_ctx[job])) begin
+        if (job_cmd[job] && !job_posted[job] &&
+            !(desc_beat_seen[job] && cmd_ctx[job] == desc_ctx[job])) begin
+          inv_contexts = 1'b0;
+        end
+        if (job_posted[job] && (!job_cmd[job] || desc_err[job])) begin
+          inv_contexts = 1'b0;
+        end
+        if ((job_posted[job] || desc_beat_seen[job]) &&
+            fetched_ctx[job] != (job_posted[job] ? cmd_ctx[job] : desc_ctx[job])) begin
           inv_contexts = 1'b0;
         end
       end
@@ -438,6 +492,63 @@ module mel_sched_inv
           end
         end
       end
+    end
+
+    // write-aheads, from the start of a job to their answer
+    inv_ahead = !(ctxu_valid && ctxu_op == MEL_CTXU_AHEAD) ||
+        (int'(ctxu_job) < JOBS && ahead_open[job_idx_t'(ctxu_job)] &&
+         !ahead_seen[job_idx_t'(ctxu_job)] && !update_open[job_idx_t'(ctxu_job)]);
+    for (int job = 0; job < JOBS; job++) begin
+      automatic logic running = job_state[job] inside {ERun, EDrain};
+      if (ahead_todo[job] && !(running && !job_cmd[job] && !ahead_open[job] && !ahead_seen[job] &&
+                               ahead_wait[job] && op[job] == MEL_CTXU_AHEAD)) begin
+        inv_ahead = 1'b0;
+      end
+      if (ahead_open[job] && !(running && !job_cmd[job] && ahead_wait[job])) begin
+        inv_ahead = 1'b0;
+      end
+      if (ahead_open[job] && !ahead_seen[job] &&
+          !(ctxu_valid && int'(ctxu_job) == job && ctxu_op == MEL_CTXU_AHEAD)) begin
+        inv_ahead = 1'b0;
+      end
+      if (ahead_open[job] && ahead_seen[job] &&
+          !(update_open[job] && !(ctxu_valid && int'(ctxu_job) == job))) begin
+        inv_ahead = 1'b0;
+      end
+      if (job_state[job] inside {EUpdate, EUpwait} && op[job] == MEL_CTXU_AHEAD) begin
+        inv_ahead = 1'b0;
+      end
+      if (ahead_wait[job] && !(job_state[job] inside {ERun, EDrain, ERecord})) begin
+        inv_ahead = 1'b0;
+      end
+      if (ahead_wait[job] && running && !ahead_todo[job] && !ahead_open[job] &&
+          !(ahead_fail[job] || abort[job])) begin
+        inv_ahead = 1'b0;
+      end
+      if (ahead_seen[job] && (ahead_todo[job] || job_cmd[job] ||
+                              !(job_state[job] inside {EFree, ERun, EDrain, EUpdate, EUpwait,
+                                                       ERecord, ERecwait}))) begin
+        inv_ahead = 1'b0;
+      end
+    end
+
+    // rollbacks, from their start to their update
+    inv_rollback = 1'b1;
+    if (ctxu_valid && ctxu_op == MEL_CTXU_ROLLBACK &&
+        !(int'(ctxu_job) < JOBS && ctxu_fields == start_fields[job_idx_t'(ctxu_job)])) begin
+      inv_rollback = 1'b0;
+    end
+    for (int job = 0; job < JOBS; job++) begin
+      if (job_state[job] == EUpdate && op[job] == MEL_CTXU_ROLLBACK) begin
+        if (!(job_cmd[job] && command[job].op == MEL_CMD_ROLLBACK && fields[job] == start_fields[job]
+              && rollback_fits(start_fields[job], command[job]))) begin
+          inv_rollback = 1'b0;
+        end
+      end
+    end
+    if (ctxu_valid && ctxu_op == MEL_CTXU_ROLLBACK && int'(ctxu_job) < JOBS &&
+        !rollback_mask_fits(start_fields[job_idx_t'(ctxu_job)], ctxu_head_mask, ctxu_positions)) begin
+      inv_rollback = 1'b0;
     end
   end
 

@@ -26,6 +26,7 @@ module mel_sched_sva
     input mel_ctxu_t ctxu,
     input logic ctxu_rsp_valid,
     input mel_ctxu_rsp_t ctxu_rsp,
+    input mel_ctx_fields_t ctx_read_fields,
     input logic fill_req_valid,
     input logic fill_req_ready,
     input mel_rd_req_t fill_req,
@@ -103,6 +104,9 @@ module mel_sched_sva
   logic [JOBS-1:0] entry_refused;
   logic [JOBS-1:0] entry_started;
   logic [JOBS-1:0] older_unrecorded[JOBS];
+  logic [JOBS-1:0] ahead_seen;
+  mel_ctx_fields_t start_fields[JOBS];
+  logic rollback_allowed;
 
   mel_sched_track #(
       .JOBS (JOBS),
@@ -128,6 +132,7 @@ module mel_sched_sva
       .ctxu(ctxu),
       .ctxu_rsp_valid(ctxu_rsp_valid),
       .ctxu_rsp(ctxu_rsp),
+      .ctx_read_fields(ctx_read_fields),
       .fill_req_valid(fill_req_valid),
       .fill_req_ready(fill_req_ready),
       .fill_req(fill_req),
@@ -202,7 +207,10 @@ module mel_sched_sva
       .fetched_ctx(fetched_ctx),
       .entry_refused(entry_refused),
       .entry_started(entry_started),
-      .older_unrecorded(older_unrecorded)
+      .older_unrecorded(older_unrecorded),
+      .ahead_seen(ahead_seen),
+      .start_fields(start_fields),
+      .rollback_allowed(rollback_allowed)
   );
 
   localparam int unsigned JobIndexW = (JOBS > 1) ? $clog2(JOBS) : 1;
@@ -210,6 +218,10 @@ module mel_sched_sva
   // unit state for the lemmas
   logic [3:0] job_state[JOBS];
   logic [JOBS-1:0] job_cmd;
+  logic [JOBS-1:0] job_posted;
+  mel_ctxu_op_e job_op[JOBS];
+  mel_ctx_fields_t job_fields[JOBS];
+  mel_cmd_t job_command[JOBS];
   logic [15:0] job_key[JOBS];
   logic [JOBS-1:0] job_blockers[JOBS];
   logic [JOBS-1:0] job_rec_blockers[JOBS];
@@ -228,7 +240,11 @@ module mel_sched_sva
   always_comb begin
     for (int job = 0; job < JOBS; job++) begin
       job_state[job] = 4'(u_jobs.state_q[job]);
-      job_cmd[job] = u_jobs.alloc_q[job].is_cmd;
+      job_cmd[job] = u_jobs.cmd_q[job];
+      job_posted[job] = u_jobs.alloc_q[job].is_cmd;
+      job_op[job] = u_jobs.op_q[job];
+      job_fields[job] = u_jobs.fields_q[job];
+      job_command[job] = u_jobs.alloc_q[job].cmd;
       job_key[job] = u_jobs.key_q[job];
       job_blockers[job] = u_jobs.blockers_q[job];
       job_rec_blockers[job] = u_jobs.rec_blockers_q[job];
@@ -261,6 +277,8 @@ module mel_sched_sva
   logic inv_copy;
   logic inv_contexts;
   logic inv_record_order;
+  logic inv_ahead;
+  logic inv_rollback;
 
   mel_sched_inv #(
       .JOBS(JOBS),
@@ -291,8 +309,11 @@ module mel_sched_sva
       .entry_refused(entry_refused),
       .entry_started(entry_started),
       .older_unrecorded(older_unrecorded),
+      .ahead_seen(ahead_seen),
+      .start_fields(start_fields),
       .job_state(job_state),
       .job_cmd(job_cmd),
+      .job_posted(job_posted),
       .key_valid(u_jobs.key_valid_q),
       .key_global(u_jobs.key_global_q),
       .key(job_key),
@@ -303,9 +324,20 @@ module mel_sched_sva
       .cmd_ctx(job_cmd_ctx),
       .code(job_result),
       .rec_blockers(job_rec_blockers),
+      .op(job_op),
+      .fields(job_fields),
+      .command(job_command),
+      .ahead_todo(u_jobs.ahead_todo_q),
+      .ahead_open(u_jobs.ahead_open_q),
+      .ahead_wait(u_jobs.ahead_wait_q),
+      .ahead_fail(u_jobs.ahead_fail_q),
+      .abort(u_jobs.abort_q),
       .held(u_jobs.u_admit.held_q),
       .held_idx(u_jobs.u_admit.held_idx_q),
       .held_cmd(u_jobs.u_admit.held_cmd_q),
+      .held_posted(u_jobs.u_admit.held_posted_q),
+      .held_desc_err(u_jobs.u_admit.held_desc_err_q),
+      .desc_err(u_jobs.desc_err_q),
       .held_global(u_jobs.u_admit.held_global_q),
       .held_code(u_jobs.u_admit.held_code_q),
       .held_ctx(u_jobs.u_admit.held_ctx_q),
@@ -323,6 +355,10 @@ module mel_sched_sva
       .disp_task_job(u_jobs.disp_task.job),
       .ctxu_valid(ctxu_valid),
       .ctxu_job(ctxu.job),
+      .ctxu_op(ctxu.op),
+      .ctxu_fields(ctxu.fields),
+      .ctxu_head_mask(ctxu.head_mask),
+      .ctxu_positions(ctxu.positions),
       .rec_valid(rec_valid),
       .rec_job(rec.job),
       .rec_code(rec.code),
@@ -332,7 +368,7 @@ module mel_sched_sva
       .page_ndone(page_ndone),
       .page_abort_sent(page_abort_sent),
       .copy_owner_valid(u_copy.owner_valid_q),
-      .copy_head_valid(u_copy.head_valid_q),
+      .copy_head_valid(u_copy.cursor_q != 3'd0),
       .copy_todo(u_copy.todo_q != '0),
       .copy_owner(u_copy.owner_q),
       .half_state(half_state),
@@ -349,7 +385,9 @@ module mel_sched_sva
       .inv_pages(inv_pages),
       .inv_copy(inv_copy),
       .inv_contexts(inv_contexts),
-      .inv_record_order(inv_record_order)
+      .inv_record_order(inv_record_order),
+      .inv_ahead(inv_ahead),
+      .inv_rollback(inv_rollback)
   );
 
 
@@ -407,6 +445,23 @@ module mel_sched_sva
   else $error("mel_sched_sva: record of entry %0d ahead of an older entry of context %0d",
               rec.job, fetched_ctx[rec.job[JobIndexW-1:0]]);
 
+  // ring contexts
+  a_spill_after_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) spill_valid |->
+                   !u_jobs.ahead_wait[spill.job[JobIndexW-1:0]])
+  else $error("mel_sched_sva: spill of entry %0d while its write-ahead is open", spill.job);
+
+  a_one_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) ctxu_valid && ctxu_ready &&
+                   ctxu.op == MEL_CTXU_AHEAD |-> !ahead_seen[ctxu.job[JobIndexW-1:0]])
+  else $error("mel_sched_sva: second write-ahead of entry %0d", ctxu.job);
+
+  a_rollback_range :
+  assert property (@(posedge clk) disable iff (!rst_n) ctxu_valid &&
+                   ctxu.op == MEL_CTXU_ROLLBACK |-> rollback_allowed)
+  else $error("mel_sched_sva: rollback of entry %0d outside the range of its start fields",
+              ctxu.job);
+
   // lemmas of the induction proof
   a_lemma_encoding :
   assert property (@(posedge clk) disable iff (!rst_n) inv_encoding)
@@ -451,6 +506,14 @@ module mel_sched_sva
   a_lemma_record_order :
   assert property (@(posedge clk) disable iff (!rst_n) inv_record_order)
   else $error("mel_sched_sva: record blockers disagree with the admission order");
+
+  a_lemma_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) inv_ahead)
+  else $error("mel_sched_sva: write-ahead state disagrees with the table updates");
+
+  a_lemma_rollback :
+  assert property (@(posedge clk) disable iff (!rst_n) inv_rollback)
+  else $error("mel_sched_sva: rollback update disagrees with its start fields");
 
   /* verilator lint_on SYNCASYNCNET */
 

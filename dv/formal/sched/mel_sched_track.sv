@@ -25,6 +25,7 @@ module mel_sched_track
     input mel_ctxu_t ctxu,
     input logic ctxu_rsp_valid,
     input mel_ctxu_rsp_t ctxu_rsp,
+    input mel_ctx_fields_t ctx_read_fields,
     input logic fill_req_valid,
     input logic fill_req_ready,
     input mel_rd_req_t fill_req,
@@ -109,7 +110,12 @@ module mel_sched_track
     output logic [15:0] fetched_ctx[JOBS],
     output logic [JOBS-1:0] entry_refused,
     output logic [JOBS-1:0] entry_started,
-    output logic [JOBS-1:0] older_unrecorded[JOBS]
+    output logic [JOBS-1:0] older_unrecorded[JOBS],
+
+    // table updates of ring contexts
+    output logic [JOBS-1:0] ahead_seen,
+    output mel_ctx_fields_t start_fields[JOBS],
+    output logic rollback_allowed
 );
 
   localparam int unsigned JobIndexW = (JOBS > 1) ? $clog2(JOBS) : 1;
@@ -210,7 +216,8 @@ module mel_sched_track
     end
   end
 
-  // page holders, from setup to the abort strobe or both spill responses
+  // page holders, from setup to the abort strobe or both responses of the last spill
+  logic [PAGES-1:0] spill_snapshot;
   logic [1:0] fill_count[PAGES];
   logic [3:0] pass_count[PAGES];
   logic [3:0] norm_count[PAGES];
@@ -220,6 +227,7 @@ module mel_sched_track
       page_held <= '0;
       spilled_sbuf <= '0;
       spilled_norm <= '0;
+      spill_snapshot <= '0;
       sbuf_spill_open <= '0;
       norm_spill_open <= '0;
       for (int page = 0; page < PAGES; page++) begin
@@ -249,7 +257,13 @@ module mel_sched_track
           if (norm_done) begin
             spilled_norm[page] <= 1'b1;
           end
-          if (page_abort[page] || (spilled_sbuf[page] && spilled_norm[page])) begin
+          // a snapshot leaves the page with its holder
+          if (spilled_sbuf[page] && spilled_norm[page] && spill_snapshot[page]) begin
+            spilled_sbuf[page] <= 1'b0;
+            spilled_norm[page] <= 1'b0;
+          end
+          if (page_abort[page] ||
+              (spilled_sbuf[page] && spilled_norm[page] && !spill_snapshot[page])) begin
             page_held[page] <= 1'b0;
           end
         end
@@ -257,6 +271,7 @@ module mel_sched_track
         if (spill_valid && int'(spill.page) == page) begin
           sbuf_spill_open[page] <= 1'b1;
           norm_spill_open[page] <= 1'b1;
+          spill_snapshot[page]  <= spill.snapshot;
         end else begin
           if (sbuf_done) begin
             sbuf_spill_open[page] <= 1'b0;
@@ -329,7 +344,9 @@ module mel_sched_track
       page_released <= '0;
     end else begin
       for (int page = 0; page < PAGES; page++) begin
-        if (page_held[page] && (page_abort[page] || (spilled_sbuf[page] && spilled_norm[page]))) begin
+        if (page_held[page] && (page_abort[page] ||
+                                (spilled_sbuf[page] && spilled_norm[page] && !spill_snapshot[page])))
+        begin
           page_released[page] <= 1'b1;
         end
       end
@@ -496,6 +513,42 @@ module mel_sched_track
 
     alloc_entry_free = !entry_live[job_idx_t'(alloc_idx)];
     record_first = entry_live[job_idx_t'(rec.job)] && !entry_recorded[job_idx_t'(rec.job)];
+  end
+
+  // write-aheads since allocation, and the fields each entry started on
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ahead_seen <= '0;
+    end else begin
+      for (int job = 0; job < JOBS; job++) begin
+        if (alloc_fire && int'(alloc_idx) == job) begin
+          ahead_seen[job] <= 1'b0;
+        end else if (update_fire && ctxu.op == MEL_CTXU_AHEAD && int'(ctxu.job) == job) begin
+          ahead_seen[job] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int job = 0; job < JOBS; job++) begin
+      if (start_valid && int'(start_job) == job) begin
+        start_fields[job] <= ctx_read_fields;
+      end
+    end
+  end
+
+  // a rollback of n positions needs every head of its range written and n positions deep
+  always_comb begin
+    automatic mel_ctx_fields_t fields = start_fields[job_idx_t'(ctxu.job)];
+    automatic logic [32:0] heads = (33'd1 << fields.head_count) - 33'd1;
+    rollback_allowed = ctxu.positions != '0 && 32'(ctxu.positions) <= MEL_MAX_ROLLBACK &&
+        ctxu.head_mask != '0 && (ctxu.head_mask & ~heads[31:0]) == '0 && int'(ctxu.job) < JOBS;
+    for (int head = 0; head < MEL_MAX_HEADS; head++) begin
+      if (ctxu.head_mask[head] && (fields.fresh[head] || fields.run[head] < ctxu.positions)) begin
+        rollback_allowed = 1'b0;
+      end
+    end
   end
 
 endmodule
