@@ -152,7 +152,8 @@ into an adder or a table write.
    * - mel_sched_start
      - picks a runnable entry, names its cache line on ``ctx_read_cslot``
        for two cycles and uses the fields in the second, so a start takes
-       three cycles
+       three cycles. The start checks, the write-ahead test of a job and
+       the range test of a ROLLBACK are made on those fields
    * - mel_sched_disp
      - picks a running entry, registers the operands of its next head and
        adds up the head's task and its fill and spill records in two
@@ -167,11 +168,148 @@ into an adder or a table write.
    * - mel_sched_copy
      - the migration copy engine
    * - mel_sched_retire
-     - table updates, completion records and the release of the profile
-       reference and the pin
+     - table updates, write-aheads included, completion records and the
+       release of the profile reference and the pin
 
 A page abort is held until the page has no pass in flight, because the
 feature map clears its operand slot counts on abort.
+
+Entry states
+~~~~~~~~~~~~
+
+Every job-table entry runs through the states below once per allocation.
+Jobs pass through RUN and DRAIN, migrations through COPY and DRAIN, and the
+other commands go from ORDER to UPDATE.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Entry state
+     - Meaning
+   * - FREE
+     - not allocated
+   * - DESC
+     - allocated, waiting for its descriptor and then for admission
+   * - LOOKUP
+     - admitted, waiting for the cache line of its context
+   * - ORDER
+     - waiting for the older entries of its context, then started
+   * - RUN
+     - a job whose head tasks are dispatched and run on pages
+   * - COPY
+     - a MIGRATE waiting for the copy engine or being copied
+   * - DRAIN
+     - waiting until every write of the entry has been answered, and the
+       write-ahead too, then choosing its table update
+   * - UPDATE
+     - waiting for the update port. A RESET or DELETE can still abort a
+       MIGRATE or ROLLBACK here
+   * - UPWAIT
+     - the table update is issued and unanswered
+   * - RECORD
+     - waiting for the record port, behind the records of older entries
+       of its context
+   * - RECWAIT
+     - the record is issued. The entry is freed on its response
+
+Context commands
+~~~~~~~~~~~~~~~~
+
+An entry is a command when it was posted, or when its descriptor lands
+with a nonzero opcode and without a read error. The beat is decoded as it
+lands, so admission reads only registers: the entry's command, MIGRATE and
+ROLLBACK flags and a flag for a set reserved bit are registered from the
+beat, and the command fields are written into the entry's allocation record
+in place of a posted command. The completion ring is the one the entry was
+allocated with, which is the ring paired with its submission ring. From
+then on the entry is handled as a posted command of the same opcode. Only
+its record differs, which carries the submission ring and ring index of the
+descriptor. A descriptor whose read failed stays a job entry and records
+DESC_READ with zero fields.
+
+Admission of a command from a ring gives DESC_READ and SQ_HALTED as for a
+job, then BAD_DESC for a reserved bit, then the command checks, in which an
+opcode above 7 is unknown and gives BAD_CMD. RESET with NEW_AREAS and
+MIGRATE also give BAD_CMD for a RING of 1, 2 or above ``ring_slots`` of
+the build configuration, and for a ring whose stride (``area_b[31:0]``) is
+0 or whose ``area_b[63:32]`` is not 0.
+
+The start adds the checks below to those of the jobs and commands on A/B
+contexts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Start check on the cached fields
+     - Entries
+     - Result
+   * - RING 1, 2 or above ``ring_slots``
+     - jobs, MIGRATE, ROLLBACK
+     - CTX_INVALID
+   * - state not ACTIVE
+     - ROLLBACK
+     - the code of the state, no update
+   * - n not 1 to 8, head count 0, range past the context's head count,
+       a head of the range FRESH or with a run below n
+     - ROLLBACK
+     - FAULT update with fault code ROLLBACK_RANGE
+   * - a non-FRESH head of the range with a run above R-1-W
+     - jobs
+     - write-ahead
+
+RESET writes every ``cur`` and ``run`` as 0 and takes the ring with the
+areas when NEW_AREAS is set. The table write of a MIGRATE is formed in
+mel_sched_retire from the fields the entry started on: the new areas and
+ring, every ``cur`` 0, and a run of min(run, R'-2) for each head that is
+not FRESH. The entry keeps its old fields until then, because the copy
+engine reads them while it copies.
+
+Write-ahead and rollback
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A job that needs a write-ahead starts with four bits of its entry set as
+follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Bit
+     - Meaning
+   * - ``ahead_todo``
+     - the AHEAD update (head mask and tokens) is still to be loaded
+   * - ``ahead_open``
+     - the update is loaded and its answer has not returned
+   * - ``ahead_wait``
+     - to mel_sched_pages, holds every spill of the entry. Falls on the
+       OKAY answer
+   * - ``ahead_fail``
+     - the answer was an error
+
+The update arbiter of mel_sched_retire takes an entry with ``ahead_todo``
+as it takes one in UPDATE, so the AHEAD leaves while the job's fills are in
+flight. Its answer is told from other answers by ``ahead_open``, because an
+entry has no other update outstanding before it drains. DRAIN treats an
+AHEAD that is unsent or unanswered like an outstanding write, so a job
+never commits or records around it. An error answer stops the job like a
+failure, its pages abort, and once its writes have drained it records
+TABLE_WRITE with no further update, because mel_ctx has already set the
+fault bit of the context. A RESET or DELETE clears ``ahead_todo`` of an
+AHEAD that has not been loaded. One that has been loaded is waited for,
+and the job then records ABORTED.
+
+ROLLBACK takes the path of the other commands. Its start either loads a
+ROLLBACK update (head mask, positions and host tag) or a FAULT update with
+ROLLBACK_RANGE, and the record follows the answer with TABLE_WRITE when the
+write failed. A RESET or DELETE aborts it in ORDER and in UPDATE, up to the
+cycle its update is loaded.
+
+The job table asserts that an entry sends at most one AHEAD per allocation
+and never for a command, and that a ROLLBACK update names a range that the
+fields it carries allow. The bound checks and the proof add that no spill
+of an entry leaves while its ``ahead_wait`` is high.
 
 Snapshots
 ~~~~~~~~~
