@@ -153,13 +153,6 @@ module mel_sched
 
   assign idle = jobs_idle && pages_idle && copy_idle;
 
-  // every head task as an A/B head until the dispatch gives its ring
-  assign disp_area = '0;
-  assign disp_areas = MEL_AREA_W'(2);
-  assign disp_writes = MEL_AREA_W'(1);
-  assign disp_stride = '0;
-  assign disp_span = '0;
-
   mel_sched_jobs #(
       .CFG         (CFG),
       .alloc_t     (alloc_t),
@@ -217,6 +210,11 @@ module mel_sched
       .disp_spill_state_addr(disp_spill_state_addr),
       .disp_spill_z_addr    (disp_spill_z_addr),
       .disp_out_addr        (disp_out_addr),
+      .disp_area            (disp_area),
+      .disp_areas           (disp_areas),
+      .disp_writes          (disp_writes),
+      .disp_stride          (disp_stride),
+      .disp_span            (disp_span),
       .job_stop             (job_stop),
       .job_holds            (job_holds),
       .ahead_wait           (ahead_wait),
