@@ -446,11 +446,11 @@ module tb_sched;
       end else begin
         if (u.cmd.op inside {MEL_CMD_RESET, MEL_CMD_DELETE}) begin
           for (int k = 0; k < s; k++) begin
+            // an entry past admission can be aborted before its start checks are made
             if ((!subs[k].is_cmd || subs[k].cmd.op inside {MEL_CMD_MIGRATE, MEL_CMD_ROLLBACK}) &&
-                ctx_of(k) == c && subs[k].exp_code inside {MEL_ERR_OK, MEL_ERR_ROLLBACK_RANGE,
-                                                         MEL_ERR_STATE_READ,
-                                                         MEL_ERR_STATE_WRITE,
-                                                         MEL_ERR_TABLE_WRITE}) begin
+                ctx_of(k) == c &&
+                !(subs[k].exp_code inside {[MEL_ERR_BAD_DESC : MEL_ERR_BAD_CMD], MEL_ERR_DESC_READ,
+                                           MEL_ERR_SQ_HALTED})) begin
               subs[k].may_abort = 1;
             end
           end
@@ -2363,13 +2363,13 @@ module tb_sched;
         pick  = int'($urandom % 100);
         heads = 1 + int'($urandom % int'(ref_ctx[c].head_count));
         first = int'($urandom % (int'(ref_ctx[c].head_count) - heads + 1));
-        if (pick < 15) begin
-          s = add_rollback(c, int'($urandom % 4), first, heads, 1 + int'($urandom % 3));
+        if (pick < 12) begin
+          s = add_rollback(c, int'($urandom % 4), first, heads, 1 + int'($urandom % 2));
           if (chance(40)) begin
             subs[s].ring_cmd = 1;
             subs[s].sq = int'($urandom % 4);
           end
-        end else if (pick < 20) begin
+        end else if (pick < 24) begin
           s = add_ring_cmd(MEL_CMD_RESUME, c, int'($urandom % 4));
         end else begin
           void'(add_job(int'($urandom % 4), c, 1, first, heads, 1 + int'($urandom % 12)));
@@ -2712,6 +2712,9 @@ module tb_sched;
       int aborted;
       int committed;
       int failed;
+      int aheads;
+      aheads = 0;
+      for (int i = 0; i < num_subs; i++) aheads += sub_ahead_sent[i];
       aborted = 0;
       committed = 0;
       failed = 0;
@@ -2727,8 +2730,8 @@ module tb_sched;
                order_contested);
       if (test_name == "pass_order" && order_contested < 20)
         fail($sformatf("only %0d passes had a choice of page", order_contested));
-      $display("%s: %0d write-aheads answered while a spill of their job waited", test_name,
-               ahead_spills_held);
+      $display("%s: %0d write-aheads, %0d answered while a spill of their job waited", test_name,
+               aheads, ahead_spills_held);
       if (test_name == "ahead" && ahead_spills_held < 3)
         fail($sformatf("only %0d write-aheads held a spill back", ahead_spills_held));
     end
