@@ -126,8 +126,9 @@ of token T-W+i, for i from 1 to W-1, the page is spilled as a snapshot to
 area ``cur+i`` and keeps its head. After the head's last pass the page is
 spilled to area ``cur+W``, which for an A/B pair is the other area. The job
 commits when every head is spilled and every write of the job has
-returned: mel_ctx writes the table entry with the job's heads flipped and
-updates the cache on the OKAY response. mel_err then writes the completion
+returned: mel_ctx writes the table entry with ``cur`` of the job's heads
+advanced by W, which flips the select of an A/B head, and updates the cache
+on the OKAY response. mel_err then writes the completion
 record. The job-table entry, the profile reference and the pin are released
 when the record's write response returns.
 
