@@ -249,6 +249,7 @@ module mel_sched_formal
   logic [JOBS-1:0] entry_started;
   logic [JOBS-1:0] older_unrecorded[JOBS];
   logic [JOBS-1:0] ahead_seen;
+  logic [PAGES-1:0] spill_snapshot;
   mel_ctx_fields_t start_fields[JOBS];
   logic rollback_allowed;
 
@@ -353,6 +354,7 @@ module mel_sched_formal
       .entry_started(entry_started),
       .older_unrecorded(older_unrecorded),
       .ahead_seen(ahead_seen),
+      .spill_snapshot(spill_snapshot),
       .start_fields(start_fields),
       .rollback_allowed(rollback_allowed)
   );
@@ -377,6 +379,7 @@ module mel_sched_formal
   logic [PAGES-1:0] page_sdone;
   logic [PAGES-1:0] page_ndone;
   logic [PAGES-1:0] page_abort_sent;
+  logic [PAGES-1:0] page_snapshot;
   logic [2:0] half_state[2];
 
   always_comb begin
@@ -405,6 +408,7 @@ module mel_sched_formal
       page_sdone[page] = dut.u_pages.sdone_q[page];
       page_ndone[page] = dut.u_pages.ndone_q[page];
       page_abort_sent[page] = dut.u_pages.abort_sent_q[page];
+      page_snapshot[page] = dut.u_pages.snap_q[page];
     end
   end
 
@@ -452,6 +456,7 @@ module mel_sched_formal
       .entry_started(entry_started),
       .older_unrecorded(older_unrecorded),
       .ahead_seen(ahead_seen),
+      .spill_snapshot(spill_snapshot),
       .start_fields(start_fields),
       .job_state(job_state),
       .job_cmd(job_cmd),
@@ -509,6 +514,7 @@ module mel_sched_formal
       .page_sdone(page_sdone),
       .page_ndone(page_ndone),
       .page_abort_sent(page_abort_sent),
+      .page_snapshot(page_snapshot),
       .copy_owner_valid(dut.u_copy.owner_valid_q),
       .copy_head_valid(dut.u_copy.cursor_q != 3'd0),
       .copy_todo(dut.u_copy.todo_q != '0),

@@ -33,6 +33,7 @@ module mel_sched_inv
     input logic [JOBS-1:0] entry_started,
     input logic [JOBS-1:0] older_unrecorded[JOBS],
     input logic [JOBS-1:0] ahead_seen,
+    input logic [PAGES-1:0] spill_snapshot,
     input mel_ctx_fields_t start_fields[JOBS],
 
     // job table
@@ -98,6 +99,7 @@ module mel_sched_inv
     input logic [PAGES-1:0] page_sdone,
     input logic [PAGES-1:0] page_ndone,
     input logic [PAGES-1:0] page_abort_sent,
+    input logic [PAGES-1:0] page_snapshot,
 
     // copy engine
     input logic copy_owner_valid,
@@ -391,6 +393,10 @@ module mel_sched_inv
       end
       if (running && page_abort_sent[page] ||
           (running || page_state[page] == PAbort) && (page_sdone[page] || page_ndone[page])) begin
+        inv_pages = 1'b0;
+      end
+      if (page_state[page] == PSpwait &&
+          (spill_snapshot[page] != page_snapshot[page] || page_abort_sent[page])) begin
         inv_pages = 1'b0;
       end
       if (sbuf_spill_open[page] != (page_state[page] == PSpwait && !page_sdone[page]) ||

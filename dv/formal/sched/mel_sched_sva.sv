@@ -105,6 +105,7 @@ module mel_sched_sva
   logic [JOBS-1:0] entry_started;
   logic [JOBS-1:0] older_unrecorded[JOBS];
   logic [JOBS-1:0] ahead_seen;
+  logic [PAGES-1:0] spill_snapshot;
   mel_ctx_fields_t start_fields[JOBS];
   logic rollback_allowed;
 
@@ -209,6 +210,7 @@ module mel_sched_sva
       .entry_started(entry_started),
       .older_unrecorded(older_unrecorded),
       .ahead_seen(ahead_seen),
+      .spill_snapshot(spill_snapshot),
       .start_fields(start_fields),
       .rollback_allowed(rollback_allowed)
   );
@@ -235,6 +237,7 @@ module mel_sched_sva
   logic [PAGES-1:0] page_sdone;
   logic [PAGES-1:0] page_ndone;
   logic [PAGES-1:0] page_abort_sent;
+  logic [PAGES-1:0] page_snapshot;
   logic [2:0] half_state[2];
 
   always_comb begin
@@ -263,6 +266,7 @@ module mel_sched_sva
       page_sdone[page] = u_pages.sdone_q[page];
       page_ndone[page] = u_pages.ndone_q[page];
       page_abort_sent[page] = u_pages.abort_sent_q[page];
+      page_snapshot[page] = u_pages.snap_q[page];
     end
   end
 
@@ -310,6 +314,7 @@ module mel_sched_sva
       .entry_started(entry_started),
       .older_unrecorded(older_unrecorded),
       .ahead_seen(ahead_seen),
+      .spill_snapshot(spill_snapshot),
       .start_fields(start_fields),
       .job_state(job_state),
       .job_cmd(job_cmd),
@@ -367,6 +372,7 @@ module mel_sched_sva
       .page_sdone(page_sdone),
       .page_ndone(page_ndone),
       .page_abort_sent(page_abort_sent),
+      .page_snapshot(page_snapshot),
       .copy_owner_valid(u_copy.owner_valid_q),
       .copy_head_valid(u_copy.cursor_q != 3'd0),
       .copy_todo(u_copy.todo_q != '0),

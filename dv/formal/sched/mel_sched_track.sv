@@ -114,6 +114,7 @@ module mel_sched_track
 
     // table updates of ring contexts
     output logic [JOBS-1:0] ahead_seen,
+    output logic [PAGES-1:0] spill_snapshot,
     output mel_ctx_fields_t start_fields[JOBS],
     output logic rollback_allowed
 );
@@ -217,7 +218,6 @@ module mel_sched_track
   end
 
   // page holders, from setup to the abort strobe or both responses of the last spill
-  logic [PAGES-1:0] spill_snapshot;
   logic [1:0] fill_count[PAGES];
   logic [3:0] pass_count[PAGES];
   logic [3:0] norm_count[PAGES];
