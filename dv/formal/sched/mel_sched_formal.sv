@@ -250,7 +250,6 @@ module mel_sched_formal
   logic [JOBS-1:0] older_unrecorded[JOBS];
   logic [JOBS-1:0] ahead_seen;
   logic [PAGES-1:0] spill_snapshot;
-  mel_ctx_fields_t start_fields[JOBS];
   logic rollback_allowed;
 
   mel_sched_track #(
@@ -277,7 +276,6 @@ module mel_sched_formal
       .ctxu(ctxu),
       .ctxu_rsp_valid(ctxu_rsp_valid),
       .ctxu_rsp(ctxu_rsp),
-      .ctx_read_fields(ctx_read_fields),
       .fill_req_valid(fill_req_valid),
       .fill_req_ready(fill_req_ready),
       .fill_req(fill_req),
@@ -355,7 +353,6 @@ module mel_sched_formal
       .older_unrecorded(older_unrecorded),
       .ahead_seen(ahead_seen),
       .spill_snapshot(spill_snapshot),
-      .start_fields(start_fields),
       .rollback_allowed(rollback_allowed)
   );
 
@@ -457,7 +454,6 @@ module mel_sched_formal
       .older_unrecorded(older_unrecorded),
       .ahead_seen(ahead_seen),
       .spill_snapshot(spill_snapshot),
-      .start_fields(start_fields),
       .job_state(job_state),
       .job_cmd(job_cmd),
       .job_posted(job_posted),
@@ -503,9 +499,6 @@ module mel_sched_formal
       .ctxu_valid(ctxu_valid),
       .ctxu_job(ctxu.job),
       .ctxu_op(ctxu.op),
-      .ctxu_fields(ctxu.fields),
-      .ctxu_head_mask(ctxu.head_mask),
-      .ctxu_positions(ctxu.positions),
       .rec_valid(rec_valid),
       .rec_job(rec.job),
       .rec_code(rec.code),

@@ -34,7 +34,6 @@ module mel_sched_inv
     input logic [JOBS-1:0] older_unrecorded[JOBS],
     input logic [JOBS-1:0] ahead_seen,
     input logic [PAGES-1:0] spill_snapshot,
-    input mel_ctx_fields_t start_fields[JOBS],
 
     // job table
     input logic [3:0] job_state[JOBS],
@@ -86,9 +85,6 @@ module mel_sched_inv
     input logic ctxu_valid,
     input logic [MEL_JOB_W-1:0] ctxu_job,
     input mel_ctxu_op_e ctxu_op,
-    input mel_ctx_fields_t ctxu_fields,
-    input logic [31:0] ctxu_head_mask,
-    input logic [3:0] ctxu_positions,
     input logic rec_valid,
     input logic [MEL_JOB_W-1:0] rec_job,
     input mel_err_e rec_code,
@@ -540,21 +536,12 @@ module mel_sched_inv
 
     // rollbacks, from their start to their update
     inv_rollback = 1'b1;
-    if (ctxu_valid && ctxu_op == MEL_CTXU_ROLLBACK &&
-        !(int'(ctxu_job) < JOBS && ctxu_fields == start_fields[job_idx_t'(ctxu_job)])) begin
-      inv_rollback = 1'b0;
-    end
     for (int job = 0; job < JOBS; job++) begin
-      if (job_state[job] == EUpdate && op[job] == MEL_CTXU_ROLLBACK) begin
-        if (!(job_cmd[job] && command[job].op == MEL_CMD_ROLLBACK && fields[job] == start_fields[job]
-              && rollback_fits(start_fields[job], command[job]))) begin
-          inv_rollback = 1'b0;
-        end
+      if (job_state[job] == EUpdate && op[job] == MEL_CTXU_ROLLBACK &&
+          !(job_cmd[job] && command[job].op == MEL_CMD_ROLLBACK &&
+            rollback_fits(fields[job], command[job]))) begin
+        inv_rollback = 1'b0;
       end
-    end
-    if (ctxu_valid && ctxu_op == MEL_CTXU_ROLLBACK && int'(ctxu_job) < JOBS &&
-        !rollback_mask_fits(start_fields[job_idx_t'(ctxu_job)], ctxu_head_mask, ctxu_positions)) begin
-      inv_rollback = 1'b0;
     end
   end
 

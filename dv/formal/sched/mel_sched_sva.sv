@@ -26,7 +26,6 @@ module mel_sched_sva
     input mel_ctxu_t ctxu,
     input logic ctxu_rsp_valid,
     input mel_ctxu_rsp_t ctxu_rsp,
-    input mel_ctx_fields_t ctx_read_fields,
     input logic fill_req_valid,
     input logic fill_req_ready,
     input mel_rd_req_t fill_req,
@@ -106,7 +105,6 @@ module mel_sched_sva
   logic [JOBS-1:0] older_unrecorded[JOBS];
   logic [JOBS-1:0] ahead_seen;
   logic [PAGES-1:0] spill_snapshot;
-  mel_ctx_fields_t start_fields[JOBS];
   logic rollback_allowed;
 
   mel_sched_track #(
@@ -133,7 +131,6 @@ module mel_sched_sva
       .ctxu(ctxu),
       .ctxu_rsp_valid(ctxu_rsp_valid),
       .ctxu_rsp(ctxu_rsp),
-      .ctx_read_fields(ctx_read_fields),
       .fill_req_valid(fill_req_valid),
       .fill_req_ready(fill_req_ready),
       .fill_req(fill_req),
@@ -211,7 +208,6 @@ module mel_sched_sva
       .older_unrecorded(older_unrecorded),
       .ahead_seen(ahead_seen),
       .spill_snapshot(spill_snapshot),
-      .start_fields(start_fields),
       .rollback_allowed(rollback_allowed)
   );
 
@@ -315,7 +311,6 @@ module mel_sched_sva
       .older_unrecorded(older_unrecorded),
       .ahead_seen(ahead_seen),
       .spill_snapshot(spill_snapshot),
-      .start_fields(start_fields),
       .job_state(job_state),
       .job_cmd(job_cmd),
       .job_posted(job_posted),
@@ -361,9 +356,6 @@ module mel_sched_sva
       .ctxu_valid(ctxu_valid),
       .ctxu_job(ctxu.job),
       .ctxu_op(ctxu.op),
-      .ctxu_fields(ctxu.fields),
-      .ctxu_head_mask(ctxu.head_mask),
-      .ctxu_positions(ctxu.positions),
       .rec_valid(rec_valid),
       .rec_job(rec.job),
       .rec_code(rec.code),

@@ -25,7 +25,6 @@ module mel_sched_track
     input mel_ctxu_t ctxu,
     input logic ctxu_rsp_valid,
     input mel_ctxu_rsp_t ctxu_rsp,
-    input mel_ctx_fields_t ctx_read_fields,
     input logic fill_req_valid,
     input logic fill_req_ready,
     input mel_rd_req_t fill_req,
@@ -115,7 +114,6 @@ module mel_sched_track
     // table updates of ring contexts
     output logic [JOBS-1:0] ahead_seen,
     output logic [PAGES-1:0] spill_snapshot,
-    output mel_ctx_fields_t start_fields[JOBS],
     output logic rollback_allowed
 );
 
@@ -515,7 +513,7 @@ module mel_sched_track
     record_first = entry_live[job_idx_t'(rec.job)] && !entry_recorded[job_idx_t'(rec.job)];
   end
 
-  // write-aheads since allocation, and the fields each entry started on
+  // write-aheads since allocation
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ahead_seen <= '0;
@@ -530,20 +528,13 @@ module mel_sched_track
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int job = 0; job < JOBS; job++) begin
-      if (start_valid && int'(start_job) == job) begin
-        start_fields[job] <= ctx_read_fields;
-      end
-    end
-  end
-
-  // a rollback of n positions needs every head of its range written and n positions deep
+  // A rollback of n positions needs every head of its range written and n positions deep in
+  // the fields that the entry started on, which its update carries.
   always_comb begin
-    automatic mel_ctx_fields_t fields = start_fields[job_idx_t'(ctxu.job)];
+    automatic mel_ctx_fields_t fields = ctxu.fields;
     automatic logic [32:0] heads = (33'd1 << fields.head_count) - 33'd1;
     rollback_allowed = ctxu.positions != '0 && 32'(ctxu.positions) <= MEL_MAX_ROLLBACK &&
-        ctxu.head_mask != '0 && (ctxu.head_mask & ~heads[31:0]) == '0 && int'(ctxu.job) < JOBS;
+        ctxu.head_mask != '0 && (ctxu.head_mask & ~heads[31:0]) == '0;
     for (int head = 0; head < MEL_MAX_HEADS; head++) begin
       if (ctxu.head_mask[head] && (fields.fresh[head] || fields.run[head] < ctxu.positions)) begin
         rollback_allowed = 1'b0;
