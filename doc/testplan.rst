@@ -513,6 +513,13 @@ page for two entries of one context.
 Its copy model checks that a MIGRATE reads only non-FRESH heads, fills a
 free half of the copy buffer, drains each half once to the same offset of
 the new area A, and writes the table only after every copy has returned.
+Its reference follows ring contexts as the interface specification gives
+them: the commit of ``cur`` and ``run``, the write-ahead of a job whose
+range reaches into a run, ROLLBACK accepted and refused, and commands
+placed in the rings as descriptors. Its context cache model applies AHEAD,
+ROLLBACK and COMMIT updates to its table and checks each against the
+reference, and it fails a spill of a job that needs a write-ahead before
+the OKAY answer of that write-ahead.
 A second set of checks is bound into mel_sched in every scheduler test. It
 takes each head's areas from the start fields of its entry and checks that
 spill i of a head leaves after the pass of token T-W+i has finished, writes
@@ -522,8 +529,8 @@ pass of a page starts while its snapshot is read out, and that a migration
 reads and writes each burst of areas ``cur-i`` and ``-i`` once and nothing
 else.
 The table lists the unit tests of the copy engine, the pass order, the
-record order, the refused commands, the address carries, the response
-watchdog and the macro RAMs.
+record order, the refused commands, ring contexts, the address carries,
+the response watchdog and the macro RAMs.
 
 .. list-table::
    :header-rows: 1
@@ -596,6 +603,48 @@ watchdog and the macro RAMs.
        descriptor address plus the head offset, and the fill, spill and
        copy addresses against the area plus the head offset, as in every
        run.
+   * - sched_ring_cmds, sched_ring_cmds_2
+     - Commands of every opcode as descriptors among jobs and posted
+       commands, opcodes 8 to 15, one reserved bit of every reserved field,
+       RESET with NEW_AREAS and MIGRATE to rings of 1, 2, 11 and 15 areas,
+       to a stride of 0 and to a stride with upper bits, a posted RESET to
+       a ring of ten areas, and a command descriptor whose read fails
+       followed by a command and a job of its ring.
+     - Codes OK, BAD_DESC, BAD_CMD, BAD_CTX, DESC_READ and SQ_HALTED, each
+       command record with its ring, ring index, kind and host tag, and the
+       context table as the reference gives.
+   * - sched_rollback, sched_rollback_2
+     - ROLLBACK of 1 and 2 positions on rings of three, four and ten
+       areas, posted and from a ring, then ROLLBACK of 0, 9 and 15
+       positions, of no head, past the head count, over a FRESH head and
+       past a run, each followed by RESUME, ROLLBACK of SUSPENDED,
+       FAULTED, INVALID and A/B contexts and of entries with RING 1 and
+       12, and a ROLLBACK behind a long job with a RESET behind it.
+     - OK with the update of ``cur``, ``run`` and the host tag,
+       ROLLBACK_RANGE with a FAULTED context, the state codes without an
+       update, CTX_INVALID for the bad rings, ABORTED for the ROLLBACK that
+       the RESET passes, and SUSPEND, DELETE and RESET accepted on a bad
+       ring.
+   * - sched_ring_jobs_1 to 3
+     - Seventy jobs of 1 to 12 tokens, ROLLBACKs and RESUMEs on five rings
+       of 3 to 10 areas with random current areas, runs and FRESH heads.
+     - Codes, spill areas and snapshots, the write-aheads that the
+       reference expects and no other, and the context table at the end.
+   * - sched_ahead
+     - Seven jobs whose every head reaches into its run, with write-ahead
+       answers 700 cycles late.
+     - No spill of a job before its write-ahead returns OKAY, and at least
+       three write-aheads answered while a spill of their job waited.
+   * - sched_ahead_fail
+     - A job whose write-ahead fails, then a job, RESUME and a job of the
+       context.
+     - TABLE_WRITE without a further table update, CTX_FAULTED for the
+       next job, and OK after RESUME.
+   * - sched_ahead_abort
+     - A RESET let in once the job before it has sent its write-ahead,
+       whose answer takes 3,000 cycles.
+     - The job completes with ABORTED after the answer, and the job
+       behind the RESET runs on the reset context.
    * - csr_desc_carry
      - Four rings whose bases lie just below a 4 GiB boundary, one of them
        below 2^63, fetched through two wraps each. Ring 0 is first fetched
@@ -1014,10 +1063,10 @@ assertion and bound into the unit testbench in the ``formal_*`` tests, which
    * - mel_sched
      - Unbounded, k-induction at depth 3, with four jobs and four pages and
        with two jobs and two pages. Neighbours as free inputs, MIGRATE
-       allowed. Covers to 24 cycles, the record order of one context among
-       them.
+       allowed, descriptors of any opcode. Covers to 24 cycles, the record
+       order of one context, a write-ahead and a ROLLBACK among them.
      - proved
-     - formal_sched_sva_1 to 7
+     - formal_sched_sva_1 to 11
 
 The proofs of mel_prof and mel_csr_cq close by induction only with lemmas
 that tie the unit's registers to the checker's own count of references,
@@ -1025,13 +1074,13 @@ credits and records. A proof that fails its induction step with no failure
 in the base case ends undecided, and ``make formal`` reports it as a failure.
 The cover tasks of mel_rd and mel_sched show at which step each case is
 first reached, and the formal README lists them. Entry reuse (steps 8 and
-9), the first page setup and a page for an entry that shares its context
-(step 15) and a MIGRATE copy read (step 13) lie within ``make formal``. A
-migration's record (step 16) and two pages held at once (step 19) lie
-within ``make formal-deep``. The cap of eight FILL and COPY bursts (step
-13), a due copy (step 14) and a page set up again after its release (step
-21) lie beyond both, so those cases are checked only by their concurrent
-assertions in simulation.
+9) lies within ``make formal``. The cover task of mel_sched reaches every
+scheduler cover but the page handoff within its 24 steps, from a command
+taken from a ring (step 8), a ROLLBACK update (step 11) and a write-ahead
+answered OKAY (step 14) to a page set up again after its release (step
+22). The cap of eight FILL and COPY bursts (step 13) and a due copy (step
+14) of the shipped read engine lie beyond its runs, so those cases are
+checked only by their concurrent assertions in simulation.
 The per-stream order of mel_rd is proved within each AXI ID, since beats of
 different IDs may return in any order and every beat carries its offset.
 
@@ -1052,14 +1101,17 @@ The assertion tests of the two newest proofs:
        its last beat, at most eight FILL and COPY bursts in flight, the
        turn of a due copy, and a ready raised only for one waiting client
        with a free split and a free request entry, and not after a stop.
-   * - formal_sched_sva_1 to 7
+   * - formal_sched_sva_1 to 11
      - The mel_sched unit testbench in the multi, migrate_mix, reset,
-       record_order, errors and cmd_errors tests.
+       record_order, errors, cmd_errors, ring_cmds, rollback, ring_jobs
+       and ahead_abort tests.
      - Admission and lookups in fetch order, one holder per page, no pages
        for two entries of one context, pages only for entries that hold a
        cache line, one record per allocation, no table update or record
-       while a copy read of the entry is open, and the records of one
-       context in admission order.
+       while a copy read of the entry is open, the records of one
+       context in admission order, no spill while the entry's
+       ``ahead_wait`` is high, one write-ahead per allocation, and
+       ROLLBACK updates only for ranges their fields allow.
 
 CI
 --
