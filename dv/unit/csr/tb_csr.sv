@@ -641,7 +641,7 @@ module tb_csr;
     wr(RegCmdCtx + 16'h04, '1);
     expect_reg(RegCmdCtx + 16'h04, 32'hFFFF_F000);
     wr(RegCmdCtx + 16'h14, '1);
-    expect_reg(RegCmdCtx + 16'h14, 32'h33F);
+    expect_reg(RegCmdCtx + 16'h14, 32'h0F1F_F33F);
     wr(RegPerfCtrl, '1);
     expect_reg(RegPerfCtrl, 0);
 
@@ -963,7 +963,7 @@ module tb_csr;
     wr(RegCmdCtx + 16'h08, 32'h9);
     wr(RegCmdCtx + 16'h0C, 32'hABCD_E000);
     wr(RegCmdCtx + 16'h10, 32'h7);
-    wr(RegCmdCtx + 16'h14, 32'h320);
+    wr(RegCmdCtx + 16'h14, 32'h0513_6320);
     for (int i = 0; i < 6; i++) begin
       wr(RegCmdCtx, 100 + i);
       wr(RegCmdCtx + 16'h18, 32'hC0DE_0000 + i);
@@ -982,7 +982,8 @@ module tb_csr;
       mel_cmd_t c = fetches[i].cmd;
       if (!fetches[i].is_cmd || c.ctx != 100 + i || c.tag != 32'hC0DE_0000 + i || c.cq != 2'(i % 4)
           || c.op != mel_cmd_op_e'(1 + i % 6) || !c.all || c.area_a != 64'h9_1234_5000
-          || c.area_b != 64'h7_ABCD_E000 || c.head_count != 6'h20 || !c.dim128 || !c.new_areas)
+          || c.area_b != 64'h7_ABCD_E000 || c.head_count != 6'h20 || !c.dim128 || !c.new_areas
+          || c.ring != 4'd6 || c.head0 != 5'h13 || c.positions != 4'd5)
         fail($sformatf("command %0d fields %p", i, c));
     end
     expect_reg(RegCmdStatus, 4);
