@@ -50,7 +50,8 @@ Units
    * - mel_sbuf
      - the resident pages, each 16 banks of a 64 by 512-bit RAM, with a
        tile read and a tile write per cycle for the array, a fill port, a
-       spill port and page clear by a mask of written words
+       spill port and page clear by a mask of written words. A spill reads
+       the page out and leaves its contents as they were
    * - mel_fmap
      - token-input prefetch into a raw buffer per page, BF16 widening, the
        feature maps and the exponential in 16 lanes, and two operand slots
@@ -60,7 +61,8 @@ Units
        trees and the row-tile sum
    * - mel_norm
      - the normalizer store per page, z update, denominator, reciprocal,
-       output scaling, BF16 rounding, output packing and the z spill
+       output scaling, BF16 rounding, output packing and the z spill, which
+       reads the store in place and leaves it as it was
    * - mel_err
      - the first error of every job, completion record formatting and
        writes, the record drop of a faulted ring, and the response watchdog
@@ -107,7 +109,7 @@ entry also keeps the set of older entries of its context whose records are
 not yet loaded, and loads its own record only once that set is empty. A job
 refused at admission or aborted before its start loads its record at once. Each head of a started job is a head
 task on a free page. The task clears the page when the head is FRESH,
-otherwise it fills the page from the selected area (1,024 beats of state
+otherwise it fills the page from area ``cur`` (1,024 beats of state
 and 8 of ``z`` at d = 128). mel_fmap prefetches the head's token inputs and
 prepares the operands of the next token while the array runs the current
 one.
@@ -118,10 +120,15 @@ pass takes 64 cycles at d = 128 and 16 at d = 64, and passes of different
 pages and dimensions follow each other without a gap. mel_norm turns the
 pass's readout into an output row and writes it.
 
-After the head's last pass the page is spilled to the other area. The job
+A head reads area ``cur`` and writes W = min(T, R-1) areas, where R is the
+ring's area count and an A/B pair counts as a ring of two. After the pass
+of token T-W+i, for i from 1 to W-1, the page is spilled as a snapshot to
+area ``cur+i`` and keeps its head. After the head's last pass the page is
+spilled to area ``cur+W``, which for an A/B pair is the other area. The job
 commits when every head is spilled and every write of the job has
-returned: mel_ctx writes the table entry with the job's heads flipped and
-updates the cache on the OKAY response. mel_err then writes the completion
+returned: mel_ctx writes the table entry with ``cur`` of the job's heads
+advanced by W, which flips the select of an A/B head, and updates the cache
+on the OKAY response. mel_err then writes the completion
 record. The job-table entry, the profile reference and the pin are released
 when the record's write response returns.
 
@@ -146,34 +153,225 @@ into an adder or a table write.
    * - mel_sched_start
      - picks a runnable entry, names its cache line on ``ctx_read_cslot``
        for two cycles and uses the fields in the second, so a start takes
-       three cycles
+       three cycles. The start checks, the write-ahead test of a job and
+       the range test of a ROLLBACK are made on those fields
    * - mel_sched_disp
      - picks a running entry, registers the operands of its next head and
        adds up the head's task and its fill and spill records in two
-       halves, so a task is offered three cycles after its pick (see
+       halves, so a task is offered four cycles after its pick (see
        Dispatch addresses). A task of a job that has stopped is dropped
        from the register
    * - mel_sched_pages
-     - page states, fills, the pass arbiter and spills. A page's output
-       address steps by the token stride at each pass start in its lower
-       32 bits, and a carry out of them is added to the upper half in the
-       next cycle, in which the page starts no pass
+     - page states, fills, the pass arbiter, spills and snapshots. A page's
+       output address steps by the token stride at each pass start in its
+       lower 32 bits, and a carry out of them is added to the upper half in
+       the next cycle, in which the page starts no pass
    * - mel_sched_copy
      - the migration copy engine
    * - mel_sched_retire
-     - table updates, completion records and the release of the profile
-       reference and the pin
+     - table updates, write-aheads included, completion records and the
+       release of the profile reference and the pin
 
 A page abort is held until the page has no pass in flight, because the
 feature map clears its operand slot counts on abort.
+
+Entry states
+~~~~~~~~~~~~
+
+Every job-table entry runs through the states below once per allocation.
+Jobs pass through RUN and DRAIN, migrations through COPY and DRAIN, and the
+other commands go from ORDER to UPDATE.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Entry state
+     - Meaning
+   * - FREE
+     - not allocated
+   * - DESC
+     - allocated, waiting for its descriptor and then for admission
+   * - LOOKUP
+     - admitted, waiting for the cache line of its context
+   * - ORDER
+     - waiting for the older entries of its context, then started
+   * - RUN
+     - a job whose head tasks are dispatched and run on pages
+   * - COPY
+     - a MIGRATE waiting for the copy engine or being copied
+   * - DRAIN
+     - waiting until every write of the entry has been answered, and the
+       write-ahead too, then choosing its table update
+   * - UPDATE
+     - waiting for the update port. A RESET or DELETE can still abort a
+       MIGRATE or ROLLBACK here
+   * - UPWAIT
+     - the table update is issued and unanswered
+   * - RECORD
+     - waiting for the record port, behind the records of older entries
+       of its context
+   * - RECWAIT
+     - the record is issued. The entry is freed on its response
+
+Context commands
+~~~~~~~~~~~~~~~~
+
+An entry is a command when it was posted, or when its descriptor lands
+with a nonzero opcode and without a read error. The beat is decoded as it
+lands, so admission reads only registers: the entry's command, MIGRATE and
+ROLLBACK flags and a flag for a set reserved bit are registered from the
+beat, and the command fields are written into the entry's allocation record
+in place of a posted command. The completion ring is the one the entry was
+allocated with, which is the ring paired with its submission ring. From
+then on the entry is handled as a posted command of the same opcode. Only
+its record differs, which carries the submission ring and ring index of the
+descriptor. A descriptor whose read failed stays a job entry and records
+DESC_READ with zero fields.
+
+Admission of a command from a ring gives DESC_READ and SQ_HALTED as for a
+job, then BAD_DESC for a reserved bit, then the command checks, in which an
+opcode above 7 is unknown and gives BAD_CMD. RESET with NEW_AREAS and
+MIGRATE also give BAD_CMD for a RING of 1, 2 or above ``ring_slots`` of
+the build configuration, and for a ring whose stride (``area_b[31:0]``) is
+0 or whose ``area_b[63:32]`` is not 0.
+
+The start adds the checks below to those of the jobs and commands on A/B
+contexts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Start check on the cached fields
+     - Entries
+     - Result
+   * - RING 1, 2 or above ``ring_slots``
+     - jobs, MIGRATE, ROLLBACK
+     - CTX_INVALID
+   * - state not ACTIVE
+     - ROLLBACK
+     - the code of the state, no update
+   * - n not 1 to 8, head count 0, range past the context's head count,
+       a head of the range FRESH or with a run below n
+     - ROLLBACK
+     - FAULT update with fault code ROLLBACK_RANGE
+   * - a non-FRESH head of the range with a run above R-1-W
+     - jobs
+     - write-ahead
+
+RESET writes every ``cur`` and ``run`` as 0 and takes the ring with the
+areas when NEW_AREAS is set. The table write of a MIGRATE is formed in
+mel_sched_retire from the fields the entry started on: the new areas and
+ring, every ``cur`` 0, and a run of min(run, R'-2) for each head that is
+not FRESH. The entry keeps its old fields until then, because the copy
+engine reads them while it copies.
+
+Write-ahead and rollback
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A job that needs a write-ahead starts with four bits of its entry set as
+follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Bit
+     - Meaning
+   * - ``ahead_todo``
+     - the AHEAD update (head mask and tokens) is still to be loaded
+   * - ``ahead_open``
+     - the update is loaded and its answer has not returned
+   * - ``ahead_wait``
+     - to mel_sched_pages, holds every spill of the entry. Falls on the
+       OKAY answer
+   * - ``ahead_fail``
+     - the answer was an error
+
+The update arbiter of mel_sched_retire takes an entry with ``ahead_todo``
+as it takes one in UPDATE, so the AHEAD leaves while the job's fills are in
+flight. Its answer is told from other answers by ``ahead_open``, because an
+entry has no other update outstanding before it drains. DRAIN treats an
+AHEAD that is unsent or unanswered like an outstanding write, so a job
+never commits or records around it. An error answer stops the job like a
+failure, its pages abort, and once its writes have drained it records
+TABLE_WRITE with no further update, because mel_ctx has already set the
+fault bit of the context. A RESET or DELETE clears ``ahead_todo`` of an
+AHEAD that has not been loaded. One that has been loaded is waited for,
+and the job then records ABORTED.
+
+ROLLBACK takes the path of the other commands. Its start either loads a
+ROLLBACK update (head mask, positions and host tag) or a FAULT update with
+ROLLBACK_RANGE, and the record follows the answer with TABLE_WRITE when the
+write failed. A RESET or DELETE aborts it in ORDER and in UPDATE, up to the
+cycle its update is loaded.
+
+The job table asserts that an entry sends at most one AHEAD per allocation
+and never for a command, and that a ROLLBACK update names a range that the
+fields it carries allow. The bound checks and the proof add that no spill
+of an entry leaves while its ``ahead_wait`` is high.
+
+Snapshots
+~~~~~~~~~
+
+A page counts its passes against its next snapshot point, which starts at
+pass T-W+1. Once the pass of a snapshot point is issued the page takes no
+further pass. When that pass has left the array and the normalizer, the
+page is spilled with ``snapshot`` set and keeps its head, its state and its
+``z``. It returns to its passes after mel_sbuf and mel_norm have both
+reported the spill done, which is when the page has been read out, and the
+next snapshot point is one pass later. The spill after the last pass has
+``snapshot`` clear and frees the page as before. An A/B head and a job of
+one token have W = 1 and take no snapshot. Other pages keep the array busy
+while a page is read out, and a snapshot never needs a new page, so it
+cannot wait on the page pool.
+
+The first spill of a head goes to area ``cur+1``, whose addresses come with
+the head task. After each snapshot the page's state and ``z`` spill
+addresses move on by one stride, or back by R-1 strides when the area
+number wraps from R-1 to 0. The dispatch supplies the stride and the
+product of R-1 and the stride. One adder pair serves every page: it sums
+the lower halves in the cycle after the spill and the upper halves with the
+carry in the cycle after that, long before the page can spill again.
+
+While the job-table entry of a page has ``ahead_wait`` high, the page is
+kept out of the spill arbiter, for snapshots and for the last spill alike.
+Its passes and fills go on, and the pages of other entries spill past it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Page state
+     - Meaning
+   * - FREE
+     - no head task
+   * - LOAD
+     - the head task is set up and its fills are outstanding
+   * - RUN
+     - passes are issued up to the next snapshot point or the last token
+   * - FINISH
+     - the passes issued are leaving the array and the normalizer
+   * - SPILL
+     - waiting for the spill port, and for ``ahead_wait`` to fall
+   * - SPWAIT
+     - spilled, waiting for both spill dones. A snapshot returns to RUN,
+       or to ABORT when its job has stopped, and the last spill goes on to
+       DRAIN
+   * - DRAIN
+     - waiting for the page's token reads to finish before it is freed
+   * - ABORT
+     - the job stopped. The page waits for its fills and passes and is
+       freed without a spill
 
 Dispatch addresses
 ~~~~~~~~~~~~~~~~~~
 
 Every address of a head task is a 64-bit base plus an offset, and no such
 sum is formed in one cycle. The lower 32 bits and their carry are registered
-in the cycle after the pick, and the upper 32 bits take the carry in the
-next cycle. The task and its records are offered together from the third
+two cycles after the pick, and the upper 32 bits take the carry in the next
+cycle. The task and its records are offered together from the fourth
 cycle.
 
 .. list-table::
@@ -192,18 +390,24 @@ cycle.
      - the gate offset for scalar gating, otherwise the head offset
    * - fill state and z
      - the fill area base
-     - ``mel_head_state_offset`` or ``mel_head_z_offset`` of the head
+     - the fill area step, plus ``mel_head_state_offset`` or
+       ``mel_head_z_offset`` of the head
    * - spill state and z
      - the spill area base
-     - as for the fill
+     - the spill area step, plus the head offset as for the fill
 
-The fill and spill area bases are registered per head task at the pick,
-the fill base from ``area[select[h]]`` and the spill base from the other
-area, so the lower add starts from a register and the upper add reads only
-their upper halves a cycle later. The head offsets of
+The fill reads area ``cur`` of the head and the first spill writes area
+``cur+1`` modulo R. For a ring both area bases are the ring base, and the
+area steps are the area numbers times the stride. For an A/B pair the bases
+are the areas that ``cur`` and ``cur+1`` name, and the steps are 0. The
+bases and area numbers are registered at the pick, and the steps in the next
+cycle, as products of a 4-bit area number and the 32-bit stride. The lower
+add then takes three operands and carries up to two into the upper half,
+which adds the upper bits of the step as well. The head offsets of
 ``mel_head_state_offset`` and ``mel_head_z_offset`` in mel_pkg, which the
-copy engine uses too, are below 4 MiB, so the upper half of a record
-address is the upper half of its base plus the carry.
+copy engine uses too, are below 4 MiB. The same cycle registers R-1 times
+the stride, which the page uses to wrap its spill addresses (section
+Snapshots).
 
 .. list-table::
    :header-rows: 1
@@ -213,18 +417,22 @@ address is the upper half of its base plus the carry.
      - Registered
    * - 0 (pick)
      - the descriptor, the head index, the head and gate offsets, the
-       area bases and the other task fields of the chosen entry
+       area bases and numbers, the ring stride and W, and the other task
+       fields of the chosen entry
    * - 1
-     - the lower halves of the nine address sums and their carries, the
-       task fields. The job's head and gate offsets step to the next head
+     - the fill and spill area steps and R-1 strides
    * - 2
-     - the upper halves of the nine sums
+     - the lower halves of the nine address sums and their carries, the
+       task fields and the ring fields of the page. The job's head and
+       gate offsets step to the next head
    * - 3
+     - the upper halves of the nine sums
+   * - 4
      - the task is offered on ``disp_valid`` with its four record
        addresses
 
 The next pick waits until the task has left, so the dispatch offers at
-most one head task every four cycles. The operands stay in their registers
+most one head task every five cycles. The operands stay in their registers
 until then, which keeps the task and its records stable while the page
 pool holds the ready low.
 
@@ -233,8 +441,14 @@ Migration copy engine
 
 A MIGRATE takes no page. After its start checks it waits in the copy state
 until the copy engine claims it. The engine serves one migration at a time
-and streams every non-FRESH head of it, in head order, from
-``area[select[h]]`` to the same offsets of the new area A. A head is 16
+and streams every non-FRESH head of it, in head order. For each head it
+copies k+1 areas, area ``cur-i`` of the old ring to area ``-i`` (modulo R')
+of the new one for i from 0 to k = min(run, R'-2), where R' is the area
+count of the command. Between two A/B pairs this is the copy from
+``area[select[h]]`` to the new area A. The claimed entry stays on the
+engine's claim port until it is let go, so the engine reads ``cur`` and
+``run`` of each head from the entry's fields as it reaches the head. An
+area is 16
 bursts of 64 beats of state and one burst of 8 beats of ``z`` at d = 128,
 and 4 bursts and one of 4 beats at d = 64, so no burst crosses 4 KiB.
 
@@ -264,8 +478,12 @@ its last beat has been taken by the write engine.
    * - FAILED
      - the read returned SLVERR or DECERR. The half is never drained
 
-The read address of a burst is the source area plus the burst's offset, and
-its write address is the new area plus the same offset. The offset is the
+Before the bursts of an area the cursor spends four cycles on its bases: it
+registers the source and destination area numbers, then their products with
+the old and new strides, then the lower halves of the base sums with their
+carries, and then the upper halves. An area of an A/B pair is its own base
+with no product. The read address of a burst is the source area plus the
+burst's offset, and its write address is the new area plus the same offset. The offset is the
 head's state offset plus 4 KiB per burst, or its z offset. The lower 32 bits
 of both sums and their carries are registered in the cycle after the burst
 cursor moves, and the upper halves take the carries as the read is issued.
