@@ -16,6 +16,8 @@
 #define MAX_DIM 128
 #define MAX_TOKENS 4096
 #define MAX_CONTEXTS 65536
+#define MAX_RING_AREAS 10
+#define MAX_ROLLBACK 8
 
 enum {
   CODE_OK = 0x00,
@@ -31,6 +33,7 @@ enum {
   CODE_CTX_FAULTED = 0x0A,
   CODE_HEAD_RANGE = 0x0B,
   CODE_DIM_MISMATCH = 0x0C,
+  CODE_ROLLBACK_RANGE = 0x0D,
   CODE_STATE_READ = 0x12,
   CODE_INPUT_READ = 0x13,
   CODE_STATE_WRITE = 0x14,
@@ -41,7 +44,15 @@ enum {
 
 enum { CTX_INVALID, CTX_ACTIVE, CTX_SUSPENDED, CTX_FAULTED };
 
-enum { CMD_RESET = 1, CMD_DELETE, CMD_SUSPEND, CMD_RESUME, CMD_MIGRATE, CMD_INVALIDATE };
+enum {
+  CMD_RESET = 1,
+  CMD_DELETE,
+  CMD_SUSPEND,
+  CMD_RESUME,
+  CMD_MIGRATE,
+  CMD_INVALIDATE,
+  CMD_ROLLBACK
+};
 
 enum { RECORD_JOB, RECORD_COMMAND, RECORD_FENCE };
 
@@ -57,11 +68,16 @@ typedef struct {
   int lands;
   int count;
   int used;
+  int skip;
+  int passed;
 } error_range_t;
 
+/* An A/B pair is a ring of two areas whose run is always 0, and cur holds the select bit. */
 typedef struct {
   uint64_t area[2];
-  uint32_t select;
+  uint32_t ring;
+  uint8_t cur[MAX_HEADS];
+  uint8_t run[MAX_HEADS];
   uint32_t fresh;
   uint32_t state;
   uint32_t head_count;
@@ -229,12 +245,6 @@ static uint64_t read64(uint64_t addr)
   return mel_model_mem_read32(addr) | ((uint64_t)mel_model_mem_read32(addr + 4) << 32);
 }
 
-static void write64(uint64_t addr, uint64_t data)
-{
-  mel_model_mem_write32(addr, (uint32_t)data);
-  mel_model_mem_write32(addr + 4, (uint32_t)(data >> 32));
-}
-
 /* configuration */
 
 void mel_model_reset(void)
@@ -316,7 +326,7 @@ void mel_model_profile_set_table(int slot, int version, int index, uint32_t valu
 }
 
 static void add_range(error_range_t *list, int *count, uint64_t lo, uint64_t hi, int resp,
-                      int lands, int writes)
+                      int lands, int writes, int skip)
 {
   if (*count < MAX_ERROR_RANGES) {
     list[*count].lo = lo;
@@ -325,18 +335,20 @@ static void add_range(error_range_t *list, int *count, uint64_t lo, uint64_t hi,
     list[*count].lands = lands;
     list[*count].count = writes;
     list[*count].used = 0;
+    list[*count].skip = skip;
+    list[*count].passed = 0;
     (*count)++;
   }
 }
 
 void mel_model_inject_read_error(uint64_t addr_lo, uint64_t addr_hi, int resp)
 {
-  add_range(read_errors, &read_error_count, addr_lo, addr_hi, resp, 0, 0);
+  add_range(read_errors, &read_error_count, addr_lo, addr_hi, resp, 0, 0, 0);
 }
 
 void mel_model_inject_write_error(uint64_t addr_lo, uint64_t addr_hi, int resp)
 {
-  add_range(write_errors, &write_error_count, addr_lo, addr_hi, resp, 0, 0);
+  add_range(write_errors, &write_error_count, addr_lo, addr_hi, resp, 0, 0, 0);
 }
 
 /* Only entry writes take the count, one per write, because an entry write is one burst
@@ -344,7 +356,13 @@ void mel_model_inject_write_error(uint64_t addr_lo, uint64_t addr_hi, int resp)
 void mel_model_inject_entry_write_error(uint64_t addr_lo, uint64_t addr_hi, int resp, int lands,
                                         int count)
 {
-  add_range(write_errors, &write_error_count, addr_lo, addr_hi, resp, lands, count);
+  add_range(write_errors, &write_error_count, addr_lo, addr_hi, resp, lands, count, 0);
+}
+
+void mel_model_inject_entry_write_error_after(uint64_t addr_lo, uint64_t addr_hi, int resp,
+                                              int lands, int count, int skip)
+{
+  add_range(write_errors, &write_error_count, addr_lo, addr_hi, resp, lands, count, skip);
 }
 
 void mel_model_clear_errors(void)
@@ -368,7 +386,8 @@ static int touches_error(const error_range_t *list, int count, uint64_t lo, uint
   return 0;
 }
 
-/* the first live range that answers one write, which it then counts */
+/* the first live range that answers one write, which it then counts; a range that still has
+   writes to let through answers OKAY */
 static error_range_t *take_write_error(uint64_t lo, uint64_t bytes)
 {
   int i;
@@ -377,6 +396,10 @@ static error_range_t *take_write_error(uint64_t lo, uint64_t bytes)
     error_range_t *range = &write_errors[i];
 
     if (lo < range->hi && range->lo < lo + bytes && range->resp >= 2 && !range_spent(range)) {
+      if (range->passed < range->skip) {
+        range->passed++;
+        return NULL;
+      }
       range->used++;
       return range;
     }
@@ -391,40 +414,99 @@ static uint64_t entry_addr(uint32_t ctx)
   return ctx_table_base + ENTRY_BYTES * ctx;
 }
 
+static uint32_t area_count(const ctx_entry_t *entry)
+{
+  return entry->ring ? entry->ring : 2;
+}
+
+static int ring_allowed(uint32_t ring)
+{
+  return ring == 0 || (ring >= 3 && ring <= MAX_RING_AREAS);
+}
+
+static uint64_t area_of(const ctx_entry_t *entry, uint32_t slot)
+{
+  if (entry->ring == 0)
+    return entry->area[slot & 1u];
+  return entry->area[0] + (uint64_t)slot * (entry->area[1] & 0xFFFFFFFFull);
+}
+
+static uint32_t slot_step(uint32_t slot, int step, uint32_t areas)
+{
+  return (uint32_t)(((int)slot + step % (int)areas + (int)areas) % (int)areas);
+}
+
+static uint32_t nibble(uint64_t addr, uint32_t index)
+{
+  return (mel_model_mem_read32(addr + 4 * (index / 8)) >> (4 * (index % 8))) & 0xFu;
+}
+
 static ctx_entry_t read_entry(uint32_t ctx)
 {
   uint64_t addr = entry_addr(ctx);
   uint32_t word6 = mel_model_mem_read32(addr + 0x18);
+  uint32_t select = mel_model_mem_read32(addr + 0x10);
   ctx_entry_t entry;
+  uint32_t h;
 
   entry.area[0] = read64(addr);
   entry.area[1] = read64(addr + 0x08);
-  entry.select = mel_model_mem_read32(addr + 0x10);
   entry.fresh = mel_model_mem_read32(addr + 0x14);
   entry.state = word6 & 3u;
   entry.head_count = (word6 >> 8) & 0x3Fu;
   entry.dim128 = (word6 >> 16) & 1u;
+  entry.ring = (word6 >> 20) & 0xFu;
   entry.fault_code = word6 >> 24;
   entry.host_tag = mel_model_mem_read32(addr + 0x1C);
   entry.commit_count = mel_model_mem_read32(addr + 0x20);
+  for (h = 0; h < MAX_HEADS; h++) {
+    if (entry.ring == 0) {
+      entry.cur[h] = (uint8_t)((select >> h) & 1u);
+      entry.run[h] = 0;
+    } else {
+      entry.cur[h] = (uint8_t)(h < 8 ? (select >> (4 * h)) & 0xFu : nibble(addr + 0x24, h - 8));
+      entry.run[h] = (uint8_t)nibble(addr + 0x30, h);
+    }
+  }
   return entry;
+}
+
+static void pack_entry(const ctx_entry_t *entry, uint32_t words[16])
+{
+  uint32_t h;
+
+  memset(words, 0, 16 * sizeof *words);
+  words[0] = (uint32_t)entry->area[0];
+  words[1] = (uint32_t)(entry->area[0] >> 32);
+  words[2] = (uint32_t)entry->area[1];
+  words[3] = (uint32_t)(entry->area[1] >> 32);
+  words[5] = entry->fresh;
+  words[6] = (entry->state & 3u) | ((entry->head_count & 0x3Fu) << 8) | ((entry->dim128 & 1u) << 16) |
+             ((entry->ring & 0xFu) << 20) | (entry->fault_code << 24);
+  words[7] = entry->host_tag;
+  words[8] = entry->commit_count;
+  for (h = 0; h < MAX_HEADS; h++) {
+    if (entry->ring == 0) {
+      words[4] |= (uint32_t)(entry->cur[h] & 1u) << h;
+      continue;
+    }
+    if (h < 8)
+      words[4] |= (uint32_t)(entry->cur[h] & 0xFu) << (4 * h);
+    else
+      words[9 + (h - 8) / 8] |= (uint32_t)(entry->cur[h] & 0xFu) << (4 * ((h - 8) % 8));
+    words[12 + h / 8] |= (uint32_t)(entry->run[h] & 0xFu) << (4 * (h % 8));
+  }
 }
 
 static void store_entry(uint32_t ctx, const ctx_entry_t *entry)
 {
   uint64_t addr = entry_addr(ctx);
-  uint64_t offset;
+  uint32_t words[16];
+  int i;
 
-  write64(addr, entry->area[0]);
-  write64(addr + 0x08, entry->area[1]);
-  mel_model_mem_write32(addr + 0x10, entry->select);
-  mel_model_mem_write32(addr + 0x14, entry->fresh);
-  mel_model_mem_write32(addr + 0x18, (entry->state & 3u) | ((entry->head_count & 0x3Fu) << 8) |
-                                         ((entry->dim128 & 1u) << 16) | (entry->fault_code << 24));
-  mel_model_mem_write32(addr + 0x1C, entry->host_tag);
-  mel_model_mem_write32(addr + 0x20, entry->commit_count);
-  for (offset = 0x24; offset < ENTRY_BYTES; offset += 4)
-    mel_model_mem_write32(addr + offset, 0);
+  pack_entry(entry, words);
+  for (i = 0; i < 16; i++)
+    mel_model_mem_write32(addr + 4ull * (uint64_t)i, words[i]);
 }
 
 /* the entry the engine acts on */
@@ -513,7 +595,7 @@ static int start_check(const job_t *job, const ctx_entry_t *entry, const mel_pro
 {
   uint32_t state = context_state(job->ctx, entry);
 
-  if (state == CTX_INVALID)
+  if (state == CTX_INVALID || !ring_allowed(entry->ring))
     return CODE_CTX_INVALID;
   if (state == CTX_SUSPENDED)
     return CODE_CTX_SUSPENDED;
@@ -565,15 +647,28 @@ static int output_write_error(const job_t *job, uint32_t head, uint64_t row_byte
   return 0;
 }
 
+static int head_write_error(const ctx_entry_t *entry, uint32_t head, uint32_t slot, uint32_t dim)
+{
+  uint64_t target = area_of(entry, slot);
+
+  return touches_error(write_errors, write_error_count, target + HEAD_STATE_BYTES * head,
+                       4ull * dim * dim) ||
+         touches_error(write_errors, write_error_count, target + NORM_OFFSET + NORM_BLOCK_BYTES * head,
+                       4ull * dim);
+}
+
 /* read errors rank above write errors, state above token data */
-static int job_access_error(const job_t *job, const ctx_entry_t *entry, uint32_t gating, uint32_t dim)
+static int job_access_error(const job_t *job, const ctx_entry_t *entry, uint32_t gating, uint32_t dim,
+                            uint32_t writes)
 {
   uint64_t state_bytes = 4ull * dim * dim;
   uint64_t row_bytes = 2ull * dim;
+  uint32_t areas = area_count(entry);
   uint32_t head;
+  uint32_t i;
 
   for (head = job->head0; head < job->head0 + job->head_count; head++) {
-    uint64_t source = entry->area[(entry->select >> head) & 1u];
+    uint64_t source = area_of(entry, entry->cur[head]);
 
     if (((entry->fresh >> head) & 1u) == 0 &&
         (touches_error(read_errors, read_error_count, source + HEAD_STATE_BYTES * head, state_bytes) ||
@@ -584,14 +679,10 @@ static int job_access_error(const job_t *job, const ctx_entry_t *entry, uint32_t
   for (head = job->head0; head < job->head0 + job->head_count; head++)
     if (input_read_error(job, head, gating, row_bytes))
       return CODE_INPUT_READ;
-  for (head = job->head0; head < job->head0 + job->head_count; head++) {
-    uint64_t target = entry->area[((entry->select >> head) & 1u) ^ 1u];
-
-    if (touches_error(write_errors, write_error_count, target + HEAD_STATE_BYTES * head, state_bytes) ||
-        touches_error(write_errors, write_error_count, target + NORM_OFFSET + NORM_BLOCK_BYTES * head,
-                      4ull * dim))
-      return CODE_STATE_WRITE;
-  }
+  for (head = job->head0; head < job->head0 + job->head_count; head++)
+    for (i = 1; i <= writes; i++)
+      if (head_write_error(entry, head, slot_step(entry->cur[head], (int)i, areas), dim))
+        return CODE_STATE_WRITE;
   for (head = job->head0; head < job->head0 + job->head_count; head++)
     if (output_write_error(job, head, row_bytes))
       return CODE_OUTPUT_WRITE;
@@ -601,7 +692,11 @@ static int job_access_error(const job_t *job, const ctx_entry_t *entry, uint32_t
 static uint32_t state[MAX_DIM * MAX_DIM];
 static uint32_t norm[MAX_DIM];
 
-static int run_head(const job_t *job, const mel_profile_t *profile, uint32_t head, uint32_t dim)
+static void store_head(uint64_t area, uint32_t head, uint32_t dim);
+
+/* The states after the last writes tokens go to the areas after cur, the last one to cur + writes. */
+static int run_head(const job_t *job, const mel_profile_t *profile, uint32_t head, uint32_t dim,
+                    const ctx_entry_t *entry, uint32_t writes)
 {
   uint32_t fmap = MEL_PROF_FMAP(profile->param0);
   uint32_t gating = MEL_PROF_GATING(profile->param0);
@@ -663,6 +758,10 @@ static int run_head(const job_t *job, const mel_profile_t *profile, uint32_t hea
         nonfinite = 1;
       write16(row_addr(job, job->o, head, t) + 2 * j, mel_model_fp32_to_bf16(out, round_mode));
     }
+    if (t + 1 + writes > job->tokens)
+      store_head(area_of(entry, slot_step(entry->cur[head], (int)(t + 1 + writes - job->tokens),
+                                          area_count(entry))),
+                 head, dim);
   }
   return nonfinite;
 }
@@ -695,13 +794,51 @@ static void fill_record(uint32_t record[4], const job_t *job, int code, int nonf
   record[3] = ((uint32_t)version & 0xFFFFu) | ((job->tokens & 0x1FFFu) << 16);
 }
 
+static uint32_t area_writes(const ctx_entry_t *entry, uint32_t tokens)
+{
+  uint32_t areas = area_count(entry);
+
+  return tokens < areas - 1 ? tokens : areas - 1;
+}
+
+/* A head that is not FRESH and whose run reaches into the areas the job writes has its run
+   cut to R-1-W by an entry write of its own ahead of any state write. */
+static int ahead_entry(const job_t *job, const ctx_entry_t *entry, ctx_entry_t *ahead)
+{
+  uint32_t writes = area_writes(entry, job->tokens);
+  uint32_t limit = area_count(entry) - 1 - writes;
+  uint32_t head;
+  int needed = 0;
+
+  *ahead = *entry;
+  for (head = job->head0; head < job->head0 + job->head_count && head < MAX_HEADS; head++)
+    if (((entry->fresh >> head) & 1u) == 0 && entry->run[head] > limit) {
+      ahead->run[head] = (uint8_t)limit;
+      needed = 1;
+    }
+  return needed;
+}
+
+static uint32_t run_after(const ctx_entry_t *entry, uint32_t head, uint32_t tokens)
+{
+  uint32_t longest = area_count(entry) - 2;
+
+  if ((entry->fresh >> head) & 1u)
+    return tokens - 1 < longest ? tokens - 1 : longest;
+  if (tokens <= longest)
+    return entry->run[head] + tokens < longest ? entry->run[head] + tokens : longest;
+  return longest;
+}
+
 int mel_model_run_job(const uint32_t desc[16], int version, uint32_t record[4])
 {
   job_t job = parse_descriptor(desc);
   const mel_profile_t *profile;
   ctx_entry_t entry;
+  ctx_entry_t ahead;
   ctx_entry_t updated;
   uint32_t dim;
+  uint32_t writes;
   uint32_t head;
   int nonfinite = 0;
   int code;
@@ -726,9 +863,20 @@ int mel_model_run_job(const uint32_t desc[16], int version, uint32_t record[4])
     return code;
   }
   dim = MEL_PROF_DIM128(profile->param0) ? 128 : 64;
+  writes = area_writes(&entry, job.tokens);
+
+  /* write-ahead */
+  if (ahead_entry(&job, &entry, &ahead)) {
+    code = commit_entry(job.ctx, &ahead, 0);
+    if (code != CODE_OK) {
+      fill_record(record, &job, code, 0, version);
+      return code;
+    }
+    entry = ahead;
+  }
 
   /* injected bus errors */
-  code = job_access_error(&job, &entry, MEL_PROF_GATING(profile->param0), dim);
+  code = job_access_error(&job, &entry, MEL_PROF_GATING(profile->param0), dim, writes);
   if (code != CODE_OK) {
     fault_context(job.ctx, entry, code);
     fill_record(record, &job, code, 0, version);
@@ -738,12 +886,10 @@ int mel_model_run_job(const uint32_t desc[16], int version, uint32_t record[4])
   /* heads */
   updated = entry;
   for (head = job.head0; head < job.head0 + job.head_count; head++) {
-    uint32_t select = (entry.select >> head) & 1u;
-
-    load_head(entry.area[select], head, dim, (entry.fresh >> head) & 1u);
-    nonfinite |= run_head(&job, profile, head, dim);
-    store_head(entry.area[select ^ 1u], head, dim);
-    updated.select ^= 1u << head;
+    load_head(area_of(&entry, entry.cur[head]), head, dim, (entry.fresh >> head) & 1u);
+    nonfinite |= run_head(&job, profile, head, dim, &entry, writes);
+    updated.cur[head] = (uint8_t)slot_step(entry.cur[head], (int)writes, area_count(&entry));
+    updated.run[head] = (uint8_t)run_after(&entry, head, job.tokens);
     updated.fresh &= ~(1u << head);
   }
 
@@ -753,6 +899,28 @@ int mel_model_run_job(const uint32_t desc[16], int version, uint32_t record[4])
   code = commit_entry(job.ctx, &updated, 0);
   fill_record(record, &job, code, nonfinite, version);
   return code;
+}
+
+/* The write-ahead a job would issue now, and, with apply, its OKAY. The testbench applies it for
+   a job that was aborted or cut by an engine reset after its write-ahead had returned. */
+int mel_model_job_ahead(const uint32_t desc[16], int apply, uint32_t entry_words[16])
+{
+  job_t job = parse_descriptor(desc);
+  ctx_entry_t entry;
+  ctx_entry_t ahead;
+  int needed;
+
+  memset(entry_words, 0, 16 * sizeof *entry_words);
+  if (job.ctx >= num_contexts || job.head0 + job.head_count > MAX_HEADS)
+    return 0;
+  entry = engine_entry(job.ctx);
+  needed = ahead_entry(&job, &entry, &ahead);
+  pack_entry(&ahead, entry_words);
+  if (needed && apply) {
+    store_entry(job.ctx, &ahead);
+    held[job.ctx] = 0;
+  }
+  return needed;
 }
 
 /* context commands */
@@ -769,55 +937,122 @@ static int state_code(uint32_t state)
   }
 }
 
-static int migrate(uint32_t ctx, ctx_entry_t entry, uint64_t new_a, uint64_t new_b)
+static int copy_error(const ctx_entry_t *entry, uint64_t new_a, uint64_t new_b, uint32_t new_ring,
+                      uint64_t state_bytes, uint64_t norm_bytes)
+{
+  ctx_entry_t target;
+  uint32_t head;
+  uint32_t i;
+  int direction;
+
+  target = *entry;
+  target.area[0] = new_a;
+  target.area[1] = new_b;
+  target.ring = new_ring;
+  for (direction = 0; direction < 2; direction++)
+    for (head = 0; head < MAX_HEADS; head++) {
+      uint32_t kept = entry->run[head] < area_count(&target) - 2 ? entry->run[head]
+                                                                : area_count(&target) - 2;
+
+      if ((entry->fresh >> head) & 1u)
+        continue;
+      for (i = 0; i <= kept; i++) {
+        uint64_t area = direction == 0
+                            ? area_of(entry, slot_step(entry->cur[head], -(int)i, area_count(entry)))
+                            : area_of(&target, slot_step(0, -(int)i, area_count(&target)));
+        const error_range_t *list = direction == 0 ? read_errors : write_errors;
+        int count = direction == 0 ? read_error_count : write_error_count;
+
+        if (touches_error(list, count, area + HEAD_STATE_BYTES * head, state_bytes) ||
+            touches_error(list, count, area + NORM_OFFSET + NORM_BLOCK_BYTES * head, norm_bytes))
+          return direction == 0 ? CODE_STATE_READ : CODE_STATE_WRITE;
+      }
+    }
+  return CODE_OK;
+}
+
+/* Area cur-i of each head that is not FRESH goes to area -i of the new ring, for i up to the
+   run the new ring can hold. A failed copy writes nothing and leaves the context as it was,
+   fault bit included, because the old areas still hold its state. */
+static int migrate(uint32_t ctx, ctx_entry_t entry, uint64_t new_a, uint64_t new_b, uint32_t new_ring)
 {
   uint64_t state_bytes = entry.dim128 ? 65536ull : 16384ull;
   uint64_t norm_bytes = entry.dim128 ? 512ull : 256ull;
+  ctx_entry_t target;
   uint32_t head;
+  uint32_t i;
   uint64_t offset;
+  int code;
 
-  /* a failed copy writes nothing and leaves the context as it was, fault bit included,
-     because the old areas still hold its state */
+  code = copy_error(&entry, new_a, new_b, new_ring, state_bytes, norm_bytes);
+  if (code != CODE_OK)
+    return code;
+
+  target = entry;
+  target.area[0] = new_a;
+  target.area[1] = new_b;
+  target.ring = new_ring;
   for (head = 0; head < MAX_HEADS; head++) {
-    uint64_t source = entry.area[(entry.select >> head) & 1u];
+    uint32_t kept = entry.run[head] < area_count(&target) - 2 ? entry.run[head]
+                                                             : area_count(&target) - 2;
 
+    target.cur[head] = 0;
+    target.run[head] = 0;
     if ((entry.fresh >> head) & 1u)
       continue;
-    if (touches_error(read_errors, read_error_count, source + HEAD_STATE_BYTES * head, state_bytes) ||
-        touches_error(read_errors, read_error_count, source + NORM_OFFSET + NORM_BLOCK_BYTES * head,
-                      norm_bytes))
-      return CODE_STATE_READ;
-  }
-  for (head = 0; head < MAX_HEADS; head++) {
-    if ((entry.fresh >> head) & 1u)
-      continue;
-    if (touches_error(write_errors, write_error_count, new_a + HEAD_STATE_BYTES * head, state_bytes) ||
-        touches_error(write_errors, write_error_count, new_a + NORM_OFFSET + NORM_BLOCK_BYTES * head,
-                      norm_bytes))
-      return CODE_STATE_WRITE;
-  }
+    for (i = 0; i <= kept; i++) {
+      uint64_t source = area_of(&entry, slot_step(entry.cur[head], -(int)i, area_count(&entry)));
+      uint64_t destination = area_of(&target, slot_step(0, -(int)i, area_count(&target)));
 
-  /* copy */
-  for (head = 0; head < MAX_HEADS; head++) {
-    uint64_t source = entry.area[(entry.select >> head) & 1u];
-
-    if ((entry.fresh >> head) & 1u)
-      continue;
-    for (offset = 0; offset < state_bytes; offset += 4)
-      mel_model_mem_write32(new_a + HEAD_STATE_BYTES * head + offset,
-                            mel_model_mem_read32(source + HEAD_STATE_BYTES * head + offset));
-    for (offset = 0; offset < norm_bytes; offset += 4)
-      mel_model_mem_write32(new_a + NORM_OFFSET + NORM_BLOCK_BYTES * head + offset,
-                            mel_model_mem_read32(source + NORM_OFFSET + NORM_BLOCK_BYTES * head + offset));
+      for (offset = 0; offset < state_bytes; offset += 4)
+        mel_model_mem_write32(destination + HEAD_STATE_BYTES * head + offset,
+                              mel_model_mem_read32(source + HEAD_STATE_BYTES * head + offset));
+      for (offset = 0; offset < norm_bytes; offset += 4)
+        mel_model_mem_write32(destination + NORM_OFFSET + NORM_BLOCK_BYTES * head + offset,
+                              mel_model_mem_read32(source + NORM_OFFSET + NORM_BLOCK_BYTES * head + offset));
+    }
+    target.run[head] = (uint8_t)kept;
   }
+  return commit_entry(ctx, &target, 0);
+}
 
-  entry.area[0] = new_a;
-  entry.area[1] = new_b;
-  entry.select = 0;
+/* Every check must hold for the entry to move. A refusal faults the context, so the jobs
+   behind the ROLLBACK do not run on a state that was not rolled back. */
+static int rollback(uint32_t ctx, ctx_entry_t entry, uint32_t config, uint32_t tag)
+{
+  uint32_t head0 = (config >> 16) & 0x1Fu;
+  uint32_t heads = config & 0x3Fu;
+  uint32_t positions = (config >> 24) & 0xFu;
+  uint32_t head;
+  int allowed = positions >= 1 && positions <= MAX_ROLLBACK && heads >= 1 &&
+                head0 + heads <= entry.head_count;
+
+  for (head = head0; allowed && head < head0 + heads; head++)
+    if (((entry.fresh >> head) & 1u) || entry.run[head] < positions)
+      allowed = 0;
+  if (!allowed) {
+    fault_context(ctx, entry, CODE_ROLLBACK_RANGE);
+    return CODE_ROLLBACK_RANGE;
+  }
+  for (head = head0; head < head0 + heads; head++) {
+    entry.cur[head] = (uint8_t)slot_step(entry.cur[head], -(int)positions, area_count(&entry));
+    entry.run[head] = (uint8_t)(entry.run[head] - positions);
+  }
+  entry.host_tag = tag;
   return commit_entry(ctx, &entry, 0);
 }
 
-int mel_model_run_cmd(const uint32_t cmd[8], uint32_t record[4])
+/* RING and the stride of a RESET with NEW_AREAS or a MIGRATE */
+static int areas_allowed(uint32_t config, uint64_t new_b)
+{
+  uint32_t ring = (config >> 12) & 0xFu;
+
+  if (ring == 0)
+    return 1;
+  return ring >= 3 && ring <= MAX_RING_AREAS && (new_b >> 32) == 0 && (new_b & 0xFFFFFFFFull) != 0;
+}
+
+static int command(const uint32_t cmd[8], uint32_t record[4])
 {
   uint32_t ctx = cmd[0] & 0xFFFFu;
   uint64_t new_a = (cmd[1] & 0xFFFFF000u) | ((uint64_t)cmd[2] << 32);
@@ -825,35 +1060,49 @@ int mel_model_run_cmd(const uint32_t cmd[8], uint32_t record[4])
   uint32_t config = cmd[5];
   uint32_t opcode = cmd[7] & 0xFu;
   int all = (cmd[7] >> 8) & 1u;
+  int new_areas = (config >> 9) & 1u;
   ctx_entry_t entry;
   uint32_t state;
+  uint32_t head;
   int code = CODE_OK;
 
   record[0] = cmd[6];
   record[2] = ctx;
   record[3] = 0;
 
-  if (opcode < CMD_RESET || opcode > CMD_INVALIDATE) {
+  if (opcode < CMD_RESET || opcode > CMD_ROLLBACK) {
     code = CODE_BAD_CMD;
   } else if (!(opcode == CMD_INVALIDATE && all) && ctx >= num_contexts) {
     code = CODE_BAD_CTX;
+  } else if ((opcode == CMD_MIGRATE || (opcode == CMD_RESET && new_areas)) &&
+             !areas_allowed(config, new_b)) {
+    code = CODE_BAD_CMD;
   } else {
     entry = engine_entry(ctx);
     state = context_state(ctx, &entry);
+    if (!ring_allowed(entry.ring) && opcode != CMD_INVALIDATE && !(opcode == CMD_RESET && new_areas))
+      opcode = 0;
     switch (opcode) {
+    case 0:
+      code = CODE_CTX_INVALID;
+      break;
     case CMD_RESET:
       if ((config & 0x3Fu) == 0 || (config & 0x3Fu) > MAX_HEADS) {
         code = CODE_BAD_CMD;
         break;
       }
-      if ((config >> 9) & 1u) {
+      if (new_areas) {
         entry.area[0] = new_a;
         entry.area[1] = new_b;
+        entry.ring = (config >> 12) & 0xFu;
       }
       entry.state = CTX_ACTIVE;
       entry.head_count = config & 0x3Fu;
       entry.dim128 = (config >> 8) & 1u;
-      entry.select = 0;
+      for (head = 0; head < MAX_HEADS; head++) {
+        entry.cur[head] = 0;
+        entry.run[head] = 0;
+      }
       entry.fresh = 0xFFFFFFFFu;
       entry.fault_code = 0;
       entry.commit_count = 0;
@@ -885,7 +1134,7 @@ int mel_model_run_cmd(const uint32_t cmd[8], uint32_t record[4])
         code = CODE_CTX_INVALID;
         break;
       }
-      code = migrate(ctx, entry, new_a, new_b);
+      code = migrate(ctx, entry, new_a, new_b, (config >> 12) & 0xFu);
       break;
     case CMD_INVALIDATE:
       if (all)
@@ -893,13 +1142,65 @@ int mel_model_run_cmd(const uint32_t cmd[8], uint32_t record[4])
       else
         held[ctx] = 0;
       break;
+    case CMD_ROLLBACK:
+      if (state != CTX_ACTIVE) {
+        code = state_code(state);
+        break;
+      }
+      code = rollback(ctx, entry, config, cmd[6]);
+      break;
     default:
       break;
     }
   }
 
   record[1] = ((uint32_t)code & 0xFFu) |
-              ((uint32_t)(opcode == CMD_INVALIDATE ? RECORD_FENCE : RECORD_COMMAND) << 12);
+              ((uint32_t)((cmd[7] & 0xFu) == CMD_INVALIDATE ? RECORD_FENCE : RECORD_COMMAND) << 12);
+  return code;
+}
+
+int mel_model_run_cmd(const uint32_t cmd[8], uint32_t record[4])
+{
+  return command(cmd, record);
+}
+
+/* reserved bits of a command descriptor, word by word */
+static const uint32_t cmd_desc_reserved[16] = {
+  0xFFFF0000u, 0xF0E00CC0u, 0, 0xFFFFFEF0u, 0x00000FFFu, 0, 0x00000FFFu, 0,
+  0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu
+};
+
+/* A command descriptor carries the CMD register fields, so it becomes a posted command once its
+   reserved bits and opcode pass. Its record names the submission ring and the ring index. */
+int mel_model_run_cmd_desc(const uint32_t desc[16], int ring, int index, uint32_t record[4])
+{
+  uint32_t opcode = desc[3] & 0xFu;
+  uint32_t cmd[8];
+  int code = CODE_OK;
+  int i;
+
+  for (i = 0; i < 16; i++)
+    if (desc[i] & cmd_desc_reserved[i])
+      code = CODE_BAD_DESC;
+  if (code == CODE_OK && opcode > CMD_ROLLBACK)
+    code = CODE_BAD_CMD;
+  if (code != CODE_OK) {
+    record[0] = desc[2];
+    record[1] = (uint32_t)code | ((uint32_t)(opcode == CMD_INVALIDATE ? RECORD_FENCE : RECORD_COMMAND) << 12);
+    record[2] = desc[0] & 0xFFFFu;
+    record[3] = 0;
+  } else {
+    cmd[0] = desc[0] & 0xFFFFu;
+    cmd[1] = desc[4];
+    cmd[2] = desc[5];
+    cmd[3] = desc[6];
+    cmd[4] = desc[7];
+    cmd[5] = desc[1];
+    cmd[6] = desc[2];
+    cmd[7] = desc[3] & 0x10Fu;
+    code = command(cmd, record);
+  }
+  record[1] |= ((uint32_t)ring & 3u) << 10 | ((uint32_t)index & 0xFFFu) << 16;
   return code;
 }
 

@@ -26,12 +26,17 @@ void mel_model_inject_write_error(uint64_t addr_lo, uint64_t addr_hi, int resp);
 /* an entry write error that may land in memory and answers only count writes (0 for every) */
 void mel_model_inject_entry_write_error(uint64_t addr_lo, uint64_t addr_hi, int resp, int lands,
                                         int count);
+/* the same, letting the first skip writes of the range pass OKAY */
+void mel_model_inject_entry_write_error_after(uint64_t addr_lo, uint64_t addr_hi, int resp,
+                                              int lands, int count, int skip);
 void mel_model_clear_errors(void);
 
 /* jobs and context commands */
 int mel_model_run_job(const uint32_t desc[16], int version, uint32_t record[4]);
 int mel_model_run_cmd(const uint32_t cmd[8], uint32_t record[4]);
+int mel_model_run_cmd_desc(const uint32_t desc[16], int ring, int index, uint32_t record[4]);
 int mel_model_abort_cmd(const uint32_t cmd[8], uint32_t record[4]);
+int mel_model_job_ahead(const uint32_t desc[16], int apply, uint32_t entry_words[16]);
 
 /* fp32 operations */
 uint32_t mel_model_fp_mul(uint32_t a, uint32_t b);

@@ -67,6 +67,8 @@ def load_library():
     lib.mel_model_inject_write_error.argtypes = [u64, u64, ctypes.c_int]
     lib.mel_model_inject_entry_write_error.argtypes = [u64, u64, ctypes.c_int, ctypes.c_int,
                                                        ctypes.c_int]
+    lib.mel_model_inject_entry_write_error_after.argtypes = [u64, u64, ctypes.c_int, ctypes.c_int,
+                                                             ctypes.c_int, ctypes.c_int]
     lib.mel_model_clear_errors.argtypes = []
     lib.mel_model_run_job.argtypes = [ctypes.POINTER(u32), ctypes.c_int, ctypes.POINTER(u32)]
     lib.mel_model_run_job.restype = ctypes.c_int
@@ -74,6 +76,11 @@ def load_library():
     lib.mel_model_run_cmd.restype = ctypes.c_int
     lib.mel_model_abort_cmd.argtypes = [ctypes.POINTER(u32), ctypes.POINTER(u32)]
     lib.mel_model_abort_cmd.restype = ctypes.c_int
+    lib.mel_model_run_cmd_desc.argtypes = [ctypes.POINTER(u32), ctypes.c_int, ctypes.c_int,
+                                           ctypes.POINTER(u32)]
+    lib.mel_model_run_cmd_desc.restype = ctypes.c_int
+    lib.mel_model_job_ahead.argtypes = [ctypes.POINTER(u32), ctypes.c_int, ctypes.POINTER(u32)]
+    lib.mel_model_job_ahead.restype = ctypes.c_int
     return lib
 
 
@@ -96,3 +103,17 @@ def abort_cmd(lib, cmd):
     record = (ctypes.c_uint32 * 4)()
     code = lib.mel_model_abort_cmd(cmd_words, record)
     return code, list(record)
+
+
+def run_cmd_desc(lib, desc, ring, index):
+    desc_words = (ctypes.c_uint32 * 16)(*desc)
+    record = (ctypes.c_uint32 * 4)()
+    code = lib.mel_model_run_cmd_desc(desc_words, ring, index, record)
+    return code, list(record)
+
+
+def job_ahead(lib, desc, apply):
+    desc_words = (ctypes.c_uint32 * 16)(*desc)
+    entry = (ctypes.c_uint32 * 16)()
+    needed = lib.mel_model_job_ahead(desc_words, apply, entry)
+    return needed, list(entry)

@@ -514,7 +514,7 @@ def main():
     check.equal("fence kind", (record[1] >> 12) & 3, 2)
     check.equal("invalidate all", bench.command(INVALIDATE, 0, all_contexts=1)[0], 0)
     check.equal("invalidate active", bench.command(INVALIDATE, 9)[0], 0)
-    check.equal("unknown opcode", bench.command(7, 9)[0], 0x07)
+    check.equal("unknown opcode", bench.command(8, 9)[0], 0x07)
     check.equal("reset past contexts", bench.command(RESET, 256, config=1)[0], 0x02)
     check.equal("reserved entry bytes", bench.entry(9)["reserved"], [0] * 7)
 

@@ -46,6 +46,14 @@ package mel_model_dpi;
     input int lands,
     input int count
   );
+  import "DPI-C" function void mel_model_inject_entry_write_error_after(
+    input longint unsigned addr_lo,
+    input longint unsigned addr_hi,
+    input int resp,
+    input int lands,
+    input int count,
+    input int skip
+  );
   import "DPI-C" function void mel_model_clear_errors();
 
   // execution
@@ -58,9 +66,20 @@ package mel_model_dpi;
     input int unsigned cmd[8],
     output int unsigned record[4]
   );
+  import "DPI-C" function int mel_model_run_cmd_desc(
+    input int unsigned desc[16],
+    input int ring,
+    input int index,
+    output int unsigned record[4]
+  );
   import "DPI-C" function int mel_model_abort_cmd(
     input int unsigned cmd[8],
     output int unsigned record[4]
+  );
+  import "DPI-C" function int mel_model_job_ahead(
+    input int unsigned desc[16],
+    input int apply,
+    output int unsigned entry[16]
   );
 
   // arithmetic
