@@ -66,6 +66,7 @@ module mel_axi_mem #(
     bit                lands;
     int unsigned       beat;
     longint unsigned   serial;
+    int unsigned       hold;
   } burst_t;
 
   typedef struct {
@@ -81,7 +82,17 @@ module mel_axi_mem #(
     bit              lands;
     int unsigned     count;
     int unsigned     used;
+    int unsigned     skip;
+    int unsigned     passed;
   } write_error_t;
+
+  typedef struct {
+    longint unsigned lo;
+    longint unsigned hi;
+    int unsigned     cycles;
+    int unsigned     count;
+    int unsigned     used;
+  } write_delay_t;
 
   typedef struct {
     line_t data;
@@ -109,6 +120,7 @@ module mel_axi_mem #(
   write_error_t write_errors[$];
   error_range_t read_delays[$];
   int unsigned read_delay_cycles[$];
+  write_delay_t write_delays[$];
   int unsigned read_fail_countdown = 0;
   bit [1:0] read_fail_resp = 2'b10;
   int unsigned write_fail_countdown = 0;
@@ -190,11 +202,18 @@ module mel_axi_mem #(
   endtask
 
   // A write that lands is answered with the error but stores its data all the same. A range
-  // with a count answers only that many writes and then lets later ones pass to the next range.
+  // with a count answers only that many writes and then lets later ones pass to the next range,
+  // and one with a skip first answers that many writes OKAY.
   task automatic add_write_error(input longint unsigned lo, input longint unsigned hi,
                                  input bit [1:0] resp, input bit lands = 1'b0,
-                                 input int unsigned count = 0);
-    write_errors.push_back('{lo, hi, resp, lands, count, 0});
+                                 input int unsigned count = 0, input int unsigned skip = 0);
+    write_errors.push_back('{lo, hi, resp, lands, count, 0, skip, 0});
+  endtask
+
+  // the response of a write that touches the range is held back, for count writes or for all
+  task automatic add_write_delay(input longint unsigned lo, input longint unsigned hi,
+                                 input int unsigned cycles, input int unsigned count = 0);
+    write_delays.push_back('{lo, hi, cycles, count, 0});
   endtask
 
   // the n-th read or write burst accepted from now on fails, n counting from 1
@@ -213,6 +232,7 @@ module mel_axi_mem #(
     write_errors.delete();
     read_delays.delete();
     read_delay_cycles.delete();
+    write_delays.delete();
     read_fail_countdown  = 0;
     write_fail_countdown = 0;
   endtask
@@ -411,6 +431,7 @@ module mel_axi_mem #(
         burst.due = cycle + draw_latency(read_latency_mean, read_latency_spread);
         burst.beat = 0;
         burst.lands = 1'b0;
+        burst.hold = 0;
         burst.serial = read_serial++;
         check_request("read", araddr, arlen, arsize, arburst);
         foreach (read_delays[i])
@@ -440,7 +461,19 @@ module mel_axi_mem #(
         burst.beat = 0;
         burst.serial = write_serial++;
         check_request("write", awaddr, awlen, awsize, awburst);
+        burst.hold = 0;
+        foreach (write_delays[i])
+        if (awaddr < write_delays[i].hi &&
+            write_delays[i].lo < awaddr + (awlen + 1) * LineBytes &&
+            (write_delays[i].count == 0 || write_delays[i].used < write_delays[i].count)) begin
+          write_delays[i].used++;
+          burst.hold += write_delays[i].cycles;
+        end
         pick = write_error_at(awaddr, awaddr + (awlen + 1) * LineBytes);
+        if (pick >= 0 && write_errors[pick].passed < write_errors[pick].skip) begin
+          write_errors[pick].passed++;
+          pick = -1;
+        end
         burst.resp = pick < 0 ? RespOkay : write_errors[pick].resp;
         burst.lands = pick >= 0 && write_errors[pick].lands;
         if (pick >= 0) write_errors[pick].used++;
@@ -468,7 +501,7 @@ module mel_axi_mem #(
         writes_wait_data[0] = burst;
         if (burst.beat > burst.len) begin
           done = writes_wait_data.pop_front();
-          done.due = cycle + draw_latency(write_latency_mean, write_latency_spread);
+          done.due = cycle + draw_latency(write_latency_mean, write_latency_spread) + done.hold;
           writes_wait_resp.push_back(done);
         end
       end

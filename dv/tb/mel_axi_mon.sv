@@ -73,6 +73,22 @@ module mel_axi_mon (
   int unsigned line_pending[longint unsigned];
   bit line_failed[longint unsigned];
 
+  // ring contexts whose named areas no write may touch, by the 4 KiB pages of their rings, and
+  // the entry each had last written OKAY, which is what the engine holds
+  int guarded_page[longint unsigned];
+  bit [511:0] acked_entry[int];
+  longint unsigned acked_at[int];
+  int unsigned guard_checks = 0;
+
+  typedef struct {
+    int              ctx;
+    longint unsigned at;
+    bit [511:0]      data;
+  } entry_write_t;
+
+  // entry writes answered OKAY, newest last
+  entry_write_t entry_history[$];
+
   // byte ranges where a test lets a read and a write of one address be outstanding at once
   longint unsigned shared_lo[$];
   longint unsigned shared_hi[$];
@@ -212,10 +228,28 @@ module mel_axi_mon (
                 ));
   endfunction
 
+  function automatic int unsigned entry_cur(input bit [511:0] entry, input int head);
+    if (entry[215:212] == 0) return entry[128+head];
+    return head < 8 ? entry[128+4*head+:4] : entry[288+4*(head-8)+:4];
+  endfunction
+
+  function automatic int unsigned entry_run(input bit [511:0] entry, input int head);
+    return entry[215:212] == 0 ? 0 : entry[384+4*head+:4];
+  endfunction
+
+  function automatic longint unsigned entry_area(input bit [511:0] entry, input int unsigned slot);
+    if (entry[215:212] == 0) return slot[0] ? entry[127:64] : entry[63:0];
+    return entry[63:0] + slot * longint'(entry[95:64]);
+  endfunction
+
+  // area of position back of head, with position 0 the current area
+  function automatic longint unsigned named_area(input bit [511:0] entry, input int head,
+                                                 input int unsigned back);
+    int unsigned areas = entry[215:212] == 0 ? 2 : entry[215:212];
+    return entry_area(entry, (entry_cur(entry, head) + areas - back % areas) % areas);
+  endfunction
+
   function automatic void check_entry(input longint unsigned addr, input bit [511:0] entry);
-    longint unsigned area_a = entry[63:0];
-    longint unsigned area_b = entry[127:64];
-    bit [31:0] select = entry[159:128];
     bit [31:0] fresh = entry[191:160];
     bit [1:0] state = entry[193:192];
     int unsigned heads = entry[205:200];
@@ -223,7 +257,56 @@ module mel_axi_mon (
     table_checks++;
     if (state == CtxInvalid) return;
     for (int h = 0; h < heads && h < 32; h++)
-    if (!fresh[h]) check_area(addr, h, select[h] ? area_b : area_a, dim128);
+    if (!fresh[h])
+      for (int unsigned back = 0; back <= entry_run(entry, h); back++)
+        check_area(addr, h, named_area(entry, h, back), dim128);
+  endfunction
+
+  function automatic void guard_ring(input int ctx, input longint unsigned base,
+                                   input longint unsigned bytes);
+    for (longint unsigned page = base / 4096; page < (base + bytes + 4095) / 4096; page++)
+      guarded_page[page] = ctx;
+  endfunction
+
+  function automatic void clear_guards();
+    guarded_page.delete();
+  endfunction
+
+  // the head and area span an address falls in, for an entry that names it
+  function automatic bit names(input bit [511:0] entry, input longint unsigned addr,
+                               input longint unsigned bytes);
+    int unsigned dim = entry[208] ? 128 : 64;
+    if (entry[193:192] == CtxInvalid) return 1'b0;
+    for (int h = 0; h < entry[205:200] && h < 32; h++) begin
+      if (entry[160+h]) continue;
+      for (int unsigned back = 0; back <= entry_run(entry, h); back++) begin
+        longint unsigned area = named_area(entry, h, back);
+        longint unsigned state = area + h * HeadBytes;
+        longint unsigned norm = area + NormOffset + h * 512;
+        if ((addr < state + dim * dim * 4 && state < addr + bytes) ||
+            (addr < norm + dim * 4 && norm < addr + bytes))
+          return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // A state write may go only where neither the entry in memory nor the one the engine holds
+  // names a state, which for a job that cuts a run means after its write-ahead has returned.
+  function automatic void guard_write(input longint unsigned addr, input int unsigned len);
+    longint unsigned bytes = (len + 1) * LineBytes;
+    int ctx;
+    bit [511:0] in_memory;
+    if (!guarded_page.exists(addr / 4096)) return;
+    ctx = guarded_page[addr/4096];
+    in_memory = tb_top.mem.read_line(table_base + 64 * ctx);
+    guard_checks++;
+    if (names(in_memory, addr, bytes))
+      violation($sformatf("write at %h into an area that the entry of ctx %0d in memory names",
+                          addr, ctx));
+    else if (acked_entry.exists(ctx) && names(acked_entry[ctx], addr, bytes))
+      violation($sformatf("write at %h into an area that ctx %0d named at its last entry write",
+                          addr, ctx));
   endfunction
 
   function automatic void mark_lines(input write_t write, input bit [1:0] resp);
@@ -245,6 +328,8 @@ module mel_axi_mon (
     awaiting_data.delete();
     early_beats.delete();
     desc_fetch_count.delete();
+    acked_entry.delete();
+    acked_at.delete();
   endfunction
 
   function automatic void take_beat(input bit [511:0] data, input bit [63:0] strobes,
@@ -362,6 +447,7 @@ module mel_axi_mon (
           violation($sformatf(
                     "write at %h while a read at %h is outstanding", awaddr, reads_open[id][i].addr
                     ));
+        if (awid >= NumRings && !in_table(awaddr)) guard_write(awaddr, awlen);
         open_write(awaddr, awlen, awid);
       end
 
@@ -385,7 +471,14 @@ module mel_axi_mon (
             last_record_ack[bid] = tb_top.cycle;
           end
           if (bresp == 2'b00 && in_table(write.addr))
-            foreach (write.data[i]) check_entry(write.addr + i * LineBytes, write.data[i]);
+            foreach (write.data[i]) begin
+              automatic int ctx = int'((write.addr + i * LineBytes - table_base) / 64);
+              check_entry(write.addr + i * LineBytes, write.data[i]);
+              acked_entry[ctx] = write.data[i];
+              acked_at[ctx] = tb_top.cycle;
+              entry_history.push_back('{ctx, tb_top.cycle, write.data[i]});
+              if (entry_history.size() > 4096) void'(entry_history.pop_front());
+            end
         end
       end
 

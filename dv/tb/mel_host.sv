@@ -56,6 +56,8 @@ module mel_host;
   localparam bit [3:0] CmdResume = 4'd4;
   localparam bit [3:0] CmdMigrate = 4'd5;
   localparam bit [3:0] CmdInvalidate = 4'd6;
+  localparam bit [3:0] CmdRollback = 4'd7;
+  localparam longint unsigned RingStride = 64'h20_4000;
 
   // tensor value ranges, exponent of BF16 magnitudes
   int unsigned value_exp_lo = 121;
@@ -73,6 +75,7 @@ module mel_host;
   int unsigned sq_count[NumRings];
   int unsigned cq_count[NumRings];
   bit ring_on[NumRings];
+  bit ring_held[NumRings];
   bit [31:0] sq_weight[NumRings];
 
   ctx_t contexts[int];
@@ -103,6 +106,7 @@ module mel_host;
   longint unsigned words_compared = 0;
   int unsigned errors = 0;
   int unsigned mismatch_print_limit = 200;
+  int unsigned ahead_settled = 0;
   longint unsigned cycle = 0;
 
   always @(posedge tb_top.clk) cycle++;
@@ -241,6 +245,7 @@ module mel_host;
     entry.ring = ring;
     entry.area_a = alloc(AreaBytes, 4096);
     entry.area_b = alloc(AreaBytes, 4096);
+    entry.areas = 0;
     contexts[ctx] = entry;
     line[63:0] = entry.area_a;
     line[127:64] = entry.area_b;
@@ -264,6 +269,60 @@ module mel_host;
         put_line(entry.area_a + NormOffset + h * 512 + offset, norm);
       end
     end
+  endtask
+
+  function automatic void fill_head(input longint unsigned area, input int head,
+                                    input bit dim128);
+    int unsigned dim = dim128 ? 128 : 64;
+    for (longint unsigned offset = 0; offset < dim * dim * 4; offset += 64) begin
+      bit [511:0] state;
+      for (int w = 0; w < 16; w++) state[32*w+:32] = random_fp32(118, 126);
+      put_line(area + head * HeadBytes + offset, state);
+    end
+    for (longint unsigned offset = 0; offset < dim * 4; offset += 64) begin
+      bit [511:0] norm;
+      for (int w = 0; w < 16; w++)
+      norm[32*w+:32] = {1'b0, 8'($urandom_range(126, 120)), 23'($urandom())};
+      put_line(area + NormOffset + head * 512 + offset, norm);
+    end
+  endfunction
+
+  // a fresh ring, its pages guarded against writes into the areas its entry names
+  function automatic longint unsigned ring_alloc(input int ctx, input int areas);
+    longint unsigned base = alloc(RingStride * areas, 4096);
+    tb_top.mon.guard_ring(ctx, base, RingStride * areas);
+    return base;
+  endfunction
+
+  // ring entry written straight to memory, every area of a head that is not FRESH holding a state
+  task automatic ring_ctx_create(input int ctx, input int heads, input bit dim128, input int ring,
+                                 input int areas, input int cur = 0, input int run = 0,
+                                 input bit [31:0] fresh = '1);
+    ctx_t entry;
+    bit [511:0] line = '0;
+    entry.heads = heads;
+    entry.dim128 = dim128;
+    entry.ring = ring;
+    entry.areas = areas;
+    entry.area_a = ring_alloc(ctx, areas);
+    entry.area_b = RingStride;
+    contexts[ctx] = entry;
+    line[63:0] = entry.area_a;
+    line[127:64] = entry.area_b;
+    line[191:160] = fresh;
+    line[193:192] = 2'd1;
+    line[205:200] = 6'(heads);
+    line[208] = dim128;
+    line[215:212] = 4'(areas);
+    for (int h = 0; h < heads; h++) begin
+      if (h < 8) line[128+4*h+:4] = 4'(cur);
+      else line[288+4*(h-8)+:4] = 4'(cur);
+      if (!fresh[h]) line[384+4*h+:4] = 4'(run);
+    end
+    put_line(table_base + 64 * ctx, line);
+    for (int h = 0; h < heads; h++)
+      if (!fresh[h]) for (int slot = 0; slot < areas; slot++)
+        fill_head(entry.area_a + slot * RingStride, h, dim128);
   endtask
 
   // profiles
@@ -357,6 +416,8 @@ module mel_host;
     fill_tensor(v, heads, tokens, row, value_exp_lo, value_exp_hi, 1'b0);
     fill_tensor(g, heads, tokens, row, decay_exp_lo, decay_exp_hi, 1'b1);
     job.is_cmd = 1'b0;
+    job.from_ring = 1'b0;
+    job.data_undefined = 1'b0;
     foreach (job.words[i]) job.words[i] = 0;
     job.words[0] = {13'd0, 3'(slot), 16'(ctx)};
     job.words[1] = {3'd0, 13'(tokens), 2'd0, 6'(heads), 3'd0, 5'(h0)};
@@ -392,7 +453,8 @@ module mel_host;
     do begin
       in_ring = 0;
       foreach (outstanding[tag])
-      if (!outstanding[tag].is_cmd && outstanding[tag].ring == ring) in_ring++;
+      if ((!outstanding[tag].is_cmd || outstanding[tag].from_ring) && outstanding[tag].ring == ring)
+        in_ring++;
       if (in_ring + 1 >= (1 << ring_log2[ring])) @(posedge tb_top.clk);
     end while (in_ring + 1 >= (1 << ring_log2[ring]));
   endtask
@@ -422,22 +484,27 @@ module mel_host;
     doorbell(ring);
   endtask
 
-  task automatic post_cmd(input bit [3:0] op, input int ctx, input int cq,
-                          input bit [5:0] heads = 0, input bit dim128 = 0, input bit new_areas = 0,
-                          input bit all = 0);
+  function automatic bit [31:0] cmd_config(input int heads, input bit dim128 = 1'b0,
+                                           input bit new_areas = 1'b0, input int areas = 0,
+                                           input int head0 = 0, input int positions = 0);
+    return {4'd0, 4'(positions), 3'd0, 5'(head0), 4'(areas), 2'd0, new_areas, dim128, 2'd0,
+            6'(heads)};
+  endfunction
+
+  // words in the order of the CMD registers, then the CMD_POST word
+  function automatic job_t make_cmd(input bit [3:0] op, input int ctx, input bit [31:0] config_word,
+                                    input bit all = 1'b0);
     job_t job;
-    logic [1:0] resp;
     job.is_cmd = 1'b1;
+    job.from_ring = 1'b0;
     foreach (job.words[i]) job.words[i] = 0;
-    job.tag = next_tag++;
     job.ctx = ctx;
-    job.ring = cq;
     job.slot = 0;
     job.may_abort = 1'b0;
     job.expect_code = -1;
     job.skip_entry = 1'b0;
     job.unchecked = 1'b0;
-    job.submitted = cycle;
+    job.data_undefined = 1'b0;
     job.words[0] = ctx;
     if (contexts.exists(ctx)) begin
       job.words[1] = contexts[ctx].area_a[31:0];
@@ -445,11 +512,26 @@ module mel_host;
       job.words[3] = contexts[ctx].area_b[31:0];
       job.words[4] = contexts[ctx].area_b[63:32];
     end
-    job.words[5] = {22'd0, new_areas, dim128, 2'd0, heads};
-    job.words[6] = job.tag;
-    job.words[7] = {23'd0, all, 2'd0, 2'(cq), op};
+    job.words[5] = config_word;
+    job.words[7] = {23'd0, all, 4'd0, op};
+    return job;
+  endfunction
+
+  // RESET and DELETE abort what their context has in flight
+  function automatic void mark_aborts(input job_t job);
+    bit [3:0] op = job.from_ring ? job.words[3][3:0] : job.words[7][3:0];
     if (op == CmdReset || op == CmdDelete)
-      foreach (outstanding[tag]) if (outstanding[tag].ctx == ctx) outstanding[tag].may_abort = 1'b1;
+      foreach (outstanding[tag]) if (outstanding[tag].ctx == job.ctx) outstanding[tag].may_abort = 1'b1;
+  endfunction
+
+  task automatic post(inout job_t job, input int cq);
+    logic [1:0] resp;
+    job.tag = next_tag++;
+    job.ring = cq;
+    job.submitted = cycle;
+    job.words[6] = job.tag;
+    job.words[7][5:4] = 2'(cq);
+    mark_aborts(job);
     for (int i = 0; i < 7; i++) reg_write(RegCmd + 16'(4 * i), job.words[i]);
     outstanding[job.tag] = job;
     do begin
@@ -459,16 +541,114 @@ module mel_host;
     end while (resp == 2'b10);
   endtask
 
+  task automatic post_cmd(input bit [3:0] op, input int ctx, input int cq,
+                          input bit [5:0] heads = 0, input bit dim128 = 0, input bit new_areas = 0,
+                          input bit all = 0);
+    job_t job = make_cmd(op, ctx, cmd_config(heads, dim128, new_areas), all);
+    post(job, cq);
+  endtask
+
+  // the same command as a descriptor, which the ring fetches and orders with its jobs
+  function automatic job_t as_descriptor(input job_t posted);
+    job_t job = posted;
+    job.from_ring = 1'b1;
+    foreach (job.words[i]) job.words[i] = 0;
+    job.words[0] = posted.words[0] & 32'hFFFF;
+    job.words[1] = posted.words[5];
+    job.words[3] = posted.words[7] & 32'h10F;
+    job.words[4] = posted.words[1] & 32'hFFFF_F000;
+    job.words[5] = posted.words[2];
+    job.words[6] = posted.words[3] & 32'hFFFF_F000;
+    job.words[7] = posted.words[4];
+    return job;
+  endfunction
+
+  task automatic enqueue_cmd(inout job_t job, input int ring);
+    if (!job.from_ring) job = as_descriptor(job);
+    mark_aborts(job);
+    queue_job(job, ring);
+  endtask
+
+  // RESET onto a new ring of areas, or onto a new A/B pair with areas 0
+  task automatic ring_reset(input int ctx, input int heads, input bit dim128, input int areas,
+                            input int ring, input bit in_ring = 1'b1);
+    ctx_t entry;
+    job_t job;
+    entry.heads = heads;
+    entry.dim128 = dim128;
+    entry.ring = ring;
+    entry.areas = areas;
+    if (areas != 0) begin
+      entry.area_a = ring_alloc(ctx, areas);
+      entry.area_b = RingStride;
+    end else begin
+      entry.area_a = alloc(AreaBytes, 4096);
+      entry.area_b = alloc(AreaBytes, 4096);
+    end
+    contexts[ctx] = entry;
+    job = make_cmd(CmdReset, ctx, cmd_config(heads, dim128, 1'b1, areas));
+    if (in_ring) begin
+      enqueue_cmd(job, ring);
+      doorbell(ring);
+    end else post(job, ring);
+  endtask
+
+  // MIGRATE onto a new ring, or an A/B pair with areas 0
+  task automatic ring_migrate(input int ctx, input int areas, input int ring,
+                              input bit in_ring = 1'b1);
+    job_t job;
+    contexts[ctx].areas = areas;
+    if (areas != 0) begin
+      contexts[ctx].area_a = ring_alloc(ctx, areas);
+      contexts[ctx].area_b = RingStride;
+    end else begin
+      contexts[ctx].area_a = alloc(AreaBytes, 4096);
+      contexts[ctx].area_b = alloc(AreaBytes, 4096);
+    end
+    job = make_cmd(CmdMigrate, ctx, cmd_config(0, 1'b0, 1'b0, areas));
+    if (in_ring) begin
+      enqueue_cmd(job, ring);
+      doorbell(ring);
+    end else post(job, ring);
+  endtask
+
+  task automatic rollback(input int ctx, input int positions, input int ring,
+                          input bit in_ring = 1'b1, input int head0 = 0, input int heads = -1,
+                          input bit ring_now = 1'b1);
+    job_t job;
+    if (heads < 0) heads = contexts[ctx].heads - head0;
+    job = make_cmd(CmdRollback, ctx, cmd_config(heads, 1'b0, 1'b0, 0, head0, positions));
+    if (in_ring) begin
+      enqueue_cmd(job, ring);
+      if (ring_now) doorbell(ring);
+    end else post(job, ring);
+  endtask
+
   // scoreboard
+  function automatic bit [511:0] shadow_line(input int ctx);
+    bit [511:0] line;
+    for (int w = 0; w < 16; w++) line[32*w+:32] = mel_model_mem_read32(table_base + 64 * ctx + 4 * w);
+    return line;
+  endfunction
+
+  // the current area of a head and, in a ring, every area of its run
+  function automatic void compare_named(input string what, input bit [511:0] entry, input int h);
+    int unsigned dim = entry[208] ? 128 : 64;
+    // A FRESH head or one past the head count has no state in any area. Its areas may still hold
+    // what an earlier failed job wrote before a RESET, which is undefined.
+    if (entry[160+h] || h >= int'(entry[205:200])) return;
+    for (int unsigned back = 0; back <= tb_top.mon.entry_run(entry, h); back++) begin
+      longint unsigned area = tb_top.mon.named_area(entry, h, back);
+      string where = back == 0 ? "" : $sformatf(" position -%0d", back);
+      compare($sformatf("%s head %0d%s state", what, h, where), area + h * HeadBytes, dim * dim * 4);
+      compare($sformatf("%s head %0d%s z", what, h, where), area + NormOffset + h * 512, dim * 4);
+    end
+  endfunction
+
   function automatic void compare_heads(input job_t job, input bit outputs);
     longint unsigned entry = table_base + 64 * job.ctx;
-    longint unsigned area_a = {mel_model_mem_read32(entry + 4), mel_model_mem_read32(entry)};
-    longint unsigned area_b = {mel_model_mem_read32(entry + 12), mel_model_mem_read32(entry + 8)};
-    bit [31:0] select = mel_model_mem_read32(entry + 16);
-    bit [31:0] fresh = mel_model_mem_read32(entry + 20);
-    bit [31:0] layout = mel_model_mem_read32(entry + 24);
-    bit dim128 = layout[16];
-    int unsigned dim = dim128 ? 128 : 64;
+    bit [511:0] line = shadow_line(job.ctx);
+    int unsigned dim = line[208] ? 128 : 64;
     int h0 = job.words[1][4:0];
     int heads = job.words[1][13:8];
     int tokens = job.words[1][28:16];
@@ -478,17 +658,41 @@ module mel_host;
     // a job over overlapped areas has its state and outputs checked by its test
     if (job.data_undefined) return;
     for (int h = h0; h < h0 + heads && h < 32; h++) begin
-      longint unsigned area = select[h] ? area_b : area_a;
-      // A FRESH head or one past the head count has no state in either area. Its selected
-      // area may still hold what an earlier failed job wrote before a RESET, which is undefined.
-      if (compare_state && !fresh[h] && h < int'(layout[13:8])) begin
-        compare($sformatf("%s head %0d state", tag, h), area + h * HeadBytes, dim * dim * 4);
-        compare($sformatf("%s head %0d z", tag, h), area + NormOffset + h * 512, dim * 4);
-      end
+      if (compare_state) compare_named(tag, line, h);
       if (outputs)
         for (int t = 0; t < tokens; t++)
         compare($sformatf("%s head %0d token %0d output", tag, h, t), job_addr(job, 12
                 ) + (h - h0) * job.words[14] + t * job.words[15], 2 * dim);
+    end
+  endfunction
+
+  // after a command, the entry and every area it names
+  function automatic void compare_ctx(input string what, input int ctx);
+    bit [511:0] line = shadow_line(ctx);
+    compare({what, " table entry"}, table_base + 64 * ctx, 64);
+    if (line[193:192] == 2'd0) return;
+    for (int h = 0; h < 32; h++) compare_named(what, line, h);
+  endfunction
+
+  // A job aborted after its write-ahead had returned OKAY keeps the shortened run, so the
+  // model takes the write-ahead when the monitor saw that entry written since the job was sent.
+  function automatic void settle_ahead(input job_t job, input bit from_memory);
+    int unsigned desc[16];
+    int unsigned want[16];
+    bit [511:0] line;
+    bit seen = 1'b0;
+    for (int w = 0; w < 16; w++) desc[w] = job.words[w];
+    if (mel_model_job_ahead(desc, 0, want) == 0) return;
+    for (int w = 0; w < 16; w++) line[32*w+:32] = want[w];
+    if (from_memory) seen = tb_top.mem.read_line(table_base + 64 * job.ctx) == line;
+    else
+      foreach (tb_top.mon.entry_history[i])
+      if (tb_top.mon.entry_history[i].ctx == job.ctx && tb_top.mon.entry_history[i].at >= job.submitted &&
+          tb_top.mon.entry_history[i].data == line)
+        seen = 1'b1;
+    if (seen) begin
+      void'(mel_model_job_ahead(desc, 1, want));
+      ahead_settled++;
     end
   endfunction
 
@@ -544,13 +748,20 @@ module mel_host;
     end
     if (job.is_cmd) begin
       for (int i = 0; i < 8; i++) cmd[i] = job.words[i];
+      if (job.from_ring) begin
+        for (int i = 0; i < 16; i++) desc[i] = job.words[i];
+        cmd = '{job.words[0] & 32'hFFFF, 0, 0, 0, 0, job.words[1], job.tag, job.words[3]};
+      end
       if (code == CodeAborted && job.may_abort) begin
         jobs_aborted++;
         status = mel_model_abort_cmd(cmd, expected);
-      end else status = mel_model_run_cmd(cmd, expected);
+      end else if (job.from_ring)
+        status = mel_model_run_cmd_desc(desc, job.ring, int'(job.index), expected);
+      else status = mel_model_run_cmd(cmd, expected);
     end else begin
       if (code == CodeAborted || code == CodeSqHalted || code == CodeDescRead) begin
         if (code == CodeAborted) jobs_aborted++;
+        if (code == CodeAborted && job.may_abort) settle_ahead(job, 1'b0);
         if (code == CodeAborted && !job.may_abort)
           fail($sformatf("job %0d ABORTED with no reset or delete of ctx %0d", job.tag, job.ctx));
         else if (code != CodeAborted)
@@ -577,9 +788,8 @@ module mel_host;
                  cq_base[job.ring], expected[i], record[i]);
     end
     if (!job.is_cmd) compare_heads(job, status == 0);
-    else if (!(job.words[7][3:0] == CmdInvalidate && job.words[7][8]) && compare_state &&
-             job.ctx < num_ctx)
-      compare($sformatf("cmd %0d table entry", job.tag), table_base + 64 * job.ctx, 64);
+    else if (!(cmd[7][3:0] == CmdInvalidate && cmd[7][8]) && compare_state && job.ctx < num_ctx)
+      compare_ctx($sformatf("cmd %0d", job.tag), job.ctx);
   endfunction
 
   // records between the host's head and the ring's tail
@@ -598,7 +808,7 @@ module mel_host;
     if (kind == 0 && record[1][7:0] == CodeDescRead) begin
       bit found = 1'b0;
       foreach (outstanding[t])
-      if (!found && !outstanding[t].is_cmd && outstanding[t].ring == sq &&
+      if (!found && (!outstanding[t].is_cmd || outstanding[t].from_ring) && outstanding[t].ring == sq &&
             outstanding[t].index == sq_index) begin
         tag   = t;
         found = 1'b1;
@@ -627,10 +837,14 @@ module mel_host;
     // and areas are compared once nothing else of the context is in flight
     compare_state = 1'b1;
     foreach (outstanding[t]) if (outstanding[t].ctx == job.ctx) compare_state = 1'b0;
-    if (job.is_cmd != (kind != 0)) fail($sformatf("tag %0d record kind %0d", tag, kind));
+    if (job.is_cmd != (kind != 0) && record[1][7:0] != CodeDescRead)
+      fail($sformatf("tag %0d record kind %0d", tag, kind));
+    if (job.is_cmd && kind != 0 && kind != ((job.from_ring ? job.words[3][3:0] : job.words[7][3:0])
+                                            == CmdInvalidate ? 2 : 1))
+      fail($sformatf("command tag %0d record kind %0d", tag, kind));
     if (job.ring != ring)
       fail($sformatf("tag %0d record in ring %0d, expected %0d", tag, ring, job.ring));
-    if (!job.is_cmd) begin
+    if (!job.is_cmd || job.from_ring) begin
       if (sq != job.ring || sq_index != job.index)
         fail($sformatf(
              "tag %0d record names ring %0d index %0d, submitted at %0d index %0d",
@@ -662,7 +876,7 @@ module mel_host;
     bit [31:0] record[4];
     for (int n = 0; n < NumRings; n++) begin
       int unsigned size;
-      if (!ring_on[n]) continue;
+      if (!ring_on[n] || ring_held[n]) continue;
       size = 1 << ring_log2[n];
       reg_read(RegCqBase + 16'(32 * n) + CqTail, tail);
       if (tail[11:0] == cq_count[n] % size) continue;
@@ -721,17 +935,26 @@ module mel_host;
     end
     foreach (ctx_jobs[ctx]) begin
       bit passed = committed[ctx] == 0 || !outstanding.exists(committed[ctx]);
+      bit first = 1'b1;
       for (int i = 0; i < ctx_jobs[ctx].size(); i++) begin
         job_t job = outstanding[ctx_jobs[ctx][i]];
         if (!passed) begin
           int unsigned desc[16];
           int unsigned expected[4];
           for (int w = 0; w < 16; w++) desc[w] = job.words[w];
-          void'(mel_model_run_job(desc, int'(job.version_lo), expected));
-          compare_heads(job, 1'b1);
+          if (job.is_cmd) void'(mel_model_run_cmd_desc(desc, job.ring, int'(job.index), expected));
+          else begin
+            void'(mel_model_run_job(desc, int'(job.version_lo), expected));
+            compare_heads(job, 1'b1);
+          end
           jobs_checked++;
           if (job.tag == committed[ctx]) passed = 1'b1;
-        end else resubmit.push_back(job);
+        end else begin
+          // the first job after the last commit may have cut its run before the reset
+          if (first && !job.is_cmd) settle_ahead(job, 1'b1);
+          first = 1'b0;
+          resubmit.push_back(job);
+        end
       end
     end
     outstanding.delete();
@@ -748,9 +971,12 @@ module mel_host;
   // lands and count serve table entries only, each written in one burst
   task automatic inject_write_error(input longint unsigned addr, input longint unsigned bytes,
                                     input bit [1:0] resp, input bit lands = 1'b0,
-                                    input int unsigned count = 0);
-    tb_top.mem.add_write_error(addr, addr + bytes, resp, lands, count);
-    if (lands || count != 0)
+                                    input int unsigned count = 0, input int unsigned skip = 0);
+    tb_top.mem.add_write_error(addr, addr + bytes, resp, lands, count, skip);
+    if (skip != 0)
+      mel_model_inject_entry_write_error_after(addr, addr + bytes, int'(resp), int'(lands),
+                                               int'(count), int'(skip));
+    else if (lands || count != 0)
       mel_model_inject_entry_write_error(addr, addr + bytes, int'(resp), int'(lands), int'(count));
     else mel_model_inject_write_error(addr, addr + bytes, int'(resp));
   endtask

@@ -22,6 +22,7 @@ module mel_scoreboard;
   localparam bit [3:0] CmdReset = 4'd1;
   localparam bit [3:0] CmdMigrate = 4'd5;
   localparam bit [3:0] CmdInvalidate = 4'd6;
+  localparam bit [3:0] CmdRollback = 4'd7;
   localparam bit [1:0] CtxInvalid = 2'd0;
   localparam bit [1:0] CtxFaulted = 2'd3;
   localparam bit [31:0] PositionMask = ~32'h0FFF_0E00;
@@ -136,10 +137,13 @@ module mel_scoreboard;
     image.heads = entry[205:200];
     image.dim128 = entry[208];
     for (int h = 0; h < 32; h++) begin
-      longint unsigned area = entry[128+h] ? entry[127:64] : entry[63:0];
       if (!in_use(image, h)) image.hash[h] = 0;
       else if (!refresh[h] && previous.dim128 == image.dim128) image.hash[h] = previous.hash[h];
-      else image.hash[h] = area_hash(shadow, area, h, image.dim128);
+      else begin
+        // Only the current area counts, because a write-ahead writes the entry with the tag
+        // of the last commit and a shorter run. The run is compared once the context is idle.
+        image.hash[h] = area_hash(shadow, tb_top.mon.named_area(entry, h, 0), h, image.dim128);
+      end
     end
     return image;
   endfunction
@@ -618,16 +622,19 @@ module mel_scoreboard;
 
   function automatic void run_cmd(input job_t job, input bit [31:0] record[4]);
     int unsigned cmd[8];
+    int unsigned desc[16];
     int unsigned want[4];
-    bit [3:0] op = job.words[7][3:0];
-    bit all = job.words[7][8];
+    bit [3:0] op = job.from_ring ? job.words[3][3:0] : job.words[7][3:0];
+    bit all = job.from_ring ? job.words[3][8] : job.words[7][8];
     int status;
-    if (record[1][7:0] == CodeAborted && op == CmdMigrate && job.may_abort) begin
+    if (record[1][7:0] == CodeAborted && op inside {CmdMigrate, CmdRollback} && job.may_abort) begin
       aborted++;
       return;
     end
     for (int i = 0; i < 8; i++) cmd[i] = job.words[i];
-    status = mel_model_run_cmd(cmd, want);
+    for (int i = 0; i < 16; i++) desc[i] = job.words[i];
+    if (job.from_ring) status = mel_model_run_cmd_desc(desc, job.ring, int'(job.index), want);
+    else status = mel_model_run_cmd(cmd, want);
     model_runs++;
     check_fields(job, record, want);
     if (all || job.ctx >= int'(host.num_ctx)) return;
@@ -635,7 +642,7 @@ module mel_scoreboard;
     if (status == 0 && op != CmdInvalidate) entry_stale[job.ctx] = 1'b0;
     if (!others_in_flight(job.ctx) && !entry_stale[job.ctx])
       host.compare($sformatf("cmd %0d table entry", job.tag), host.table_base + 64 * job.ctx, 64);
-    step(job.ctx, op == CmdReset ? '1 : '0);
+    step(job.ctx, op inside {CmdReset, CmdMigrate, CmdRollback} ? '1 : '0);
   endfunction
 
   function automatic void check_job(input job_t job, input bit [31:0] record[4]);
@@ -745,7 +752,7 @@ module mel_scoreboard;
     if (job.is_cmd != (kind != 0)) host.fail($sformatf("tag %0d record kind %0d", tag, kind));
     if (job.ring != ring)
       host.fail($sformatf("tag %0d record in ring %0d, not %0d", tag, ring, job.ring));
-    if (job.is_cmd) begin
+    if (job.is_cmd && !job.from_ring) begin
       if (sq != 0 || sq_index != 0)
         host.fail($sformatf("command tag %0d record names ring %0d index %0d", tag, sq, sq_index));
       run_cmd(job, record);
@@ -763,7 +770,8 @@ module mel_scoreboard;
     if (!tb_top.mon.claim_descriptor(job.ring, job.index))
       host.fail($sformatf("tag %0d record without a descriptor fetch", tag));
     drop_ctx_job(job.ctx, tag);
-    check_job(job, record);
+    if (job.is_cmd) run_cmd(job, record);
+    else check_job(job, record);
   endfunction
 
   task automatic poll_once();

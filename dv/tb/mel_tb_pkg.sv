@@ -4,6 +4,7 @@ package mel_tb_pkg;
 
   typedef struct {
     bit          is_cmd;
+    bit          from_ring;
     int unsigned words[16];
     int          ring;
     int unsigned index;
@@ -25,6 +26,7 @@ package mel_tb_pkg;
     int              ring;
     longint unsigned area_a;
     longint unsigned area_b;
+    int              areas;
   } ctx_t;
 
   typedef struct {
