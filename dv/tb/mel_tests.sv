@@ -482,7 +482,7 @@ module mel_tests;
                        "ab_overlap",
                        "invalidate_younger", "invalidate_evict", "invalidate_all_commit",
                        "profile_supersede", "irq", "case", "ring_fair",
-                       "stress", "cache_churn"})) begin
+                       "stress", "cache_churn", "ring", "target_rollback"})) begin
       $display("TEST FAILED");
       $fatal(1, "unknown test '%s'", name);
     end

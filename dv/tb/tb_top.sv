@@ -272,6 +272,7 @@ module tb_top;
   mel_tests_mig tests_mig ();
   mel_tests_stress tests_stress ();
   mel_tests_cache tests_cache ();
+  mel_tests_ring tests_ring ();
 
   // rising edges since the last reset release, and the first AXI4-Lite transfer
   int unsigned edges_since_reset = 0;

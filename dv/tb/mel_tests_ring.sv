@@ -1,0 +1,897 @@
+module mel_tests_ring;
+
+  /* verilator lint_off WIDTHEXPAND */  // testbench arithmetic mixes 32- and 64-bit counters
+  /* verilator lint_off WIDTHTRUNC */  // byte and field slices of 64-bit addresses are intended
+  /* verilator lint_off BLKSEQ */  // behavioural bookkeeping is blocking, outputs use nonblocking
+  /* verilator lint_off PROCASSINIT */  // testbench variables start from declared values
+  /* verilator lint_off UNUSEDSIGNAL */  // monitors take whole channels and use part of them
+  import mel_model_dpi::*;
+  import mel_tb_pkg::*;
+
+  localparam bit [31:0] Eps = 32'h3586_37BD;
+  localparam int FmapElu1 = 2;
+  localparam int GateVector = 2;
+  localparam bit [3:0] CmdReset = 4'd1;
+  localparam bit [3:0] CmdDelete = 4'd2;
+  localparam bit [3:0] CmdSuspend = 4'd3;
+  localparam bit [3:0] CmdResume = 4'd4;
+  localparam bit [3:0] CmdMigrate = 4'd5;
+  localparam bit [3:0] CmdInvalidate = 4'd6;
+  localparam bit [3:0] CmdRollback = 4'd7;
+  localparam bit [7:0] CodeOk = 8'h00;
+  localparam bit [7:0] CodeBadDesc = 8'h01;
+  localparam bit [7:0] CodeBadCmd = 8'h07;
+  localparam bit [7:0] CodeCtxInvalid = 8'h08;
+  localparam bit [7:0] CodeCtxSuspended = 8'h09;
+  localparam bit [7:0] CodeCtxFaulted = 8'h0A;
+  localparam bit [7:0] CodeRollbackRange = 8'h0D;
+  localparam bit [7:0] CodeStateWrite = 8'h14;
+  localparam bit [7:0] CodeTableWrite = 8'h16;
+  localparam bit [7:0] CodeAborted = 8'h18;
+  localparam bit [1:0] RespSlvErr = 2'b10;
+  localparam bit [1:0] CtxActive = 2'd1;
+  localparam bit [1:0] CtxFaulted = 2'd3;
+  localparam longint unsigned HeadBytes = 65536;
+  localparam longint unsigned NormOffset = 32 * 65536;
+  localparam longint unsigned RingStride = 64'h20_4000;
+  localparam bit [15:0] RegCtrl = 16'h008;
+  localparam bit [15:0] RegStatus = 16'h00C;
+  localparam bit [15:0] RegCmdPost = 16'h31C;
+  localparam bit [15:0] RegCmdStatus = 16'h320;
+
+  string chosen = "";
+  int unsigned rb1_tokens = 64;
+  int unsigned epochs = 3;
+  int unsigned epoch_ops = 24;
+
+  initial begin
+    void'($value$plusargs("case=%s", chosen));
+    void'($value$plusargs("rb1_tokens=%d", rb1_tokens));
+    void'($value$plusargs("epochs=%d", epochs));
+    void'($value$plusargs("epoch_ops=%d", epoch_ops));
+    if (tests.selected("ring") && !(chosen inside {"contexts", "rb1", "rb2", "rb3", "m4",
+                                                   "random"})) begin
+      $display("TEST FAILED");
+      $fatal(1, "unknown ring case '%s'", chosen);
+    end
+  end
+
+  function automatic bit selected(input string name);
+    return tests.selected("ring") && chosen == name;
+  endfunction
+
+  // helpers
+  function automatic longint unsigned entry_addr(input int ctx);
+    return host.table_base + 64 * ctx;
+  endfunction
+
+  function automatic bit [511:0] entry_of(input int ctx);
+    return host.entry_line(ctx);
+  endfunction
+
+  function automatic int unsigned cur_of(input int ctx, input int head);
+    return tb_top.mon.entry_cur(entry_of(ctx), head);
+  endfunction
+
+  function automatic int unsigned run_of(input int ctx, input int head);
+    return tb_top.mon.entry_run(entry_of(ctx), head);
+  endfunction
+
+  function automatic void expect_code(input int unsigned tag, input bit [7:0] code,
+                                      input string what);
+    if (!host.record_code.exists(tag)) host.fail($sformatf("%s: tag %0d has no record", what, tag));
+    else if (host.record_code[tag] != code)
+      host.fail($sformatf("%s: tag %0d completed with %h, expected %h", what, tag,
+                          host.record_code[tag], code));
+  endfunction
+
+  function automatic void expect_ring(input int ctx, input int head, input int unsigned cur,
+                                      input int unsigned run, input string what);
+    if (cur_of(ctx, head) != cur || run_of(ctx, head) != run)
+      host.fail($sformatf("%s: ctx %0d head %0d has cur %0d run %0d, expected %0d and %0d", what,
+                          ctx, head, cur_of(ctx, head), run_of(ctx, head), cur, run));
+  endfunction
+
+  function automatic void expect_state(input int ctx, input bit [1:0] state, input string what);
+    bit [511:0] entry = entry_of(ctx);
+    if (entry[193:192] != state)
+      host.fail($sformatf("%s: ctx %0d in state %0d, expected %0d", what, ctx, entry[193:192],
+                          state));
+  endfunction
+
+  task automatic bring_up(input int rings = 1, input int unsigned log2_size = 6);
+    tests.bring_up(rings, log2_size);
+    host.profile_commit(0, host.param0(1'b0, FmapElu1, GateVector, 1'b1), Eps);
+    host.profile_commit(1, host.param0(1'b1, FmapElu1, GateVector, 1'b1), Eps);
+  endtask
+
+  function automatic int slot_of(input int ctx);
+    return host.contexts[ctx].dim128 ? 1 : 0;
+  endfunction
+
+  // a verify job of the context's heads from head0, queued and rung
+  task automatic job(input int ctx, input int tokens, output int unsigned tag, input int head0 = 0,
+                     input int heads = -1, input bit ring_now = 1'b1);
+    job_t batch;
+    if (heads < 0) heads = host.contexts[ctx].heads - head0;
+    batch = host.make_job(ctx, slot_of(ctx), head0, heads, tokens);
+    host.queue_job(batch, host.contexts[ctx].ring);
+    if (ring_now) host.doorbell(host.contexts[ctx].ring);
+    tag = batch.tag;
+  endtask
+
+  task automatic rollback(input int ctx, input int positions, output int unsigned tag,
+                          input bit in_ring = 1'b1, input int head0 = 0, input int heads = -1);
+    host.rollback(ctx, positions, host.contexts[ctx].ring, in_ring, head0, heads);
+    tag = host.last_tag();
+  endtask
+
+  task automatic command(input bit [3:0] op, input int ctx, output int unsigned tag,
+                         input bit in_ring = 1'b0);
+    job_t cmd = host.make_cmd(op, ctx, host.cmd_config(host.contexts[ctx].heads,
+                                                       host.contexts[ctx].dim128));
+    if (in_ring) begin
+      host.enqueue_cmd(cmd, host.contexts[ctx].ring);
+      host.doorbell(host.contexts[ctx].ring);
+    end else host.post(cmd, host.contexts[ctx].ring);
+    tag = cmd.tag;
+  endtask
+
+  task automatic resume(input int ctx);
+    int unsigned tag;
+    command(CmdResume, ctx, tag);
+    host.wait_done();
+    expect_code(tag, CodeOk, "resume");
+  endtask
+
+  // every head of the range rolled back and checked against the model at each position
+  task automatic rollback_each(input int ctx, input int areas);
+    int unsigned tag;
+    for (int n = 1; n <= areas - 2; n++) begin
+      int unsigned cur = cur_of(ctx, 0);
+      job(ctx, areas - 1, tag);
+      rollback(ctx, n, tag);
+      host.wait_done();
+      expect_code(tag, CodeOk, $sformatf("rollback %0d on a ring of %0d", n, areas));
+      expect_ring(ctx, 0, (cur + areas - 1 - n) % areas, areas - 2 - n,
+                  $sformatf("rollback %0d", n));
+    end
+  endtask
+
+  // joint reset, after a quiesce or not, then the host brings the engine back with its profiles
+  task automatic engine_reset(input bit quiesce);
+    bit [31:0] status;
+    longint unsigned start = tb_top.cycle;
+    if (quiesce) begin
+      host.reg_write(RegCtrl, 32'h3);
+      do
+        host.reg_read(RegStatus, status);
+      while (status[3:2] != 2'b11 && tb_top.cycle - start < 200_000);
+      if (status[3:2] != 2'b11) host.fail($sformatf("STATUS %h after the quiesce", status));
+    end
+    host.stop_polling();
+    tests.first_cycle_access();
+    for (int s = 0; s < 8; s++) begin
+      host.prof_version[s] = 0;
+      host.prof_current[s] = 0;
+      host.prof_pending[s] = 0;
+      host.prof_superseded[s] = 0;
+    end
+    host.init();
+    for (int n = 0; n < 4; n++) if (host.ring_on[n]) host.ring_setup(n, host.ring_log2[n], 8'(n + 1));
+    host.profile_commit(0, host.param0(1'b0, FmapElu1, GateVector, 1'b1), Eps);
+    host.profile_commit(1, host.param0(1'b1, FmapElu1, GateVector, 1'b1), Eps);
+    host.start_polling();
+  endtask
+
+  // jobs, the run table and rollbacks of every length on one ring
+  task automatic walk_ring(input int ctx, input int areas);
+    int unsigned tag;
+    int unsigned refused;
+    int unsigned behind;
+    string what = $sformatf("ring of %0d", areas);
+
+    // the first job of a FRESH head leaves nothing behind it
+    job(ctx, 1, tag);
+    rollback(ctx, 1, refused);
+    job(ctx, 1, behind);
+    host.wait_done();
+    expect_code(refused, CodeRollbackRange, {what, ": rollback after a first job of 1 token"});
+    expect_code(behind, CodeCtxFaulted, {what, ": job behind a refused rollback"});
+    expect_state(ctx, CtxFaulted, {what, ": refused rollback"});
+    resume(ctx);
+
+    // jobs of 1 to 9 tokens and a long one, each checked with its run
+    for (int tokens = 1; tokens <= 9; tokens++) begin
+      job(ctx, tokens, tag);
+      host.wait_done();
+    end
+    job(ctx, 40, tag);
+    host.wait_done();
+    expect_ring(ctx, 0, cur_of(ctx, 0), areas - 2, {what, ": after a long job"});
+
+    // rollbacks of 1 to R-2, as descriptors behind a job that fills the run
+    rollback_each(ctx, areas);
+
+    // a posted rollback once the records are in, and one of a single head
+    job(ctx, 2, tag);
+    host.wait_done();
+    rollback(ctx, 1, tag, 1'b0);
+    host.wait_done();
+    expect_code(tag, CodeOk, {what, ": posted rollback"});
+    job(ctx, 2, tag, 1, 1);
+    rollback(ctx, 1, tag, 1'b1, 1, 1);
+    host.wait_done();
+    expect_code(tag, CodeOk, {what, ": rollback of head 1"});
+  endtask
+
+  task automatic test_contexts();
+    int unsigned tag;
+    int unsigned last_refused;
+    int areas[3] = '{3, 4, 10};
+    int positions[2] = '{0, 9};
+    bit [511:0] kept;
+    bit [31:0] layout;
+    job_t cmd;
+    bring_up(2);
+
+    // RESET onto rings, as descriptors and posted
+    for (int i = 0; i < 3; i++) host.ring_reset(i, 2, i == 1, areas[i], 0, i != 1);
+    host.ring_reset(3, 2, 1'b0, 10, 1);
+    host.wait_done();
+    for (int i = 0; i < 3; i++) walk_ring(i, areas[i]);
+
+    // a 3-token first job keeps the states after tokens 1 and 2
+    job(3, 3, tag);
+    rollback(3, 2, tag);
+    host.wait_done();
+    expect_code(tag, CodeOk, "rollback 2 after a first job of 3 tokens");
+    expect_ring(3, 0, 1, 0, "rollback 2 after a first job of 3 tokens");
+
+    // positions 0 and 9, no heads, heads past the count
+    job(3, 9, tag);
+    host.wait_done();
+    foreach (positions[i]) begin
+      kept = entry_of(3);
+      rollback(3, positions[i], tag);
+      host.wait_done();
+      expect_code(tag, CodeRollbackRange, $sformatf("rollback of %0d", positions[i]));
+      expect_ring(3, 0, tb_top.mon.entry_cur(kept, 0), tb_top.mon.entry_run(kept, 0),
+                  $sformatf("rollback of %0d", positions[i]));
+      resume(3);
+    end
+    rollback(3, 1, tag, 1'b1, 0, 0);
+    host.wait_done();
+    expect_code(tag, CodeRollbackRange, "rollback of no heads");
+    resume(3);
+    rollback(3, 1, tag, 1'b1, 1, 2);
+    host.wait_done();
+    expect_code(tag, CodeRollbackRange, "rollback past the head count");
+
+    // FAULTED, SUSPENDED and INVALID contexts are refused without an entry write
+    kept = entry_of(3);
+    rollback(3, 1, tag);
+    host.wait_done();
+    expect_code(tag, CodeCtxFaulted, "rollback of a faulted context");
+    if (entry_of(3) != kept) host.fail("a rollback of a faulted context wrote the entry");
+    resume(3);
+    command(CmdSuspend, 3, tag, 1'b1);
+    host.wait_done();
+    kept = entry_of(3);
+    rollback(3, 1, tag);
+    host.wait_done();
+    expect_code(tag, CodeCtxSuspended, "rollback of a suspended context");
+    if (entry_of(3) != kept) host.fail("a rollback of a suspended context wrote the entry");
+    resume(3);
+    command(CmdDelete, 3, tag, 1'b1);
+    rollback(3, 1, tag);
+    host.wait_done();
+    expect_code(tag, CodeCtxInvalid, "rollback of a deleted context");
+
+    // an A/B context has no run
+    host.ctx_create(8, 2, 1'b0, 0, '0);
+    rollback(8, 1, tag);
+    host.wait_done();
+    expect_code(tag, CodeRollbackRange, "rollback of an A/B context");
+    resume(8);
+    job(8, 3, tag);
+    host.wait_done();
+
+    // command descriptors that are refused change nothing
+    kept = entry_of(0);
+    cmd = host.as_descriptor(host.make_cmd(CmdRollback, 0, host.cmd_config(1, 1'b0, 1'b0, 0, 0, 1)));
+    cmd.words[9] = 32'h100;
+    host.enqueue_cmd(cmd, 0);
+    cmd = host.as_descriptor(host.make_cmd(CmdRollback, 0, host.cmd_config(1, 1'b0, 1'b0, 0, 0, 1)));
+    cmd.words[1][29] = 1'b1;
+    host.enqueue_cmd(cmd, 0);
+    cmd = host.as_descriptor(host.make_cmd(4'd9, 0, 0));
+    host.enqueue_cmd(cmd, 0);
+    cmd = host.as_descriptor(host.make_cmd(CmdReset, 0, host.cmd_config(2, 1'b0, 1'b1, 2)));
+    host.enqueue_cmd(cmd, 0);
+    cmd = host.as_descriptor(host.make_cmd(CmdMigrate, 0, host.cmd_config(2, 1'b0, 1'b0, 11)));
+    host.enqueue_cmd(cmd, 0);
+    cmd = host.as_descriptor(host.make_cmd(CmdReset, 0, host.cmd_config(2, 1'b0, 1'b1, 5)));
+    cmd.words[6] = 0;
+    host.enqueue_cmd(cmd, 0);
+    last_refused = cmd.tag;
+    host.doorbell(0);
+    host.wait_done();
+    for (int t = last_refused - 5; t <= last_refused; t++)
+      expect_code(t, t < last_refused - 3 ? CodeBadDesc : CodeBadCmd, "refused command descriptor");
+    if (entry_of(0) != kept) host.fail("a refused command descriptor changed the entry");
+
+    // an entry whose RING is 2 is refused
+    host.ring_ctx_create(9, 1, 1'b0, 0, 4, 0, 0);
+    layout = tb_top.mem.read32(entry_addr(9) + 24);
+    host.put32(entry_addr(9) + 24, {layout[31:24], 4'd2, layout[19:0]});
+    job(9, 1, tag);
+    host.wait_done();
+    expect_code(tag, CodeCtxInvalid, "job on an entry with RING 2");
+    tests.close();
+  endtask
+
+  // RB1: the write-ahead returns before any write into the run
+  longint unsigned watch_lo = 0;
+  longint unsigned watch_hi = 0;
+  longint unsigned first_run_aw = 0;
+  longint unsigned first_aw = 0;
+
+  always @(posedge tb_top.clk)
+    if (tb_top.m_axi_awvalid && tb_top.m_axi_awready && tb_top.m_axi_awaddr >= watch_lo &&
+        tb_top.m_axi_awaddr < watch_hi) begin
+      if (first_aw == 0) first_aw = tb_top.cycle;
+      if (first_run_aw == 0 && tb_top.m_axi_awaddr >= watch_lo + 2 * RingStride)
+        first_run_aw = tb_top.cycle;
+    end
+
+  function automatic longint unsigned first_entry_ack(input int ctx, input longint unsigned since);
+    foreach (tb_top.mon.entry_history[i])
+    if (tb_top.mon.entry_history[i].ctx == ctx && tb_top.mon.entry_history[i].at >= since)
+      return tb_top.mon.entry_history[i].at;
+    return 0;
+  endfunction
+
+  task automatic test_rb1();
+    int unsigned tag;
+    int unsigned first;
+    int unsigned refused;
+    longint unsigned sent;
+    longint unsigned ahead_ack;
+    job_t resubmit[$];
+    bring_up(1);
+    tb_top.mem.set_latency(60, 40);
+
+    // ring of 10, cur 0, run 8, so areas 2 to 9 hold the run
+    host.ring_ctx_create(0, 1, 1'b0, 0, 10, 0, 8, '0);
+    watch_lo = host.contexts[0].area_a;
+    watch_hi = watch_lo + 10 * RingStride;
+    host.inject_write_error(entry_addr(0), 64, RespSlvErr, 1'b0, 1, 1);
+    sent = tb_top.cycle;
+    job(0, rb1_tokens, first);
+    host.wait_done();
+    host.clear_injected();
+    ahead_ack = first_entry_ack(0, sent);
+    $display("rb1: write-ahead answered at %0d, first write into the run at %0d", ahead_ack,
+             first_run_aw);
+    if (ahead_ack == 0 || first_run_aw == 0) host.fail("rb1: no write-ahead or no write into the run");
+    else if (first_run_aw <= ahead_ack)
+      host.fail("rb1: a state write entered the run before the write-ahead returned");
+    expect_code(first, CodeTableWrite, "rb1: job with a failed commit");
+    expect_ring(0, 0, 0, 0, "rb1: entry after the failed commit");
+    resume(0);
+    rollback(0, 1, refused);
+    host.wait_done();
+    expect_code(refused, CodeRollbackRange, "rb1: rollback 1 after the failed commit");
+    resume(0);
+    rollback(0, 8, refused);
+    host.wait_done();
+    expect_code(refused, CodeRollbackRange, "rb1: rollback 8 after the failed commit");
+    resume(0);
+
+    // an engine reset in the middle of the snapshot writes
+    host.ring_ctx_create(1, 1, 1'b0, 0, 10, 0, 8, '0);
+    watch_lo = host.contexts[1].area_a;
+    watch_hi = watch_lo + 10 * RingStride;
+    first_aw = 0;
+    first_run_aw = 0;
+    job(1, rb1_tokens, tag);
+    while (first_aw == 0 && host.outstanding.exists(tag)) @(posedge tb_top.clk);
+    if (!host.outstanding.exists(tag)) host.fail("rb1: the job ended before the reset");
+    engine_reset(1'b1);
+    host.recover(resubmit);
+    $display("rb1: reset after the first snapshot write at %0d, entry run %0d", first_aw,
+             run_of(1, 0));
+    rollback(1, 8, tag);
+    host.wait_done();
+    if (host.record_code[tag] != CodeRollbackRange && host.record_code[tag] != CodeOk)
+      host.fail($sformatf("rb1: rollback 8 after the reset completed with %h", host.record_code[tag]));
+    if (host.ahead_settled == 0 && host.record_code[tag] == CodeRollbackRange)
+      host.fail("rb1: rollback refused although the write-ahead never reached memory");
+    tests.close();
+  endtask
+
+  // RB2: a refused rollback faults the context, and MIGRATE keeps the run
+  task automatic test_rb2();
+    int unsigned tag;
+    int unsigned behind;
+    bit [511:0] kept;
+    bring_up(1);
+    tb_top.mem.set_latency(40, 30);
+    for (int c = 0; c < 4; c++) host.ring_ctx_create(c, 2, 1'b0, 0, 10, 3, 5, '0);
+
+    // beyond the run, with a verify job behind it in the ring
+    kept = entry_of(0);
+    rollback(0, 6, tag);
+    job(0, 4, behind);
+    host.wait_done();
+    expect_code(tag, CodeRollbackRange, "rb2: rollback beyond the run");
+    expect_code(behind, CodeCtxFaulted, "rb2: job behind the refused rollback");
+    expect_state(0, CtxFaulted, "rb2: refused rollback");
+    if (entry_of(0)[191:0] != kept[191:0] || entry_of(0)[511:224] != kept[511:224])
+      host.fail("rb2: the refused rollback changed more than the state and fault code");
+    resume(0);
+
+    // ring of 10 with run 8 onto a new ring of 10, then rollback 8
+    job(1, 9, tag);
+    host.ring_migrate(1, 10, 0);
+    rollback(1, 8, tag);
+    host.wait_done();
+    expect_code(tag, CodeOk, "rb2: rollback 8 after a migration to a ring of 10");
+
+    // onto a ring of 4, where 2 positions survive
+    job(2, 9, tag);
+    host.ring_migrate(2, 4, 0);
+    rollback(2, 3, tag);
+    job(2, 1, behind);
+    host.wait_done();
+    expect_code(tag, CodeRollbackRange, "rb2: rollback 3 after a migration to a ring of 4");
+    expect_code(behind, CodeCtxFaulted, "rb2: job behind rollback 3");
+    resume(2);
+    rollback(2, 2, tag);
+    host.wait_done();
+    expect_code(tag, CodeOk, "rb2: rollback 2 after a migration to a ring of 4");
+
+    // onto an A/B pair, which keeps no run
+    host.ring_migrate(3, 0, 0);
+    rollback(3, 3, tag);
+    job(3, 1, behind);
+    host.wait_done();
+    expect_code(tag, CodeRollbackRange, "rb2: rollback 3 after a migration to an A/B pair");
+    expect_code(behind, CodeCtxFaulted, "rb2: job behind it");
+    tests.close();
+  endtask
+
+  // RB3: jobs and rollbacks in one ring pass a full command queue
+  task automatic test_rb3();
+    int unsigned tag;
+    int unsigned queued[$];
+    bit [31:0] status;
+    logic [1:0] resp;
+    longint unsigned start;
+    tb_top.apply_reset();
+    host.init();
+    host.ring_setup(0, 6, 8'd1);
+    for (int n = 1; n < 4; n++) host.ring_setup(n, 2, 8'd1);
+    host.profile_commit(0, host.param0(1'b0, FmapElu1, GateVector, 1'b1), Eps);
+    host.profile_commit(1, host.param0(1'b1, FmapElu1, GateVector, 1'b1), Eps);
+    host.start_polling();
+    for (int c = 0; c < 4; c++) host.ring_ctx_create(c, 2, 1'b0, 0, 10, 0, 8, '0);
+    for (int n = 1; n < 4; n++) host.ctx_create(4 + n, 1, 1'b0, n, '0);
+
+    // ring 1 holds three unread records, so its four posted commands wait, and rings 2 and 3
+    // hold two each
+    for (int n = 1; n < 4; n++) begin
+      host.ring_held[n] = 1'b1;
+      for (int j = 0; j < (n == 1 ? 3 : 2); j++) job(4 + n, 1, tag);
+    end
+    start = tb_top.cycle;
+    while ((tb_top.mon.record_acks[1] < 3 || tb_top.mon.record_acks[2] < 2 ||
+            tb_top.mon.record_acks[3] < 2) && tb_top.cycle - start < 200_000)
+      @(posedge tb_top.clk);
+    for (int i = 0; i < 4; i++) begin
+      command(CmdInvalidate, 5, tag);
+      queued.push_back(tag);
+    end
+    host.reg_read(RegCmdStatus, status);
+    if (status[2:0] != 0) host.fail($sformatf("rb3: %0d free command entries, expected none", status[2:0]));
+    tb_top.axil.write32_resp(RegCmdPost, {26'd0, 2'd1, CmdInvalidate}, resp);
+    if (resp != 2'b10) host.fail($sformatf("rb3: CMD_POST to a full queue answered %0d", resp));
+
+    // three rounds of verify jobs, each with a rollback descriptor behind it
+    for (int round = 0; round < 3; round++) begin
+      for (int c = 0; c < 4; c++) begin
+        job(c, 5, tag, 0, -1, 1'b0);
+        rollback(c, 1 + (c + round) % 4, tag, 1'b1, 0, -1);
+      end
+      host.doorbell(0);
+      start = tb_top.cycle;
+      while (host.outstanding.size() > queued.size() + 7 && tb_top.cycle - start < 2_000_000)
+        @(posedge tb_top.clk);
+      foreach (host.outstanding[t])
+      if (host.outstanding[t].ring == 0)
+        host.fail($sformatf("rb3: tag %0d of ring 0 did not complete beside the full queue", t));
+      host.reg_read(RegCmdStatus, status);
+      if (status[2:0] != 0) host.fail("rb3: the command queue drained while ring 1 was full");
+    end
+
+    // the queue drains once ring 1 is read
+    for (int n = 1; n < 4; n++) host.ring_held[n] = 1'b0;
+    host.wait_done();
+    foreach (queued[i]) expect_code(queued[i], CodeOk, "rb3: queued invalidate");
+    for (int c = 0; c < 4; c++) host.compare_ctx($sformatf("rb3: ctx %0d at the end", c), c);
+    tests.close();
+  endtask
+
+  // M4: job, rollback and reset of one context in one ring
+  function automatic void check_rollback_tags(input int ctx, input int unsigned rollback_tag);
+    foreach (tb_top.mon.entry_history[i])
+    if (tb_top.mon.entry_history[i].ctx == ctx &&
+        tb_top.mon.entry_history[i].data[255:224] == rollback_tag &&
+        tb_top.mon.entry_history[i].data[287:256] != 1)
+      host.fail($sformatf("m4: ctx %0d entry carries rollback tag %0d after %0d commits", ctx,
+                          rollback_tag, tb_top.mon.entry_history[i].data[287:256]));
+  endfunction
+
+  task automatic test_m4();
+    int unsigned tag;
+    int unsigned first;
+    int unsigned back;
+    int unsigned reset_tag;
+    int unsigned delays[6] = '{0, 150, 400, 900, 1600, 3000};
+    longint unsigned start;
+    bit [511:0] kept;
+    job_t cmd;
+    job_t resubmit[$];
+    bring_up(1);
+    tb_top.mem.set_latency(50, 40);
+
+    // the reset comes at different points of the job, and every other round a joint reset
+    // follows the rollback's entry write at once
+    host.ring_reset(0, 1, 1'b0, 4, 0);
+    host.wait_done();
+    foreach (delays[i]) begin
+      job(0, 3, first, 0, -1, 1'b0);
+      rollback(0, 1, back, 1'b1, 0, -1);
+      start = tb_top.cycle;
+      repeat (delays[i]) @(posedge tb_top.clk);
+      cmd = host.make_cmd(CmdReset, 0, host.cmd_config(1));
+      host.enqueue_cmd(cmd, 0);
+      host.doorbell(0);
+      reset_tag = cmd.tag;
+      if (i % 2 == 1) begin
+        while (host.outstanding.exists(reset_tag) && first_entry_tag(0, back, start) == 0)
+          @(posedge tb_top.clk);
+        if (host.outstanding.exists(reset_tag)) begin
+          engine_reset(1'b0);
+          resubmit.delete();
+          host.recover(resubmit);
+          foreach (resubmit[j]) host.submit(resubmit[j], 0);
+        end
+      end
+      host.wait_done();
+      check_rollback_tags(0, back);
+      if (host.record_code.exists(back) && host.record_code[back] == CodeOk &&
+          host.record_code[first] != CodeOk)
+        host.fail("m4: the rollback acted on an entry without its job");
+      if (host.record_code.exists(first) && host.record_code[first] == CodeAborted &&
+          host.record_code[back] != CodeAborted)
+        host.fail("m4: the reset aborted the job but not the rollback behind it");
+      $display("m4: reset after %0d cycles, job %h, rollback %h", delays[i],
+               host.record_code.exists(first) ? host.record_code[first] : 8'hFF,
+               host.record_code.exists(back) ? host.record_code[back] : 8'hFF);
+    end
+
+    // a write-ahead held about 2,000 cycles and then refused
+    host.ring_ctx_create(1, 1, 1'b0, 0, 10, 0, 8, '0);
+    kept = entry_of(1);
+    tb_top.mem.add_write_delay(entry_addr(1), entry_addr(1) + 64, 2000, 1);
+    host.inject_write_error(entry_addr(1), 64, RespSlvErr, 1'b0, 1);
+    start = tb_top.cycle;
+    job(1, 9, tag);
+    host.wait_done();
+    host.clear_injected();
+    expect_code(tag, CodeTableWrite, "m4: held write-ahead refused");
+    if (tb_top.cycle - start < 2000) host.fail("m4: the job ended before its write-ahead returned");
+    if (entry_of(1) != kept) host.fail("m4: the refused write-ahead changed the entry");
+    resume(1);
+    rollback(1, 8, tag);
+    host.wait_done();
+    expect_code(tag, CodeOk, "m4: rollback 8 after the refused write-ahead");
+
+    // write-ahead OKAY, then a snapshot write refused: the FAULTED entry keeps the short run
+    host.ring_ctx_create(2, 1, 1'b0, 0, 10, 0, 8, '0);
+    host.inject_write_error(host.contexts[2].area_a + 2 * RingStride + 4096, 64, RespSlvErr);
+    job(2, 5, tag);
+    host.wait_done();
+    host.clear_injected();
+    expect_code(tag, CodeStateWrite, "m4: refused snapshot write");
+    expect_state(2, CtxFaulted, "m4: refused snapshot write");
+    expect_ring(2, 0, 0, 4, "m4: refused snapshot write");
+    resume(2);
+    rollback(2, 4, tag);
+    host.wait_done();
+    expect_code(tag, CodeOk, "m4: rollback 4 after the refused snapshot write");
+    tests.close();
+  endtask
+
+  function automatic longint unsigned first_entry_tag(input int ctx, input int unsigned tag,
+                                                      input longint unsigned since);
+    foreach (tb_top.mon.entry_history[i])
+    if (tb_top.mon.entry_history[i].ctx == ctx && tb_top.mon.entry_history[i].at >= since &&
+        tb_top.mon.entry_history[i].data[255:224] == tag)
+      return tb_top.mon.entry_history[i].at;
+    return 0;
+  endfunction
+
+  // random decode-and-verify traffic on ring and A/B contexts
+  localparam int RandomContexts = 12;
+  localparam int MaxInFlight = 3;
+
+  int unsigned ops_sent[string];
+
+  function automatic int in_flight(input int ctx);
+    int count = 0;
+    foreach (host.outstanding[t]) if (host.outstanding[t].ctx == ctx) count++;
+    return count;
+  endfunction
+
+  function automatic void count_op(input string name);
+    ops_sent[name] = ops_sent.exists(name) ? ops_sent[name] + 1 : 1;
+  endfunction
+
+  // one error on a context of its own, at an address its entry names now
+  task automatic inject_random_error(input int ctx);
+    bit [511:0] entry = host.shadow_line(ctx);
+    int unsigned areas = entry[215:212] == 0 ? 2 : entry[215:212];
+    int unsigned slot = $urandom_range(areas - 1);
+    longint unsigned area = tb_top.mon.entry_area(entry, slot);
+    int head = $urandom_range(host.contexts[ctx].heads - 1);
+    case ($urandom_range(3))
+      0: begin
+        host.inject_write_error(entry_addr(ctx), 64, RespSlvErr, 1'b0, 1, $urandom_range(2));
+        count_op("entry write error");
+      end
+      1: begin
+        host.inject_write_error(area + head * HeadBytes + 64 * $urandom_range(200), 64, RespSlvErr);
+        count_op("state write error");
+      end
+      2: begin
+        host.inject_write_error(area + NormOffset + head * 512, 64, 2'b11);
+        count_op("z write error");
+      end
+      default: begin
+        host.inject_read_error(area + head * HeadBytes + 64 * $urandom_range(200), 64, RespSlvErr);
+        count_op("state read error");
+      end
+    endcase
+  endtask
+
+  task automatic random_op(input int ctx, input bit jobs_only);
+    int unsigned tag;
+    int pick = jobs_only ? 0 : $urandom_range(99);
+    int heads = host.contexts[ctx].heads;
+    int areas = host.contexts[ctx].areas;
+    job_t cmd;
+    if (pick < 55) begin
+      int count = 1 + $urandom_range(heads - 1);
+      int head0 = $urandom_range(heads - count);
+      job(ctx, 1 + $urandom_range($urandom_range(1) ? 4 : 12), tag, head0, count);
+      count_op("job");
+    end else if (pick < 80) begin
+      int positions = $urandom_range(19) == 0 ? 9 * $urandom_range(1) : 1 + $urandom_range(3);
+      if (areas == 0 && $urandom_range(3) != 0) return;
+      rollback(ctx, positions, tag);
+      count_op("rollback");
+    end else if (pick < 86) begin
+      cmd = host.make_cmd(CmdReset, ctx, host.cmd_config(heads, host.contexts[ctx].dim128));
+      host.enqueue_cmd(cmd, host.contexts[ctx].ring);
+      host.doorbell(host.contexts[ctx].ring);
+      count_op("reset");
+    end else if (pick < 89) begin
+      command(CmdDelete, ctx, tag, 1'b1);
+      count_op("delete");
+    end else if (pick < 94) begin
+      int choices[4] = '{0, 3, 4, 10};
+      host.ring_migrate(ctx, choices[$urandom_range(3)], host.contexts[ctx].ring);
+      count_op("migrate");
+    end else begin
+      command(CmdSuspend, ctx, tag, 1'b1);
+      command(CmdResume, ctx, tag, 1'b1);
+      count_op("suspend and resume");
+    end
+  endtask
+
+  // posted commands once every record is in: RESET for a deleted context, RESUME for the rest
+  task automatic settle_contexts();
+    int unsigned tag;
+    for (int c = 0; c < RandomContexts; c++) begin
+      bit [511:0] entry = host.shadow_line(c);
+      if (entry[193:192] == 2'd0) begin
+        job_t cmd = host.make_cmd(CmdReset, c, host.cmd_config(host.contexts[c].heads,
+                                                             host.contexts[c].dim128));
+        host.post(cmd, host.contexts[c].ring);
+      end else command(CmdResume, c, tag);
+    end
+    host.wait_done();
+  endtask
+
+  task automatic test_random();
+    int unsigned tag;
+    int areas[3] = '{3, 4, 10};
+    job_t resubmit[$];
+    bring_up(4);
+    tb_top.mem.set_latency(40, 30);
+    tb_top.mem.set_backpressure(10, 10, 10, 10, 10);
+    for (int c = 0; c < RandomContexts; c++)
+      if (c < 8) host.ring_reset(c, 1 + $urandom_range(2), c % 4 == 3, areas[$urandom_range(2)], c % 4,
+                                 $urandom_range(1));
+      else host.ctx_create(c, 1 + $urandom_range(2), 1'b0, c % 4, '0);
+    host.wait_done();
+
+    for (int epoch = 0; epoch < epochs; epoch++) begin
+      int victims[$];
+      for (int e = 0; e < $urandom_range(2); e++) begin
+        int ctx = $urandom_range(RandomContexts - 1);
+        if (!(ctx inside {victims})) begin
+          inject_random_error(ctx);
+          victims.push_back(ctx);
+        end
+      end
+      for (int op = 0; op < epoch_ops; op++) begin
+        int ctx = $urandom_range(RandomContexts - 1);
+        while (in_flight(ctx) >= MaxInFlight) @(posedge tb_top.clk);
+        random_op(ctx, 1'b0);
+        if ($urandom_range(3) == 0) repeat ($urandom_range(400)) @(posedge tb_top.clk);
+      end
+      host.wait_done();
+      host.clear_injected();
+      settle_contexts();
+      for (int c = 0; c < RandomContexts; c++)
+        if (host.contexts[c].areas != 0 && $urandom_range(3) == 0) begin
+          rollback(c, 1, tag, 1'b0);
+          host.wait_done();
+          count_op("posted rollback");
+        end
+      settle_contexts();
+    end
+
+    // jobs only, then an engine reset in their midst and recovery by the committed tags
+    for (int op = 0; op < epoch_ops; op++) random_op($urandom_range(RandomContexts - 1), 1'b1);
+    repeat (500 + $urandom_range(3000)) @(posedge tb_top.clk);
+    $display("ring random: engine reset with %0d entries outstanding", host.outstanding.size());
+    engine_reset($urandom_range(1));
+    host.recover(resubmit);
+    foreach (resubmit[i]) host.submit(resubmit[i], resubmit[i].ring);
+    host.wait_done();
+    foreach (ops_sent[name]) $display("ring random: %0d %s", ops_sent[name], name);
+    $display("ring random: %0d write-aheads taken from memory or the bus", host.ahead_settled);
+    tests.close();
+  endtask
+
+  // rollback target: verify jobs of 5 tokens, each followed by a rollback of 0 to 4 positions
+  localparam real WriteBusyTarget = 80.0;
+  localparam int unsigned RollbackFixedCycles = 64 + 2 * 128;
+
+  int unsigned target_contexts = 64;
+  int unsigned target_heads = 32;
+  int unsigned target_rounds = 3;
+  int unsigned target_sampled = 1;
+  int unsigned target_latency = 150;
+  longint unsigned record_beat[int unsigned];
+  longint unsigned entry_aw[16][$];
+  longint unsigned longest_entry_trip = 0;
+  bit measuring = 1'b0;
+
+  initial begin
+    void'($value$plusargs("contexts=%d", target_contexts));
+    void'($value$plusargs("heads=%d", target_heads));
+    void'($value$plusargs("rounds=%d", target_rounds));
+    void'($value$plusargs("sampled=%d", target_sampled));
+    void'($value$plusargs("latency=%d", target_latency));
+  end
+
+  // record beats by host tag, and the round trips of entry writes
+  always @(posedge tb_top.clk)
+    if (measuring) begin
+      if (tb_top.m_axi_wvalid && tb_top.m_axi_wready)
+        for (int lane = 0; lane < 4; lane++)
+        if (tb_top.m_axi_wstrb == 64'hFFFF << (16 * lane) &&
+            !record_beat.exists(tb_top.m_axi_wdata[128*lane+:32]))
+          record_beat[tb_top.m_axi_wdata[128*lane+:32]] = tb_top.cycle;
+      if (tb_top.m_axi_awvalid && tb_top.m_axi_awready && tb_top.mon.in_table(tb_top.m_axi_awaddr))
+        entry_aw[tb_top.m_axi_awid].push_back(tb_top.cycle);
+      else if (tb_top.m_axi_awvalid && tb_top.m_axi_awready)
+        entry_aw[tb_top.m_axi_awid].push_back(0);
+      if (tb_top.m_axi_bvalid && tb_top.m_axi_bready && entry_aw[tb_top.m_axi_bid].size() != 0) begin
+        automatic longint unsigned issued = entry_aw[tb_top.m_axi_bid].pop_front();
+        if (issued != 0 && tb_top.cycle - issued > longest_entry_trip)
+          longest_entry_trip = tb_top.cycle - issued;
+      end
+    end
+
+  task automatic test_target();
+    int unsigned older[int unsigned];
+    int unsigned rollbacks = 0;
+    int unsigned late = 0;
+    longint unsigned worst = 0;
+    longint unsigned bound;
+    int unsigned worst_tag = 0;
+    int unsigned shared_job[4];
+    bit have_shared = 1'b0;
+    job_t model_job;
+    real w_busy;
+    bring_up(4);
+    tb_top.mem.set_latency(target_latency, target_latency / 3);
+    for (int c = 0; c < target_contexts; c++)
+      host.ring_ctx_create(c, target_heads, tests.is128(), c % 4, 10, 0, 0, '1);
+    tb_top.mem.clear_stats();
+    measuring = 1'b1;
+    for (int round = 0; round < target_rounds; round++)
+      for (int c = 0; c < target_contexts; c++) begin
+        int positions = $urandom_range(4);
+        int unsigned tag;
+        job_t batch;
+        // contexts past the sample share the inputs of one job and skip the model
+        if (c < target_sampled || !have_shared) begin
+          model_job = host.make_job(c, slot_of(c), 0, target_heads, 5);
+          have_shared = c >= target_sampled;
+          batch = model_job;
+        end else begin
+          longint unsigned output_base = host.alloc(longint'(target_heads) * 5 * 2 * tests.dim, 4096);
+          batch = model_job;
+          batch.words[0] = {13'd0, 3'(slot_of(c)), 16'(c)};
+          batch.words[12] = output_base[31:0];
+          batch.words[13] = output_base[63:32];
+          batch.ctx = c;
+        end
+        batch.unchecked = c >= target_sampled;
+        host.queue_job(batch, c % 4);
+        tag = batch.tag;
+        if (positions != 0) begin
+          job_t cmd = host.make_cmd(CmdRollback, c, host.cmd_config(target_heads, 1'b0, 1'b0, 0, 0,
+                                                                    positions));
+          cmd.unchecked = c >= target_sampled;
+          host.enqueue_cmd(cmd, c % 4);
+          older[cmd.tag] = tag;
+        end
+        if (c % 4 == 3) for (int n = 0; n < 4; n++) host.doorbell(n);
+      end
+    for (int n = 0; n < 4; n++) host.doorbell(n);
+    host.wait_done(200_000_000);
+    measuring = 1'b0;
+
+    // from the record of the job ahead of each rollback to the rollback's own record
+    foreach (older[tag]) begin
+      rollbacks++;
+      if (!record_beat.exists(tag) || !record_beat.exists(older[tag])) begin
+        host.fail($sformatf("rollback %0d or its job has no record beat", tag));
+        continue;
+      end
+      if (record_beat[tag] - record_beat[older[tag]] > worst) begin
+        worst = record_beat[tag] - record_beat[older[tag]];
+        worst_tag = tag;
+      end
+    end
+    bound = RollbackFixedCycles + longest_entry_trip;
+    w_busy = 100.0 * tb_top.mem.w_busy_cycles / tb_top.mem.stat_cycles;
+    $display("rollback target: %0d contexts of %0d heads, %0d rounds, %0d rollbacks, %0d cycles",
+             target_contexts, target_heads, target_rounds, rollbacks, tb_top.mem.stat_cycles);
+    $display("rollback target: W busy %0d of %0d cycles, longest entry write round trip %0d",
+             tb_top.mem.w_busy_cycles, tb_top.mem.stat_cycles, longest_entry_trip);
+    $display("rollback target: longest rollback %0d cycles (tag %0d), bound %0d", worst, worst_tag,
+             bound);
+    tb_top.tests_target.report("rollback_w_busy", w_busy, WriteBusyTarget, 1'b1);
+    tb_top.tests_target.report("rollback_latency_cycles", worst, bound, 1'b0);
+    tests.close();
+  endtask
+
+  initial if (selected("contexts")) test_contexts();
+  initial if (selected("rb1")) test_rb1();
+  initial if (selected("rb2")) test_rb2();
+  initial if (selected("rb3")) test_rb3();
+  initial if (selected("m4")) test_m4();
+  initial if (selected("random")) test_random();
+  initial if (tests.selected("target_rollback")) test_target();
+
+endmodule
