@@ -215,7 +215,7 @@ described in the consistency protocol page.
      - Write-ahead. Before a spill enters a slot of a head's run, the entry
        is written with the run shortened to min(run, R-1-W) and that write
        has returned OKAY. If it fails, the job fails with TABLE_WRITE.
-     - ctx_ring_msg and ctx_ring_pipe runs
+     - ctx_ring_msg and ctx_ring_pipe runs, ring_rb1
    * - RB2
      - A MIGRATE drops the run to 0, the host's ROLLBACK 3 is refused with
        the context left ACTIVE, and the next verify job commits on a state
@@ -223,7 +223,7 @@ described in the consistency protocol page.
      - high
      - A refused ROLLBACK faults the context, so the jobs behind it
        complete with CTX_FAULTED, and MIGRATE copies the run.
-     - ctx_ring_msg run
+     - ctx_ring_msg run, ring_rb2
    * - RB3
      - The host posts ROLLBACK while the command queue waits for a full
        completion ring and rings the doorbell of the next job, which is
@@ -231,19 +231,19 @@ described in the consistency protocol page.
      - high
      - Context commands may be placed in a submission ring as descriptors
        and are ordered with the ring's jobs.
-     - ctx_ring_msg run
+     - ctx_ring_msg run, ring_rb3
    * - RB4
      - Under the verify load the entry beat and the record beat of a
        ROLLBACK each wait behind a queued 64-beat burst on W.
      - low
      - The bound is 64 + 2 x 128 cycles plus one entry write round trip.
-     - none yet, the rollback target run needs the ring RTL
+     - target_rollback
    * - M3
      - The first job of a FRESH head counts the slot it read in its run,
        so the entry names a slot that never held a state.
      - high
      - The first job of a FRESH head sets run to min(T-1, R-2).
-     - ctx_ring_msg run
+     - ctx_ring_msg run, ring_contexts
    * - M4
      - RESET aborts a job, but a ROLLBACK between them acts on the entry
        without the job and writes its tag. After an engine reset the entry
@@ -251,7 +251,7 @@ described in the consistency protocol page.
      - medium
      - RESET and DELETE abort an older ROLLBACK that has not issued its
        entry write.
-     - ctx_ring_msg run
+     - ctx_ring_msg run, ring_m4
    * - M5
      - A MIGRATE's entry write fails but reaches memory and the FAULTED
        write fails without reaching it. A second MIGRATE into the same new

@@ -360,6 +360,108 @@ transaction only.
        record and table write acknowledgements of its context. The test
        fails if none of these meet.
 
+Ring contexts and rollback
+--------------------------
+
+The ring tests build contexts on rings of 3, 4 and 10 areas, with RESET and
+MIGRATE posted or placed as command descriptors in the submission ring of
+the context. After each record the testbench compares the table entry in
+memory and every area it names (the current area and each area of the run
+of every head in use) with the reference model, whose shadow memory holds
+the state at every position a ROLLBACK can return to. The comparison is
+made whenever no other entry of the context is in flight. For a command
+descriptor the record must name its submission ring and ring index, and
+for a posted command ring and index 0. The AXI monitor checks on every
+state or ``z`` write into a ring that neither the entry in memory nor the
+last entry written OKAY names the bytes written, and on every OKAY entry
+write that each named area has no failed or missing line. A job aborted by
+RESET or DELETE, or cut by an engine reset, has its write-ahead applied to
+the model only when the monitor saw that entry written OKAY, or found it in
+memory after the reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - model_ring
+     - The model alone: entry packing, jobs of 1 to 9 tokens and longer on
+       rings of 3, 4 and 10, every ROLLBACK the run allows, the write-ahead
+       with SLVERR on it, on the commit behind it and on a snapshot write,
+       MIGRATE between rings of 10, 4, 3 and an A/B pair, refused RING and
+       stride values and command descriptors.
+     - Every area a context names holds the state that a token-by-token
+       recomputation gives for its position, and every code and entry
+       field follows the ring rules.
+   * - ring_contexts
+     - Rings of 3, 4 and 10 (one at d = 128) set up by RESET as a
+       descriptor and posted. On each ring a FRESH first job of 1 token and
+       ROLLBACK 1 with a job behind it, jobs of 1 to 9 tokens and one of 40,
+       then for n = 1 to R-2 a job of R-1 tokens and ROLLBACK n, a posted
+       ROLLBACK and a ROLLBACK of one head. On a ring of 10, a 3-token first
+       job and ROLLBACK 2, ROLLBACK of 0 and 9 positions, of no heads and
+       past the head count, and ROLLBACK of a FAULTED, SUSPENDED, deleted
+       and A/B context. Command descriptors with a reserved bit, opcode 9,
+       RING 2 or 11 and a stride of 0, and a job on an entry with RING 2.
+     - Codes, cur and run in memory after each step, ROLLBACK_RANGE with
+       the context FAULTED and the job behind it CTX_FAULTED, no entry write
+       for a refused state, BAD_DESC and BAD_CMD changing nothing, and
+       CTX_INVALID for the bad RING, besides the model comparison.
+   * - ring_rb1
+     - A ring of 10 at cur 0 with run 8 and a 64-token job (``+rb1_tokens``)
+       whose commit entry write gets SLVERR, then RESUME, ROLLBACK 1 and
+       ROLLBACK 8. A second context with the same job is stopped by a
+       quiesce and joint reset after its first state write into the ring,
+       then ROLLBACK 8.
+     - The first AW into areas 2 to 9 comes after the B of the write-ahead,
+       the job gets TABLE_WRITE, memory holds cur 0 and run 0, and both
+       ROLLBACKs are refused. After the reset the ROLLBACK is refused or
+       lands on the state the model gives.
+   * - ring_rb2
+     - ROLLBACK 6 on a run of 5 with a verify job behind it in the ring.
+       Rings of 10 with run 8 migrated to a ring of 10, to a ring of 4 and
+       to an A/B pair, each followed by ROLLBACK descriptors.
+     - ROLLBACK_RANGE, CTX_FAULTED for the job and an entry unchanged but
+       for state and fault code. ROLLBACK 8 succeeds after the move to 10,
+       ROLLBACK 3 is refused and ROLLBACK 2 succeeds after the move to 4,
+       and ROLLBACK 3 is refused after the move to A/B.
+   * - ring_rb3
+     - Completion ring 1 holds three unread records and rings 2 and 3 two
+       each, four INVALIDATEs posted to ring 1 fill the command queue, and
+       three rounds of verify jobs of 5 tokens, each with a ROLLBACK
+       descriptor of 1 to 4 positions behind it, run on ring 0.
+     - CMD_STATUS shows no free entry and a fifth CMD_POST gets SLVERR,
+       every entry of ring 0 completes while the queue stays full, and each
+       state matches the model.
+   * - ring_m4
+     - A job, ROLLBACK 1 and RESET of one context in one ring, with the
+       RESET rung 0 to 3,000 cycles after the others, and in every other
+       round a joint reset as soon as the ROLLBACK's entry write returns. A
+       write-ahead held 2,000 cycles and answered SLVERR. A write-ahead
+       answered OKAY followed by SLVERR on a snapshot write.
+     - No entry write carries the ROLLBACK's host tag without the job's
+       commit, a ROLLBACK succeeds only after its job did, and an aborted
+       job takes its ROLLBACK with it. The held write-ahead gives
+       TABLE_WRITE and leaves the entry as it was, so ROLLBACK 8 succeeds
+       after RESUME. The snapshot error gives STATE_WRITE and a FAULTED
+       entry with run 4, and ROLLBACK 4 succeeds after RESUME.
+   * - ring_random_1
+     - Twelve contexts on four rings, eight on rings of 3, 4 or 10 and four
+       A/B pairs, 1 to 3 heads. Three epochs of 24 draws: verify jobs of 1
+       to 13 tokens over partial head ranges, ROLLBACK descriptors of 1 to
+       4 positions (now and then 0 or 9), RESET and DELETE behind jobs,
+       MIGRATE to a ring of 3, 4 or 10 or an A/B pair, SUSPEND and RESUME,
+       and up to two bus errors an epoch on the entry (on the write-ahead,
+       the commit or a later write), a state or ``z`` write, or a state
+       read. Each epoch ends with posted RESUME or RESET and a few posted
+       ROLLBACKs. A last epoch of jobs ends in a joint reset, with or
+       without a quiesce.
+     - Every record and, whenever the context is idle, its entry and named
+       areas match the model. After the reset each context is settled by
+       the host tag in memory and the rest is resubmitted.
+
 Random stress
 -------------
 
@@ -702,6 +804,15 @@ Target runs
      - 64 contexts of 32 heads in one-token jobs.
      - R channel busy at least 80%, reported beside the W channel busy and
        the WREADY backpressure.
+   * - target_rollback
+     - 64 contexts of 32 heads at d = 64 on rings of 10, three rounds of a
+       verify job of 5 tokens per context, each followed in the same
+       submission ring by a ROLLBACK of 0 to 4 positions (0 sends none).
+     - W channel busy at least 80%. For every ROLLBACK the cycles from the
+       W beat of its job's record, when the ROLLBACK becomes runnable, to
+       the W beat of its own record are at most 64 + 2 x 128 plus the
+       longest entry write round trip (AW to B) seen in the run. The
+       longest is printed.
    * - target_prefill_d64
      - The prefill load at d = 64.
      - Array busy is reported for information, because the 85% target is
