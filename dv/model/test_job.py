@@ -15,6 +15,10 @@ EPS = 0x3A83126F
 RESET, DELETE, SUSPEND, RESUME, MIGRATE, INVALIDATE = 1, 2, 3, 4, 5, 6
 
 
+def shown(value):
+    return f"{value:#x}" if isinstance(value, int) else repr(value)
+
+
 class Checker:
     def __init__(self):
         self.failures = 0
@@ -25,7 +29,7 @@ class Checker:
         if got != expected:
             self.failures += 1
             if self.failures <= 40:
-                print(f"MISMATCH {what}: model {got:#x} expected {expected:#x}")
+                print(f"MISMATCH {what}: model {shown(got)} expected {shown(expected)}")
 
 
 class Bench:

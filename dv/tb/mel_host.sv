@@ -942,8 +942,12 @@ module mel_host;
           int unsigned desc[16];
           int unsigned expected[4];
           for (int w = 0; w < 16; w++) desc[w] = job.words[w];
-          if (job.is_cmd) void'(mel_model_run_cmd_desc(desc, job.ring, int'(job.index), expected));
-          else begin
+          // memory holds the areas of the last committed entry only
+          compare_state = job.tag == committed[ctx];
+          if (job.is_cmd) begin
+            void'(mel_model_run_cmd_desc(desc, job.ring, int'(job.index), expected));
+            if (compare_state) compare_ctx($sformatf("cmd %0d", job.tag), ctx);
+          end else begin
             void'(mel_model_run_job(desc, int'(job.version_lo), expected));
             compare_heads(job, 1'b1);
           end

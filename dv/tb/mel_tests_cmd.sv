@@ -95,7 +95,7 @@ module mel_tests_cmd;
 
     step_cmd(CmdInvalidate, 0);
     step_cmd(CmdInvalidate, 0, 0, 0, 1);
-    step_cmd(4'd7, 0);
+    step_cmd(4'd8, 0);
     step_cmd(4'd0, 0);
     step_cmd(CmdSuspend, host.num_ctx + 1);
 

@@ -629,6 +629,7 @@ module mel_tests_ring;
   localparam int MaxInFlight = 3;
 
   int unsigned ops_sent[string];
+  bit entry_victim[int];
 
   function automatic int in_flight(input int ctx);
     int count = 0;
@@ -650,6 +651,7 @@ module mel_tests_ring;
     case ($urandom_range(3))
       0: begin
         host.inject_write_error(entry_addr(ctx), 64, RespSlvErr, 1'b0, 1, $urandom_range(2));
+        entry_victim[ctx] = 1'b1;
         count_op("entry write error");
       end
       1: begin
@@ -667,19 +669,30 @@ module mel_tests_ring;
     endcase
   endtask
 
+  // The write-ahead of a job aborted by RESET or DELETE may take an armed entry error that the
+  // model never sees, so a context with one gets neither in its epoch.
   task automatic random_op(input int ctx, input bit jobs_only);
     int unsigned tag;
     int pick = jobs_only ? 0 : $urandom_range(99);
     int heads = host.contexts[ctx].heads;
-    int areas = host.contexts[ctx].areas;
+    bit [511:0] entry = host.shadow_line(ctx);
+    int areas = entry[215:212];
     job_t cmd;
+    if (entry_victim.exists(ctx) && pick >= 80 && pick < 89) pick = 0;
     if (pick < 55) begin
       int count = 1 + $urandom_range(heads - 1);
       int head0 = $urandom_range(heads - count);
       job(ctx, 1 + $urandom_range($urandom_range(1) ? 4 : 12), tag, head0, count);
       count_op("job");
     end else if (pick < 80) begin
-      int positions = $urandom_range(19) == 0 ? 9 * $urandom_range(1) : 1 + $urandom_range(3);
+      // mostly within the shortest run of the heads when the context is idle
+      int positions = 1 + $urandom_range(3);
+      int shortest = 15;
+      for (int h = 0; h < heads; h++)
+        if (entry[160+h]) shortest = 0;
+        else if (tb_top.mon.entry_run(entry, h) < shortest) shortest = tb_top.mon.entry_run(entry, h);
+      if (in_flight(ctx) == 0 && shortest > 0) positions = 1 + $urandom_range(shortest - 1);
+      if ($urandom_range(19) == 0) positions = 9 * $urandom_range(1);
       if (areas == 0 && $urandom_range(3) != 0) return;
       rollback(ctx, positions, tag);
       count_op("rollback");
@@ -746,6 +759,7 @@ module mel_tests_ring;
       end
       host.wait_done();
       host.clear_injected();
+      entry_victim.delete();
       settle_contexts();
       for (int c = 0; c < RandomContexts; c++)
         if (host.contexts[c].areas != 0 && $urandom_range(3) == 0) begin

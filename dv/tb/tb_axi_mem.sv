@@ -413,6 +413,34 @@ module tb_axi_mem;
       drain(10_000);
     end
 
+    // a range that answers its first write OKAY and its second with the error, and a response
+    // held back for one write
+    begin
+      longint unsigned sent;
+      error_writes_seen = 0;
+      mem.add_write_error(Window, Window + WindowBytes, 2'b10, 1'b0, 1, 1);
+      for (int i = 0; i < 3; i++) begin
+        request = random_request(Window, WindowBytes);
+        request.resp = i == 1 ? 2'b10 : 2'b00;
+        write_burst(request, 1'b0);
+        drain(10_000);
+      end
+      mem.clear_errors();
+      if (error_writes_seen != 1)
+        fail($sformatf("%0d errors from a range that skips one write", error_writes_seen));
+      mem.set_latency(10, 5);
+      mem.add_write_delay(Window, Window + WindowBytes, 2000, 1);
+      for (int i = 0; i < 2; i++) begin
+        request = random_request(Window, WindowBytes);
+        sent = cycles;
+        write_burst(request, 1'b0);
+        drain(10_000);
+        if ((i == 0) != (cycles - sent >= 2000))
+          fail($sformatf("write %0d of the held range answered after %0d cycles", i, cycles - sent));
+      end
+      mem.clear_errors();
+    end
+
     // reset drops what is in flight
     mem.set_latency(200, 10);
     reads_before = reads_done;
