@@ -49,6 +49,7 @@ module mel_axi_mon (
     int unsigned     len;
     bit [3:0]        id;
     int unsigned     beats_seen;
+    longint unsigned issued;
     bit [511:0]      data[$];
   } write_t;
 
@@ -82,11 +83,12 @@ module mel_axi_mon (
 
   typedef struct {
     int              ctx;
+    longint unsigned issued;
     longint unsigned at;
     bit [511:0]      data;
   } entry_write_t;
 
-  // entry writes answered OKAY, newest last
+  // entry writes answered OKAY with the cycles of their AW and B, newest last
   entry_write_t entry_history[$];
 
   // byte ranges where a test lets a read and a write of one address be outstanding at once
@@ -375,6 +377,7 @@ module mel_axi_mon (
     write.len = len;
     write.id = id;
     write.beats_seen = 0;
+    write.issued = tb_top.cycle;
     for (longint unsigned i = 0; i <= len; i++) begin
       longint unsigned line = addr / LineBytes + i;
       if (line_pending.exists(line)) line_pending[line]++;
@@ -476,7 +479,7 @@ module mel_axi_mon (
               check_entry(write.addr + i * LineBytes, write.data[i]);
               acked_entry[ctx] = write.data[i];
               acked_at[ctx] = tb_top.cycle;
-              entry_history.push_back('{ctx, tb_top.cycle, write.data[i]});
+              entry_history.push_back('{ctx, write.issued, tb_top.cycle, write.data[i]});
               if (entry_history.size() > 4096) void'(entry_history.pop_front());
             end
         end

@@ -793,8 +793,6 @@ module mel_tests_ring;
   int unsigned target_sampled = 1;
   int unsigned target_latency = 150;
   longint unsigned record_beat[int unsigned];
-  longint unsigned entry_aw[16][$];
-  longint unsigned longest_entry_trip = 0;
   bit measuring = 1'b0;
 
   initial begin
@@ -805,33 +803,31 @@ module mel_tests_ring;
     void'($value$plusargs("latency=%d", target_latency));
   end
 
-  // record beats by host tag, and the round trips of entry writes
+  // the W beat of each record, by host tag
   always @(posedge tb_top.clk)
-    if (measuring) begin
-      if (tb_top.m_axi_wvalid && tb_top.m_axi_wready)
-        for (int lane = 0; lane < 4; lane++)
-        if (tb_top.m_axi_wstrb == 64'hFFFF << (16 * lane) &&
-            !record_beat.exists(tb_top.m_axi_wdata[128*lane+:32]))
-          record_beat[tb_top.m_axi_wdata[128*lane+:32]] = tb_top.cycle;
-      if (tb_top.m_axi_awvalid && tb_top.m_axi_awready && tb_top.mon.in_table(tb_top.m_axi_awaddr))
-        entry_aw[tb_top.m_axi_awid].push_back(tb_top.cycle);
-      else if (tb_top.m_axi_awvalid && tb_top.m_axi_awready)
-        entry_aw[tb_top.m_axi_awid].push_back(0);
-      if (tb_top.m_axi_bvalid && tb_top.m_axi_bready && entry_aw[tb_top.m_axi_bid].size() != 0) begin
-        automatic longint unsigned issued = entry_aw[tb_top.m_axi_bid].pop_front();
-        if (issued != 0 && tb_top.cycle - issued > longest_entry_trip)
-          longest_entry_trip = tb_top.cycle - issued;
-      end
-    end
+    if (measuring && tb_top.m_axi_wvalid && tb_top.m_axi_wready)
+      for (int lane = 0; lane < 4; lane++)
+      if (tb_top.m_axi_wstrb == 64'hFFFF << (16 * lane) &&
+          !record_beat.exists(tb_top.m_axi_wdata[128*lane+:32]))
+        record_beat[tb_top.m_axi_wdata[128*lane+:32]] = tb_top.cycle;
+
+  // AW to B of the entry write that carries the host tag
+  function automatic longint unsigned entry_trip(input int ctx, input int unsigned tag);
+    foreach (tb_top.mon.entry_history[i])
+    if (tb_top.mon.entry_history[i].ctx == ctx && tb_top.mon.entry_history[i].data[255:224] == tag)
+      return tb_top.mon.entry_history[i].at - tb_top.mon.entry_history[i].issued;
+    return 0;
+  endfunction
 
   task automatic test_target();
     int unsigned older[int unsigned];
+    int unsigned owner[int unsigned];
     int unsigned rollbacks = 0;
     int unsigned late = 0;
     longint unsigned worst = 0;
-    longint unsigned bound;
+    longint unsigned worst_trip = 0;
+    longint worst_margin = 0;
     int unsigned worst_tag = 0;
-    int unsigned shared_job[4];
     bit have_shared = 1'b0;
     job_t model_job;
     real w_busy;
@@ -868,6 +864,7 @@ module mel_tests_ring;
           cmd.unchecked = c >= target_sampled;
           host.enqueue_cmd(cmd, c % 4);
           older[cmd.tag] = tag;
+          owner[cmd.tag] = c;
         end
         if (c % 4 == 3) for (int n = 0; n < 4; n++) host.doorbell(n);
       end
@@ -875,28 +872,36 @@ module mel_tests_ring;
     host.wait_done(200_000_000);
     measuring = 1'b0;
 
-    // from the record of the job ahead of each rollback to the rollback's own record
+    // From the record of the job ahead of each rollback to the rollback's own record, against
+    // the fixed part of the bound plus the round trip of the rollback's own entry write.
     foreach (older[tag]) begin
+      longint unsigned trip = entry_trip(int'(owner[tag]), tag);
+      longint unsigned taken;
       rollbacks++;
-      if (!record_beat.exists(tag) || !record_beat.exists(older[tag])) begin
-        host.fail($sformatf("rollback %0d or its job has no record beat", tag));
+      if (!record_beat.exists(tag) || !record_beat.exists(older[tag]) || trip == 0) begin
+        host.fail($sformatf("rollback %0d has no record beat, job record or entry write", tag));
         continue;
       end
-      if (record_beat[tag] - record_beat[older[tag]] > worst) begin
-        worst = record_beat[tag] - record_beat[older[tag]];
+      taken = record_beat[tag] - record_beat[older[tag]];
+      if (taken > RollbackFixedCycles + trip) late++;
+      if (taken > worst) begin
+        worst = taken;
+        worst_trip = trip;
         worst_tag = tag;
       end
+      if (longint'(taken) - longint'(trip) > worst_margin) worst_margin = longint'(taken) - longint'(trip);
     end
-    bound = RollbackFixedCycles + longest_entry_trip;
     w_busy = 100.0 * tb_top.mem.w_busy_cycles / tb_top.mem.stat_cycles;
     $display("rollback target: %0d contexts of %0d heads, %0d rounds, %0d rollbacks, %0d cycles",
              target_contexts, target_heads, target_rounds, rollbacks, tb_top.mem.stat_cycles);
-    $display("rollback target: W busy %0d of %0d cycles, longest entry write round trip %0d",
-             tb_top.mem.w_busy_cycles, tb_top.mem.stat_cycles, longest_entry_trip);
-    $display("rollback target: longest rollback %0d cycles (tag %0d), bound %0d", worst, worst_tag,
-             bound);
+    $display("rollback target: W busy %0d of %0d cycles", tb_top.mem.w_busy_cycles,
+             tb_top.mem.stat_cycles);
+    $display("rollback target: longest rollback %0d cycles (tag %0d, entry write round trip %0d), %0d over %0d plus their round trip",
+             worst, worst_tag, worst_trip, late, RollbackFixedCycles);
+    if (rollbacks == 0) host.fail("rollback target: no rollback was sent");
     tb_top.tests_target.report("rollback_w_busy", w_busy, WriteBusyTarget, 1'b1);
-    tb_top.tests_target.report("rollback_latency_cycles", worst, bound, 1'b0);
+    tb_top.tests_target.report("rollback_latency_beyond_round_trip", worst_margin,
+                               RollbackFixedCycles, 1'b0);
     tests.close();
   endtask
 
