@@ -386,8 +386,8 @@ static int touches_error(const error_range_t *list, int count, uint64_t lo, uint
   return 0;
 }
 
-/* the first live range that answers one write, which it then counts; a range that still has
-   writes to let through answers OKAY */
+/* The first live range answers the write and counts it. A range that still has writes to let
+   through answers OKAY. */
 static error_range_t *take_write_error(uint64_t lo, uint64_t bytes)
 {
   int i;
@@ -1042,7 +1042,7 @@ static int rollback(uint32_t ctx, ctx_entry_t entry, uint32_t config, uint32_t t
   return commit_entry(ctx, &entry, 0);
 }
 
-/* RING and the stride of a RESET with NEW_AREAS or a MIGRATE */
+/* new ring checks */
 static int areas_allowed(uint32_t config, uint64_t new_b)
 {
   uint32_t ring = (config >> 12) & 0xFu;
@@ -1164,7 +1164,7 @@ int mel_model_run_cmd(const uint32_t cmd[8], uint32_t record[4])
   return command(cmd, record);
 }
 
-/* reserved bits of a command descriptor, word by word */
+/* reserved command descriptor bits */
 static const uint32_t cmd_desc_reserved[16] = {
   0xFFFF0000u, 0xF0E00CC0u, 0, 0xFFFFFEF0u, 0x00000FFFu, 0, 0x00000FFFu, 0,
   0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu

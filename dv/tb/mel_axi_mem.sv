@@ -210,7 +210,7 @@ module mel_axi_mem #(
     write_errors.push_back('{lo, hi, resp, lands, count, 0, skip, 0});
   endtask
 
-  // the response of a write that touches the range is held back, for count writes or for all
+  // held write responses
   task automatic add_write_delay(input longint unsigned lo, input longint unsigned hi,
                                  input int unsigned cycles, input int unsigned count = 0);
     write_delays.push_back('{lo, hi, cycles, count, 0});

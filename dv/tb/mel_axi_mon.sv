@@ -74,8 +74,7 @@ module mel_axi_mon (
   int unsigned line_pending[longint unsigned];
   bit line_failed[longint unsigned];
 
-  // ring contexts whose named areas no write may touch, by the 4 KiB pages of their rings, and
-  // the entry each had last written OKAY, which is what the engine holds
+  // guarded ring pages and the entries last written OKAY
   int guarded_page[longint unsigned];
   bit [511:0] acked_entry[int];
   longint unsigned acked_at[int];
@@ -88,7 +87,7 @@ module mel_axi_mon (
     bit [511:0]      data;
   } entry_write_t;
 
-  // entry writes answered OKAY with the cycles of their AW and B, newest last
+  // entry writes answered OKAY
   entry_write_t entry_history[$];
 
   // byte ranges where a test lets a read and a write of one address be outstanding at once
@@ -244,7 +243,7 @@ module mel_axi_mon (
     return entry[63:0] + slot * longint'(entry[95:64]);
   endfunction
 
-  // area of position back of head, with position 0 the current area
+  // area of a run position
   function automatic longint unsigned named_area(input bit [511:0] entry, input int head,
                                                  input int unsigned back);
     int unsigned areas = entry[215:212] == 0 ? 2 : entry[215:212];
@@ -274,7 +273,7 @@ module mel_axi_mon (
     guarded_page.delete();
   endfunction
 
-  // the head and area span an address falls in, for an entry that names it
+  // bytes named by an entry
   function automatic bit names(input bit [511:0] entry, input longint unsigned addr,
                                input longint unsigned bytes);
     int unsigned dim = entry[208] ? 128 : 64;

@@ -287,14 +287,14 @@ module mel_host;
     end
   endfunction
 
-  // a fresh ring, its pages guarded against writes into the areas its entry names
+  // guarded ring allocation
   function automatic longint unsigned ring_alloc(input int ctx, input int areas);
     longint unsigned base = alloc(RingStride * areas, 4096);
     tb_top.mon.guard_ring(ctx, base, RingStride * areas);
     return base;
   endfunction
 
-  // ring entry written straight to memory, every area of a head that is not FRESH holding a state
+  // ring entry written straight to memory
   task automatic ring_ctx_create(input int ctx, input int heads, input bit dim128, input int ring,
                                  input int areas, input int cur = 0, input int run = 0,
                                  input bit [31:0] fresh = '1);
@@ -491,7 +491,7 @@ module mel_host;
             6'(heads)};
   endfunction
 
-  // words in the order of the CMD registers, then the CMD_POST word
+  // command in register order
   function automatic job_t make_cmd(input bit [3:0] op, input int ctx, input bit [31:0] config_word,
                                     input bit all = 1'b0);
     job_t job;
@@ -517,7 +517,7 @@ module mel_host;
     return job;
   endfunction
 
-  // RESET and DELETE abort what their context has in flight
+  // aborts by RESET and DELETE
   function automatic void mark_aborts(input job_t job);
     bit [3:0] op = job.from_ring ? job.words[3][3:0] : job.words[7][3:0];
     if (op == CmdReset || op == CmdDelete)
@@ -548,7 +548,7 @@ module mel_host;
     post(job, cq);
   endtask
 
-  // the same command as a descriptor, which the ring fetches and orders with its jobs
+  // command as a descriptor
   function automatic job_t as_descriptor(input job_t posted);
     job_t job = posted;
     job.from_ring = 1'b1;
@@ -569,7 +569,7 @@ module mel_host;
     queue_job(job, ring);
   endtask
 
-  // RESET onto a new ring of areas, or onto a new A/B pair with areas 0
+  // RESET onto new areas
   task automatic ring_reset(input int ctx, input int heads, input bit dim128, input int areas,
                             input int ring, input bit in_ring = 1'b1);
     ctx_t entry;
@@ -593,7 +593,7 @@ module mel_host;
     end else post(job, ring);
   endtask
 
-  // MIGRATE onto a new ring, or an A/B pair with areas 0
+  // MIGRATE onto new areas
   task automatic ring_migrate(input int ctx, input int areas, input int ring,
                               input bit in_ring = 1'b1);
     job_t job;
@@ -631,7 +631,7 @@ module mel_host;
     return line;
   endfunction
 
-  // the current area of a head and, in a ring, every area of its run
+  // named areas of a head
   function automatic void compare_named(input string what, input bit [511:0] entry, input int h);
     int unsigned dim = entry[208] ? 128 : 64;
     // A FRESH head or one past the head count has no state in any area. Its areas may still hold
@@ -666,7 +666,7 @@ module mel_host;
     end
   endfunction
 
-  // after a command, the entry and every area it names
+  // entry and named areas
   function automatic void compare_ctx(input string what, input int ctx);
     bit [511:0] line = shadow_line(ctx);
     compare({what, " table entry"}, table_base + 64 * ctx, 64);
@@ -942,7 +942,7 @@ module mel_host;
           int unsigned desc[16];
           int unsigned expected[4];
           for (int w = 0; w < 16; w++) desc[w] = job.words[w];
-          // memory holds the areas of the last committed entry only
+          // Memory holds the areas of the last committed entry, so only that one is compared.
           compare_state = job.tag == committed[ctx];
           if (job.is_cmd) begin
             void'(mel_model_run_cmd_desc(desc, job.ring, int'(job.index), expected));
@@ -954,7 +954,7 @@ module mel_host;
           jobs_checked++;
           if (job.tag == committed[ctx]) passed = 1'b1;
         end else begin
-          // the first job after the last commit may have cut its run before the reset
+          // The first job after the last commit may have cut its run before the reset.
           if (first && !job.is_cmd) settle_ahead(job, 1'b1);
           first = 1'b0;
           resubmit.push_back(job);

@@ -109,7 +109,7 @@ module mel_tests_ring;
     return host.contexts[ctx].dim128 ? 1 : 0;
   endfunction
 
-  // a verify job of the context's heads from head0, queued and rung
+  // verify job from head0
   task automatic job(input int ctx, input int tokens, output int unsigned tag, input int head0 = 0,
                      input int heads = -1, input bit ring_now = 1'b1);
     job_t batch;
@@ -144,7 +144,7 @@ module mel_tests_ring;
     expect_code(tag, CodeOk, "resume");
   endtask
 
-  // every head of the range rolled back and checked against the model at each position
+  // rollbacks of every length
   task automatic rollback_each(input int ctx, input int areas);
     int unsigned tag;
     for (int n = 1; n <= areas - 2; n++) begin
@@ -158,7 +158,7 @@ module mel_tests_ring;
     end
   endtask
 
-  // joint reset, after a quiesce or not, then the host brings the engine back with its profiles
+  // joint engine reset
   task automatic engine_reset(input bit quiesce);
     bit [31:0] status;
     longint unsigned start = tb_top.cycle;
@@ -184,14 +184,14 @@ module mel_tests_ring;
     host.start_polling();
   endtask
 
-  // jobs, the run table and rollbacks of every length on one ring
+  // one ring walked through
   task automatic walk_ring(input int ctx, input int areas);
     int unsigned tag;
     int unsigned refused;
     int unsigned behind;
     string what = $sformatf("ring of %0d", areas);
 
-    // the first job of a FRESH head leaves nothing behind it
+    // fresh first job
     job(ctx, 1, tag);
     rollback(ctx, 1, refused);
     job(ctx, 1, behind);
@@ -201,7 +201,7 @@ module mel_tests_ring;
     expect_state(ctx, CtxFaulted, {what, ": refused rollback"});
     resume(ctx);
 
-    // jobs of 1 to 9 tokens and a long one, each checked with its run
+    // jobs of 1 to 40 tokens
     for (int tokens = 1; tokens <= 9; tokens++) begin
       job(ctx, tokens, tag);
       host.wait_done();
@@ -210,10 +210,10 @@ module mel_tests_ring;
     host.wait_done();
     expect_ring(ctx, 0, cur_of(ctx, 0), areas - 2, {what, ": after a long job"});
 
-    // rollbacks of 1 to R-2, as descriptors behind a job that fills the run
+    // rollbacks behind full runs
     rollback_each(ctx, areas);
 
-    // a posted rollback once the records are in, and one of a single head
+    // posted and single-head rollbacks
     job(ctx, 2, tag);
     host.wait_done();
     rollback(ctx, 1, tag, 1'b0);
@@ -235,20 +235,20 @@ module mel_tests_ring;
     job_t cmd;
     bring_up(2);
 
-    // RESET onto rings, as descriptors and posted
+    // rings set up by RESET
     for (int i = 0; i < 3; i++) host.ring_reset(i, 2, i == 1, areas[i], 0, i != 1);
     host.ring_reset(3, 2, 1'b0, 10, 1);
     host.wait_done();
     for (int i = 0; i < 3; i++) walk_ring(i, areas[i]);
 
-    // a 3-token first job keeps the states after tokens 1 and 2
+    // three-token first job
     job(3, 3, tag);
     rollback(3, 2, tag);
     host.wait_done();
     expect_code(tag, CodeOk, "rollback 2 after a first job of 3 tokens");
     expect_ring(3, 0, 1, 0, "rollback 2 after a first job of 3 tokens");
 
-    // positions 0 and 9, no heads, heads past the count
+    // positions and heads refused
     job(3, 9, tag);
     host.wait_done();
     foreach (positions[i]) begin
@@ -268,7 +268,7 @@ module mel_tests_ring;
     host.wait_done();
     expect_code(tag, CodeRollbackRange, "rollback past the head count");
 
-    // FAULTED, SUSPENDED and INVALID contexts are refused without an entry write
+    // states that refuse a rollback
     kept = entry_of(3);
     rollback(3, 1, tag);
     host.wait_done();
@@ -288,7 +288,7 @@ module mel_tests_ring;
     host.wait_done();
     expect_code(tag, CodeCtxInvalid, "rollback of a deleted context");
 
-    // an A/B context has no run
+    // rollback of an A/B pair
     host.ctx_create(8, 2, 1'b0, 0, '0);
     rollback(8, 1, tag);
     host.wait_done();
@@ -297,7 +297,7 @@ module mel_tests_ring;
     job(8, 3, tag);
     host.wait_done();
 
-    // command descriptors that are refused change nothing
+    // refused command descriptors
     kept = entry_of(0);
     cmd = host.as_descriptor(host.make_cmd(CmdRollback, 0, host.cmd_config(1, 1'b0, 1'b0, 0, 0, 1)));
     cmd.words[9] = 32'h100;
@@ -321,7 +321,7 @@ module mel_tests_ring;
       expect_code(t, t < last_refused - 3 ? CodeBadDesc : CodeBadCmd, "refused command descriptor");
     if (entry_of(0) != kept) host.fail("a refused command descriptor changed the entry");
 
-    // an entry whose RING is 2 is refused
+    // entry with RING 2
     host.ring_ctx_create(9, 1, 1'b0, 0, 4, 0, 0);
     layout = tb_top.mem.read32(entry_addr(9) + 24);
     host.put32(entry_addr(9) + 24, {layout[31:24], 4'd2, layout[19:0]});
@@ -331,7 +331,7 @@ module mel_tests_ring;
     tests.close();
   endtask
 
-  // RB1: the write-ahead returns before any write into the run
+  // writes into the run
   longint unsigned watch_lo = 0;
   longint unsigned watch_hi = 0;
   longint unsigned first_run_aw = 0;
@@ -389,7 +389,7 @@ module mel_tests_ring;
     expect_code(refused, CodeRollbackRange, "rb1: rollback 8 after the failed commit");
     resume(0);
 
-    // an engine reset in the middle of the snapshot writes
+    // reset in mid-snapshot
     host.ring_ctx_create(1, 1, 1'b0, 0, 10, 0, 8, '0);
     watch_lo = host.contexts[1].area_a;
     watch_hi = watch_lo + 10 * RingStride;
@@ -411,7 +411,7 @@ module mel_tests_ring;
     tests.close();
   endtask
 
-  // RB2: a refused rollback faults the context, and MIGRATE keeps the run
+  // refused rollback and MIGRATE
   task automatic test_rb2();
     int unsigned tag;
     int unsigned behind;
@@ -420,7 +420,7 @@ module mel_tests_ring;
     tb_top.mem.set_latency(40, 30);
     for (int c = 0; c < 4; c++) host.ring_ctx_create(c, 2, 1'b0, 0, 10, 3, 5, '0);
 
-    // beyond the run, with a verify job behind it in the ring
+    // rollback beyond the run
     kept = entry_of(0);
     rollback(0, 6, tag);
     job(0, 4, behind);
@@ -432,14 +432,14 @@ module mel_tests_ring;
       host.fail("rb2: the refused rollback changed more than the state and fault code");
     resume(0);
 
-    // ring of 10 with run 8 onto a new ring of 10, then rollback 8
+    // migration to a ring of 10
     job(1, 9, tag);
     host.ring_migrate(1, 10, 0);
     rollback(1, 8, tag);
     host.wait_done();
     expect_code(tag, CodeOk, "rb2: rollback 8 after a migration to a ring of 10");
 
-    // onto a ring of 4, where 2 positions survive
+    // migration to a ring of 4
     job(2, 9, tag);
     host.ring_migrate(2, 4, 0);
     rollback(2, 3, tag);
@@ -452,7 +452,7 @@ module mel_tests_ring;
     host.wait_done();
     expect_code(tag, CodeOk, "rb2: rollback 2 after a migration to a ring of 4");
 
-    // onto an A/B pair, which keeps no run
+    // migration to an A/B pair
     host.ring_migrate(3, 0, 0);
     rollback(3, 3, tag);
     job(3, 1, behind);
@@ -462,7 +462,7 @@ module mel_tests_ring;
     tests.close();
   endtask
 
-  // RB3: jobs and rollbacks in one ring pass a full command queue
+  // full command queue
   task automatic test_rb3();
     int unsigned tag;
     int unsigned queued[$];
@@ -479,8 +479,8 @@ module mel_tests_ring;
     for (int c = 0; c < 4; c++) host.ring_ctx_create(c, 2, 1'b0, 0, 10, 0, 8, '0);
     for (int n = 1; n < 4; n++) host.ctx_create(4 + n, 1, 1'b0, n, '0);
 
-    // ring 1 holds three unread records, so its four posted commands wait, and rings 2 and 3
-    // hold two each
+    // Completion ring 1 holds three unread records, so the four commands posted to it wait in
+    // the queue. Rings 2 and 3 hold two each.
     for (int n = 1; n < 4; n++) begin
       host.ring_held[n] = 1'b1;
       for (int j = 0; j < (n == 1 ? 3 : 2); j++) job(4 + n, 1, tag);
@@ -498,7 +498,7 @@ module mel_tests_ring;
     tb_top.axil.write32_resp(RegCmdPost, {26'd0, 2'd1, CmdInvalidate}, resp);
     if (resp != 2'b10) host.fail($sformatf("rb3: CMD_POST to a full queue answered %0d", resp));
 
-    // three rounds of verify jobs, each with a rollback descriptor behind it
+    // verify rounds on ring 0
     for (int round = 0; round < 3; round++) begin
       for (int c = 0; c < 4; c++) begin
         job(c, 5, tag, 0, -1, 1'b0);
@@ -515,7 +515,7 @@ module mel_tests_ring;
       if (status[2:0] != 0) host.fail("rb3: the command queue drained while ring 1 was full");
     end
 
-    // the queue drains once ring 1 is read
+    // queue drained
     for (int n = 1; n < 4; n++) host.ring_held[n] = 1'b0;
     host.wait_done();
     foreach (queued[i]) expect_code(queued[i], CodeOk, "rb3: queued invalidate");
@@ -523,7 +523,7 @@ module mel_tests_ring;
     tests.close();
   endtask
 
-  // M4: job, rollback and reset of one context in one ring
+  // job, rollback and reset
   function automatic void check_rollback_tags(input int ctx, input int unsigned rollback_tag);
     foreach (tb_top.mon.entry_history[i])
     if (tb_top.mon.entry_history[i].ctx == ctx &&
@@ -546,8 +546,8 @@ module mel_tests_ring;
     bring_up(1);
     tb_top.mem.set_latency(50, 40);
 
-    // the reset comes at different points of the job, and every other round a joint reset
-    // follows the rollback's entry write at once
+    // The RESET is rung at a different point of the job each round. Every other round ends in
+    // a joint reset as soon as the rollback's entry write returns.
     host.ring_reset(0, 1, 1'b0, 4, 0);
     host.wait_done();
     foreach (delays[i]) begin
@@ -582,7 +582,7 @@ module mel_tests_ring;
                host.record_code.exists(back) ? host.record_code[back] : 8'hFF);
     end
 
-    // a write-ahead held about 2,000 cycles and then refused
+    // held write-ahead refused
     host.ring_ctx_create(1, 1, 1'b0, 0, 10, 0, 8, '0);
     kept = entry_of(1);
     tb_top.mem.add_write_delay(entry_addr(1), entry_addr(1) + 64, 2000, 1);
@@ -599,7 +599,7 @@ module mel_tests_ring;
     host.wait_done();
     expect_code(tag, CodeOk, "m4: rollback 8 after the refused write-ahead");
 
-    // write-ahead OKAY, then a snapshot write refused: the FAULTED entry keeps the short run
+    // refused snapshot write
     host.ring_ctx_create(2, 1, 1'b0, 0, 10, 0, 8, '0);
     host.inject_write_error(host.contexts[2].area_a + 2 * RingStride + 4096, 64, RespSlvErr);
     job(2, 5, tag);
@@ -624,7 +624,7 @@ module mel_tests_ring;
     return 0;
   endfunction
 
-  // random decode-and-verify traffic on ring and A/B contexts
+  // random traffic
   localparam int RandomContexts = 12;
   localparam int MaxInFlight = 3;
 
@@ -641,7 +641,7 @@ module mel_tests_ring;
     ops_sent[name] = ops_sent.exists(name) ? ops_sent[name] + 1 : 1;
   endfunction
 
-  // one error on a context of its own, at an address its entry names now
+  // one bus error
   task automatic inject_random_error(input int ctx);
     bit [511:0] entry = host.shadow_line(ctx);
     int unsigned areas = entry[215:212] == 0 ? 2 : entry[215:212];
@@ -715,7 +715,7 @@ module mel_tests_ring;
     end
   endtask
 
-  // posted commands once every record is in: RESET for a deleted context, RESUME for the rest
+  // posted settling commands
   task automatic settle_contexts();
     int unsigned tag;
     for (int c = 0; c < RandomContexts; c++) begin
@@ -770,7 +770,7 @@ module mel_tests_ring;
       settle_contexts();
     end
 
-    // jobs only, then an engine reset in their midst and recovery by the committed tags
+    // engine reset in mid-traffic
     for (int op = 0; op < epoch_ops; op++) random_op($urandom_range(RandomContexts - 1), 1'b1);
     repeat (500 + $urandom_range(3000)) @(posedge tb_top.clk);
     $display("ring random: engine reset with %0d entries outstanding", host.outstanding.size());
@@ -783,7 +783,7 @@ module mel_tests_ring;
     tests.close();
   endtask
 
-  // rollback target: verify jobs of 5 tokens, each followed by a rollback of 0 to 4 positions
+  // rollback target run
   localparam real WriteBusyTarget = 80.0;
   localparam int unsigned RollbackFixedCycles = 64 + 2 * 128;
 
@@ -803,7 +803,7 @@ module mel_tests_ring;
     void'($value$plusargs("latency=%d", target_latency));
   end
 
-  // the W beat of each record, by host tag
+  // record beats by tag
   always @(posedge tb_top.clk)
     if (measuring && tb_top.m_axi_wvalid && tb_top.m_axi_wready)
       for (int lane = 0; lane < 4; lane++)
@@ -811,7 +811,7 @@ module mel_tests_ring;
           !record_beat.exists(tb_top.m_axi_wdata[128*lane+:32]))
         record_beat[tb_top.m_axi_wdata[128*lane+:32]] = tb_top.cycle;
 
-  // AW to B of the entry write that carries the host tag
+  // entry write round trip
   function automatic longint unsigned entry_trip(input int ctx, input int unsigned tag);
     foreach (tb_top.mon.entry_history[i])
     if (tb_top.mon.entry_history[i].ctx == ctx && tb_top.mon.entry_history[i].data[255:224] == tag)
@@ -842,7 +842,7 @@ module mel_tests_ring;
         int positions = $urandom_range(4);
         int unsigned tag;
         job_t batch;
-        // contexts past the sample share the inputs of one job and skip the model
+        // shared inputs past the sample
         if (c < target_sampled || !have_shared) begin
           model_job = host.make_job(c, slot_of(c), 0, target_heads, 5);
           have_shared = c >= target_sampled;
