@@ -1080,7 +1080,7 @@ static int command(const uint32_t cmd[8], uint32_t record[4])
   } else {
     entry = engine_entry(ctx);
     state = context_state(ctx, &entry);
-    if (!ring_allowed(entry.ring) && opcode != CMD_INVALIDATE && !(opcode == CMD_RESET && new_areas))
+    if (!ring_allowed(entry.ring) && (opcode == CMD_MIGRATE || opcode == CMD_ROLLBACK))
       opcode = 0;
     switch (opcode) {
     case 0:

@@ -166,7 +166,7 @@ def test_entry_layout(bench):
     code, _ = bench.command(RESET, 3, config=config(12, 0, 1), tag=0x32)
     check.equal("reset keeps the ring", (code, read_entry(bench, 3)["ring"]), (OK, 10))
 
-    # an entry whose RING is 1, 2 or past 10 is refused by jobs and commands
+    # an entry whose RING is 1, 2 or past 10 is refused by jobs, MIGRATE and ROLLBACK
     word6 = bench.read32(CTX_BASE + 64 * 3 + 0x18)
     for ring in (1, 2, 11):
         bench.lib.mel_model_mem_write32(CTX_BASE + 64 * 3 + 0x18, (word6 & ~0xF00000) | ring << 20)
@@ -174,9 +174,15 @@ def test_entry_layout(bench):
         check.equal(f"job on ring {ring}", bench.job(desc, 1)[0], CTX_INVALID)
         check.equal(f"rollback on ring {ring}", bench.command(ROLLBACK, 3, config=config(1, 0, 0, 0, 1))[0],
                     CTX_INVALID)
-        check.equal(f"suspend on ring {ring}", bench.command(SUSPEND, 3)[0], CTX_INVALID)
+        check.equal(f"migrate on ring {ring}", bench.command(MIGRATE, 3, 0x61000000, STRIDE, config(1, 0, 4))[0],
+                    CTX_INVALID)
         check.equal(f"entry kept on ring {ring}", bench.read32(CTX_BASE + 64 * 3 + 0x18) >> 20 & 0xF, ring)
-    bench.lib.mel_model_mem_write32(CTX_BASE + 64 * 3 + 0x18, word6)
+        check.equal(f"suspend on ring {ring}", bench.command(SUSPEND, 3)[0], OK)
+        check.equal(f"resume on ring {ring}", bench.command(RESUME, 3)[0], OK)
+        check.equal(f"ring {ring} kept by suspend and resume", read_entry(bench, 3)["ring"], ring)
+    check.equal("delete of a bad ring", bench.command(DELETE, 3)[0], OK)
+    check.equal("reset of a bad ring", bench.command(RESET, 3, 0x60000000, STRIDE, config(12, 1, 10), 0x34)[0], OK)
+    check.equal("ring after the reset", read_entry(bench, 3)["ring"], 10)
 
 
 def test_jobs_and_rollback(bench, profile):
