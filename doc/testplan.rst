@@ -398,9 +398,9 @@ memory after the reset.
    * - ring_contexts
      - Rings of 3, 4 and 10 (one at d = 128) set up by RESET as a
        descriptor and posted. On each ring a FRESH first job of 1 token and
-       ROLLBACK 1 with a job behind it, jobs of 1 to 9 tokens and one of 40,
-       then for n = 1 to R-2 a job of R-1 tokens and ROLLBACK n, a posted
-       ROLLBACK and a ROLLBACK of one head. On a ring of 10, a 3-token first
+       ROLLBACK 1 with a job behind it, jobs of 1 to R+1 tokens (1 to 9 on
+       the ring of 10) and one of 24, then for n = 1 to R-2 a job of R-1
+       tokens and ROLLBACK n, a posted ROLLBACK and a ROLLBACK of one head. On a ring of 10, a 3-token first
        job and ROLLBACK 2, ROLLBACK of 0 and 9 positions, of no heads and
        past the head count, and ROLLBACK of a FAULTED, SUSPENDED, deleted
        and A/B context. Command descriptors with a reserved bit, opcode 9,

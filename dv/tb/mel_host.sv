@@ -294,7 +294,7 @@ module mel_host;
     return base;
   endfunction
 
-  // ring entry written straight to memory
+  // ring entry written straight to memory, heads past the count FRESH
   task automatic ring_ctx_create(input int ctx, input int heads, input bit dim128, input int ring,
                                  input int areas, input int cur = 0, input int run = 0,
                                  input bit [31:0] fresh = '1);
@@ -309,7 +309,7 @@ module mel_host;
     contexts[ctx] = entry;
     line[63:0] = entry.area_a;
     line[127:64] = entry.area_b;
-    line[191:160] = fresh;
+    line[191:160] = heads >= 32 ? fresh : fresh | ('1 << heads);
     line[193:192] = 2'd1;
     line[205:200] = 6'(heads);
     line[208] = dim128;

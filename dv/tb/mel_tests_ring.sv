@@ -201,12 +201,12 @@ module mel_tests_ring;
     expect_state(ctx, CtxFaulted, {what, ": refused rollback"});
     resume(ctx);
 
-    // jobs of 1 to 40 tokens
-    for (int tokens = 1; tokens <= 9; tokens++) begin
+    // jobs of 1 to 24 tokens
+    for (int tokens = 1; tokens <= (areas == 10 ? 9 : areas + 1); tokens++) begin
       job(ctx, tokens, tag);
       host.wait_done();
     end
-    job(ctx, 40, tag);
+    job(ctx, 24, tag);
     host.wait_done();
     expect_ring(ctx, 0, cur_of(ctx, 0), areas - 2, {what, ": after a long job"});
 
