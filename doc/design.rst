@@ -72,12 +72,12 @@ Every control bit of mel_csr, the array's busy flag and the beat strobes of
 the performance counters leave their unit from a register. The strobes of
 the R and W beats are registered in mel_rd and mel_wr, so the counters see
 a beat one cycle after it. The signals that still cross a unit port
-combinationally are handshakes and the data they carry: the readies of the
-write engine's clients, the allocation and context readies into the job
-table, the task, record and spill readies, the start of a pass, which the
-scheduler gives from the operand, array and normalizer readies in the same
-cycle so that passes run back to back, and the outputs of FIFOs, whose
-valids compare registers. The readies of the read engine are registers.
+combinationally are handshakes and the data they carry: the allocation and
+context readies into the job table, the task, record and spill readies, the
+start of a pass, which the scheduler gives from the operand, array and
+normalizer readies in the same cycle so that passes run back to back, and
+the outputs of FIFOs, whose valids compare registers. The readies of the
+read engine and of the write engine are registers.
 In the whole-design run of ``make gates`` none of the 50 worst endpoints
 lies on a path across a unit port, so every such path has more than
 142.6 ps of slack.
@@ -148,15 +148,11 @@ into an adder or a table write.
        for two cycles and uses the fields in the second, so a start takes
        three cycles
    * - mel_sched_disp
-     - picks a running entry and registers the operands of its next head.
-       The four tensor addresses and the output address are added into the
-       task register over the next two cycles, the lower 32 bits first with
-       their carries registered, so a task is offered three cycles after
-       its pick. The state and z addresses of the fill and spill records
-       are added from the two areas and the head in the first of those
-       cycles, with the head offsets of ``mel_head_state_offset`` and
-       ``mel_head_z_offset`` in mel_pkg, which the copy engine uses too. A
-       task of a job that has stopped is dropped from the register
+     - picks a running entry, registers the operands of its next head and
+       adds up the head's task and its fill and spill records in two
+       halves, so a task is offered three cycles after its pick (see
+       Dispatch addresses). A task of a job that has stopped is dropped
+       from the register
    * - mel_sched_pages
      - page states, fills, the pass arbiter and spills. A page's output
        address steps by the token stride at each pass start in its lower
@@ -170,6 +166,67 @@ into an adder or a table write.
 
 A page abort is held until the page has no pass in flight, because the
 feature map clears its operand slot counts on abort.
+
+Dispatch addresses
+~~~~~~~~~~~~~~~~~~
+
+Every address of a head task is a 64-bit base plus an offset, and no such
+sum is formed in one cycle. The lower 32 bits and their carry are registered
+in the cycle after the pick, and the upper 32 bits take the carry in the
+next cycle. The task and its records are offered together from the third
+cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - Address
+     - Base
+     - Offset
+   * - q, k, v and output
+     - the descriptor address
+     - the head offset of the job, which steps by the head stride at
+       each head
+   * - gating
+     - the descriptor address
+     - the gate offset for scalar gating, otherwise the head offset
+   * - fill state and z
+     - the fill area base
+     - ``mel_head_state_offset`` or ``mel_head_z_offset`` of the head
+   * - spill state and z
+     - the spill area base
+     - as for the fill
+
+The fill and spill area bases are registered per head task at the pick,
+the fill base from ``area[select[h]]`` and the spill base from the other
+area, so the lower add starts from a register and the upper add reads only
+their upper halves a cycle later. The head offsets of
+``mel_head_state_offset`` and ``mel_head_z_offset`` in mel_pkg, which the
+copy engine uses too, are below 4 MiB, so the upper half of a record
+address is the upper half of its base plus the carry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Cycle
+     - Registered
+   * - 0 (pick)
+     - the descriptor, the head index, the head and gate offsets, the
+       area bases and the other task fields of the chosen entry
+   * - 1
+     - the lower halves of the nine address sums and their carries, the
+       task fields. The job's head and gate offsets step to the next head
+   * - 2
+     - the upper halves of the nine sums
+   * - 3
+     - the task is offered on ``disp_valid`` with its four record
+       addresses
+
+The next pick waits until the task has left, so the dispatch offers at
+most one head task every four cycles. The operands stay in their registers
+until then, which keeps the task and its records stable while the page
+pool holds the ready low.
 
 Migration copy engine
 ~~~~~~~~~~~~~~~~~~~~~
@@ -252,6 +309,28 @@ issued ahead of every other client whenever the cap has room. While the cap
 is full, only fills wait with it: token, descriptor and context reads keep
 issuing, and the copy count stops at seven. When a fill or copy burst
 returns, the due copy takes the freed slot before any fill.
+
+mel_wr takes requests from its six clients in the same way. The ready of
+every client is a register. In each cycle the engine picks, in round-robin
+order, one client whose request is waiting and whose split will be free in
+the next cycle, and raises that client's ready for the next cycle. A split
+is free in the next cycle when it is empty and takes no request in this
+cycle, or when it issues its last burst in this cycle. A request needs no
+other room, because its bursts enter the AW and track queues only as they
+are issued. A quiesce or fatal error clears every ready from the next cycle
+on, and a request taken in the first stopped cycle is split and issued like
+one taken before the stop.
+
+A write request is therefore taken at the earliest in the cycle after its
+valid rises, and the next request of the same client at the earliest in the
+cycle after its split issued its last burst. Every request reaches AW one
+cycle later than it would with a ready formed in the cycle of the request,
+and one client has at most one request taken in two cycles, so its split
+lies empty for a cycle between two requests. A request of two or more beats
+loses no W bandwidth by this, because its beats take at least as long as the
+gap. Only one-beat requests sent back to back by one client (records and
+table entries) are held to one burst in two cycles, and the other clients
+can take the cycles in between.
 
 mel_wr ranks completion records, then table entries, then spills, ``z``
 spills and outputs in round-robin order, then copy writes, with the same

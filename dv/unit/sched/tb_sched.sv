@@ -227,6 +227,9 @@ module tb_sched;
   int abort_sub = -1;
   int commit_sub = -1;
   longint unsigned rec_cycle[MaxSubs];
+  // with addr_carry the tensor addresses and the state areas sit just below a 4 GiB boundary, so
+  // head offsets carry into the upper 32 bits
+  bit addr_carry = 0;
 
   // runtime bookkeeping per submission
   bit sub_alloc[MaxSubs];
@@ -432,7 +435,7 @@ module tb_sched;
   function automatic int add_job(int sq, int ctx, int slot, int head0, int heads, int tokens);
     sub_t u;
     longint unsigned addr_low;
-    u = '{default: 0, exp_code: MEL_ERR_OK};
+    u = '{default: 0, cmd: '0, start: '0, exp_code: MEL_ERR_OK};
     u.is_cmd = 0;
     u.gate_after = -1;
     u.sq = sq;
@@ -461,7 +464,7 @@ module tb_sched;
 
   function automatic int add_cmd(mel_cmd_op_e op, int ctx, int cq);
     sub_t u;
-    u = '{default: 0, exp_code: MEL_ERR_OK};
+    u = '{default: 0, cmd: '0, start: '0, exp_code: MEL_ERR_OK};
     u.is_cmd = 1;
     u.gate_after = -1;
     u.cq = cq;
@@ -484,7 +487,7 @@ module tb_sched;
     subs[s].cmd.area_a = 64'h30_0000_0000 + 64'(s) * 64'h100_0000;
     subs[s].cmd.area_b = 64'h40_0000_0000 + 64'(s) * 64'h100_0000;
     if (addr_carry) begin
-      subs[s].cmd.area_a = 64'h30_0000_0000 + 64'(s) * 64'h1_0000_0000 - 64'h8_0000;
+      subs[s].cmd.area_a = 64'h30_0000_0000 + 64'(s) * 64'h1_0000_0000 - 64'h2_0000;
       subs[s].cmd.area_b = 64'h1000_0000_0000 + 64'(s) * 64'h1_0000_0000 - 64'h8_0000;
     end
     return s;
@@ -608,9 +611,6 @@ module tb_sched;
   int fill_beats_since_copy = 0;
   int copy_wr_rate = 100;
   bit copy_reorder = 0;
-  // with addr_carry the tensor addresses and the state areas sit just below a 4 GiB boundary, so
-  // head offsets carry into the upper 32 bits
-  bit addr_carry = 0;
   int copy_beats_reordered = 0;
   int copy_dones_with_beat = 0;
 
@@ -1532,10 +1532,10 @@ module tb_sched;
       ref_ctx[c] = '0;
       ref_ctx[c].area_a = 64'h10_0000_0000 + 64'(c) * 64'h100_0000;
       ref_ctx[c].area_b = 64'h20_0000_0000 + 64'(c) * 64'h100_0000;
-      // heads 16 and up of area A, 8 and up of area B and every z block above the boundary
+      // heads 4 and up of area A, 1 and up of area B and every z block above the boundary
       if (addr_carry) begin
-        ref_ctx[c].area_a = 64'h10_0000_0000 + 64'(c) * 64'h1_0000_0000 - 64'h10_0000;
-        ref_ctx[c].area_b = 64'h20_0000_0000 + 64'(c) * 64'h1_0000_0000 - 64'h8_0000;
+        ref_ctx[c].area_a = 64'h10_0000_0000 + 64'(c) * 64'h1_0000_0000 - 64'h4_0000;
+        ref_ctx[c].area_b = 64'h20_0000_0000 + 64'(c) * 64'h1_0000_0000 - 64'h1_0000;
       end
       ref_ctx[c].select = $urandom;
       ref_ctx[c].fresh = c >= 8 ? '0 : c % 3 == 0 ? '1 : $urandom;
@@ -1875,6 +1875,8 @@ module tb_sched;
     if (commit_sub >= 0) subs[commit_sub].may_abort = 0;
   endfunction
 
+  int first_sub = 0;
+
   initial begin
     void'($value$plusargs("test=%s", test_name));
     trace = $test$plusargs("trace");
@@ -1984,8 +1986,6 @@ module tb_sched;
     repeat (20) @(posedge clk);
     finish_checks();
   end
-
-  int first_sub = 0;
 
   // every neighbour is reset with the scheduler, so pending responses vanish
   function automatic void reset_models();
