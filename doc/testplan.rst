@@ -451,13 +451,13 @@ memory after the reset.
      - Twelve contexts on four rings, eight on rings of 3, 4 or 10 and four
        A/B pairs, 1 to 3 heads. Three epochs of 24 draws: verify jobs of 1
        to 13 tokens over partial head ranges, ROLLBACK descriptors of 1 to
-       4 positions (now and then 0 or 9), RESET and DELETE behind jobs,
-       MIGRATE to a ring of 3, 4 or 10 or an A/B pair, SUSPEND and RESUME,
-       and up to two bus errors an epoch on the entry (on the write-ahead,
-       the commit or a later write), a state or ``z`` write, or a state
-       read. Each epoch ends with posted RESUME or RESET and a few posted
-       ROLLBACKs. A last epoch of jobs ends in a joint reset, with or
-       without a quiesce.
+       4 positions (now and then 0 or 9), RESET and DELETE right behind a
+       job, MIGRATE to a ring of 3, 4 or 10 or an A/B pair, SUSPEND and
+       RESUME, and two bus errors an epoch, the four kinds in turn: the
+       entry (on the write-ahead, the commit or a later write), a state
+       write, a ``z`` write and a state read. Each epoch ends with posted
+       RESUME or RESET and a few posted ROLLBACKs. A last epoch of jobs
+       ends in a joint reset, with or without a quiesce.
      - Every record and, whenever the context is idle, its entry and named
        areas match the model. After the reset each context is settled by
        the host tag in memory and the rest is resubmitted.

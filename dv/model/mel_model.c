@@ -553,6 +553,16 @@ static uint32_t context_state(uint32_t ctx, const ctx_entry_t *entry)
   return fault_bit[ctx] ? CTX_FAULTED : entry->state;
 }
 
+int mel_model_context_state(int ctx)
+{
+  ctx_entry_t entry;
+
+  if (ctx < 0 || (uint32_t)ctx >= num_contexts)
+    return -1;
+  entry = engine_entry((uint32_t)ctx);
+  return (int)context_state((uint32_t)ctx, &entry);
+}
+
 /* jobs */
 
 static job_t parse_descriptor(const uint32_t desc[16])

@@ -37,6 +37,8 @@ int mel_model_run_cmd(const uint32_t cmd[8], uint32_t record[4]);
 int mel_model_run_cmd_desc(const uint32_t desc[16], int ring, int index, uint32_t record[4]);
 int mel_model_abort_cmd(const uint32_t cmd[8], uint32_t record[4]);
 int mel_model_job_ahead(const uint32_t desc[16], int apply, uint32_t entry_words[16]);
+/* the state the engine acts on, FAULTED while the fault bit is set */
+int mel_model_context_state(int ctx);
 
 /* fp32 operations */
 uint32_t mel_model_fp_mul(uint32_t a, uint32_t b);

@@ -81,6 +81,8 @@ def load_library():
     lib.mel_model_run_cmd_desc.restype = ctypes.c_int
     lib.mel_model_job_ahead.argtypes = [ctypes.POINTER(u32), ctypes.c_int, ctypes.POINTER(u32)]
     lib.mel_model_job_ahead.restype = ctypes.c_int
+    lib.mel_model_context_state.argtypes = [ctypes.c_int]
+    lib.mel_model_context_state.restype = ctypes.c_int
     return lib
 
 

@@ -308,6 +308,7 @@ def test_write_ahead(bench, profile):
     code, _ = ring.job(4, expect=TABLE_WRITE)
     lib.mel_model_clear_errors()
     check.equal("failed write-ahead entry", read_entry(bench, 20)["words"], before["words"])
+    check.equal("failed write-ahead fault bit", lib.mel_model_context_state(20), 3)
     check.equal("failed write-ahead areas", [read_head(bench, area(before, s), 0) for s in range(10)], snapshot)
     ring.job(1, expect=CTX_FAULTED)
     check.equal("resume after failed write-ahead", bench.command(RESUME, 20)[0], OK)

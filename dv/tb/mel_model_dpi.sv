@@ -76,6 +76,7 @@ package mel_model_dpi;
     input int unsigned cmd[8],
     output int unsigned record[4]
   );
+  import "DPI-C" function int mel_model_context_state(input int ctx);
   import "DPI-C" function int mel_model_job_ahead(
     input int unsigned desc[16],
     input int apply,

@@ -538,7 +538,7 @@ module mel_tests_ring;
     int unsigned first;
     int unsigned back;
     int unsigned reset_tag;
-    int unsigned delays[6] = '{0, 150, 400, 900, 1600, 3000};
+    int unsigned delays[8] = '{0, 150, 400, 900, 1100, 1300, 1600, 3000};
     longint unsigned start;
     bit [511:0] kept;
     job_t cmd;
@@ -563,6 +563,7 @@ module mel_tests_ring;
         while (host.outstanding.exists(reset_tag) && first_entry_tag(0, back, start) == 0)
           @(posedge tb_top.clk);
         if (host.outstanding.exists(reset_tag)) begin
+          $display("m4: joint reset after the rollback's entry write");
           engine_reset(1'b0);
           resubmit.delete();
           host.recover(resubmit);
@@ -642,13 +643,13 @@ module mel_tests_ring;
   endfunction
 
   // one bus error
-  task automatic inject_random_error(input int ctx);
+  task automatic inject_random_error(input int ctx, input int kind);
     bit [511:0] entry = host.shadow_line(ctx);
     int unsigned areas = entry[215:212] == 0 ? 2 : entry[215:212];
     int unsigned slot = $urandom_range(areas - 1);
     longint unsigned area = tb_top.mon.entry_area(entry, slot);
     int head = $urandom_range(host.contexts[ctx].heads - 1);
-    case ($urandom_range(3))
+    case (kind % 4)
       0: begin
         host.inject_write_error(entry_addr(ctx), 64, RespSlvErr, 1'b0, 1, $urandom_range(2));
         entry_victim[ctx] = 1'b1;
@@ -691,19 +692,20 @@ module mel_tests_ring;
       for (int h = 0; h < heads; h++)
         if (entry[160+h]) shortest = 0;
         else if (tb_top.mon.entry_run(entry, h) < shortest) shortest = tb_top.mon.entry_run(entry, h);
-      if (in_flight(ctx) == 0 && shortest > 0) positions = 1 + $urandom_range(shortest - 1);
+      if (in_flight(ctx) != 0) positions = 1;
+      else if (shortest > 0) positions = 1 + $urandom_range(shortest - 1);
       if ($urandom_range(19) == 0) positions = 9 * $urandom_range(1);
       if (areas == 0 && $urandom_range(3) != 0) return;
       rollback(ctx, positions, tag);
       count_op("rollback");
-    end else if (pick < 86) begin
-      cmd = host.make_cmd(CmdReset, ctx, host.cmd_config(heads, host.contexts[ctx].dim128));
+    end else if (pick < 89) begin
+      // a job right ahead of it, so that some RESETs and DELETEs abort
+      job(ctx, 1 + $urandom_range(8), tag, 0, -1, 1'b0);
+      cmd = host.make_cmd(pick < 86 ? CmdReset : CmdDelete, ctx,
+                          host.cmd_config(heads, host.contexts[ctx].dim128));
       host.enqueue_cmd(cmd, host.contexts[ctx].ring);
       host.doorbell(host.contexts[ctx].ring);
-      count_op("reset");
-    end else if (pick < 89) begin
-      command(CmdDelete, ctx, tag, 1'b1);
-      count_op("delete");
+      count_op(pick < 86 ? "reset behind a job" : "delete behind a job");
     end else if (pick < 94) begin
       int choices[4] = '{0, 3, 4, 10};
       host.ring_migrate(ctx, choices[$urandom_range(3)], host.contexts[ctx].ring);
@@ -719,17 +721,18 @@ module mel_tests_ring;
   task automatic settle_contexts();
     int unsigned tag;
     for (int c = 0; c < RandomContexts; c++) begin
-      bit [511:0] entry = host.shadow_line(c);
-      if (entry[193:192] == 2'd0) begin
+      int state = mel_model_context_state(c);
+      if (state == 0) begin
         job_t cmd = host.make_cmd(CmdReset, c, host.cmd_config(host.contexts[c].heads,
                                                              host.contexts[c].dim128));
         host.post(cmd, host.contexts[c].ring);
-      end else command(CmdResume, c, tag);
+      end else if (state != 1 || $urandom_range(7) == 0) command(CmdResume, c, tag);
     end
     host.wait_done();
   endtask
 
   task automatic test_random();
+    int unsigned codes[bit [7:0]];
     int unsigned tag;
     int areas[3] = '{3, 4, 10};
     job_t resubmit[$];
@@ -744,10 +747,10 @@ module mel_tests_ring;
 
     for (int epoch = 0; epoch < epochs; epoch++) begin
       int victims[$];
-      for (int e = 0; e < $urandom_range(2); e++) begin
+      for (int e = 0; e < 2; e++) begin
         int ctx = $urandom_range(RandomContexts - 1);
         if (!(ctx inside {victims})) begin
-          inject_random_error(ctx);
+          inject_random_error(ctx, 2 * epoch + e);
           victims.push_back(ctx);
         end
       end
@@ -779,6 +782,8 @@ module mel_tests_ring;
     foreach (resubmit[i]) host.submit(resubmit[i], resubmit[i].ring);
     host.wait_done();
     foreach (ops_sent[name]) $display("ring random: %0d %s", ops_sent[name], name);
+    foreach (host.record_code[t]) codes[host.record_code[t]]++;
+    foreach (codes[code]) $display("ring random: code %02h in %0d records", code, codes[code]);
     $display("ring random: %0d write-aheads taken from memory or the bus", host.ahead_settled);
     tests.close();
   endtask
