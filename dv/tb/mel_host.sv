@@ -1046,6 +1046,11 @@ module mel_host;
         words_compared);
     $display("%s: %0d table-entry writes checked for their selected areas", name,
              tb_top.mon.table_checks);
+    if (tb_top.mon.guarded_page.size() != 0) begin
+      $display("%s: %0d writes into rings checked against the areas their entries name", name,
+               tb_top.mon.guard_checks);
+      if (tb_top.mon.guard_checks == 0) fail("no write into a ring was checked");
+    end
     $display("%s: record order of %0d records checked against %0d older entries", name,
              tb_top.tests_stress.board.records_ordered, tb_top.tests_stress.board.older_checked);
     $display("%s: read busy %0d, write busy %0d of %0d cycles", name, tb_top.mem.r_busy_cycles,
