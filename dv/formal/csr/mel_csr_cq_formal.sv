@@ -20,7 +20,7 @@ module mel_csr_cq_formal
     input logic fatal
 );
 
-  localparam mel_cfg_t Cfg = '{num_ctx: 4096, num_pages: 8, num_jobs: JOBS};
+  localparam mel_cfg_t Cfg = '{num_ctx: 4096, num_pages: 8, num_jobs: JOBS, ring_slots: 10};
   localparam int unsigned Rings = MEL_NUM_CQ;
 
   logic [MEL_AXIL_DATA_W-1:0] reg_rdata;

@@ -20,7 +20,7 @@ module mel_prof_formal
     input logic [5:0] tbl_rd_seg
 );
 
-  localparam mel_cfg_t Cfg = '{num_ctx: 4096, num_pages: 8, num_jobs: JOBS};
+  localparam mel_cfg_t Cfg = '{num_ctx: 4096, num_pages: 8, num_jobs: JOBS, ring_slots: 10};
 
   mel_prof_status_t status[MEL_NUM_SLOTS];
   mel_prof_params_t staging[MEL_NUM_SLOTS];

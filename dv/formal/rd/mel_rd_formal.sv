@@ -23,7 +23,7 @@ module mel_rd_formal
 );
 
   localparam int unsigned Clients = MEL_RD_CLIENTS;
-  localparam mel_cfg_t Cfg = '{num_ctx: 4096, num_pages: PAGES, num_jobs: 4};
+  localparam mel_cfg_t Cfg = '{num_ctx: 4096, num_pages: PAGES, num_jobs: 4, ring_slots: 10};
   localparam int unsigned LineW = 6;
 
   // The client rides in address bits 47:45 so that a burst on AR names its owner. Bits 44:13

@@ -24,7 +24,7 @@ module mel_wr_formal
 );
 
   localparam int unsigned Clients = MEL_WR_CLIENTS;
-  localparam mel_cfg_t Cfg = '{num_ctx: 4096, num_pages: 8, num_jobs: JOBS};
+  localparam mel_cfg_t Cfg = '{num_ctx: 4096, num_pages: 8, num_jobs: JOBS, ring_slots: 10};
   localparam int unsigned JobIndexW = (JOBS > 1) ? $clog2(JOBS) : 1;
 
   // The source and job of a request ride in address bits 47:40, so that every burst on AW
