@@ -294,9 +294,10 @@ A model is run with one fix off by editing a copy:
 Ring contexts and rollback
 --------------------------
 
-Ring contexts are specified here ahead of their RTL. The RTL, the C model
-and the testbench do not implement them yet. The rules of this section are
-checked only by the two ring models described at its end.
+The fields and commands of ring contexts are given in the interface
+specification (section Ring contexts). This section gives the protocol
+rules behind them, which mel_ctx and mel_sched follow and the two ring
+models at its end check. The areas of a ring are called its slots here.
 
 A ring context has R state areas with 2 <= R <= 10, slot s lying at the
 ring base plus s times the slot stride. For each head the entry holds the
@@ -327,7 +328,8 @@ the spill is issued:
   beside the fills. Like every entry write it waits while the line fills or
   while another write of the entry is outstanding.
 * A spill into a slot of the run is issued only after the write-ahead has
-  returned OKAY. Spills into free slots may go earlier.
+  returned OKAY. Spills into free slots may go earlier, although mel_sched
+  holds every spill of such a job until the OKAY.
 * The line takes the shortened run on the OKAY. The commit write and a
   FAULTED write are built from the line, so a job that fails later keeps
   the shortened run in memory and in the line.
