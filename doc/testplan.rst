@@ -884,12 +884,12 @@ Target runs
      - 64 contexts of 32 heads at d = 64 on rings of 10, three rounds of a
        verify job of 5 tokens per context, each followed in the same
        submission ring by a ROLLBACK of 0 to 4 positions (0 sends none).
-     - W channel busy at least 80%. A ROLLBACK counts as runnable at the
-       W beat of the record of the job ahead of it, which the testbench
-       sees at the port. From there to the W beat of its own record it may
-       take at most 64 + 2 x 128 cycles plus the round trip (AW to B) of its
-       own entry write. The longest ROLLBACK is printed with its round
-       trip.
+     - W channel busy at least 80%. A ROLLBACK counts as runnable once the
+       W beat of the record of the job ahead of it has passed and the R beat
+       of its own descriptor has arrived, both seen at the port. From there
+       to the W beat of its own record it may take at most 64 + 2 x 128
+       cycles plus the round trip (AW to B) of its own entry write. The
+       longest ROLLBACK is printed with its round trip.
    * - target_prefill_d64
      - The prefill load at d = 64.
      - Array busy is reported for information, because the 85% target is

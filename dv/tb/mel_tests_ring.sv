@@ -808,13 +808,32 @@ module mel_tests_ring;
     void'($value$plusargs("latency=%d", target_latency));
   end
 
-  // record beats by tag
-  always @(posedge tb_top.clk)
+  longint unsigned desc_beat[int unsigned];
+  bit desc_read[16][$];
+
+  function automatic bit in_submission_ring(input longint unsigned addr);
+    for (int n = 0; n < 4; n++)
+      if (host.ring_on[n] && addr >= host.sq_base[n] && addr < host.sq_base[n] + (64 << host.ring_log2[n]))
+        return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // record beats and descriptor arrivals by tag
+  always @(posedge tb_top.clk) begin
     if (measuring && tb_top.m_axi_wvalid && tb_top.m_axi_wready)
       for (int lane = 0; lane < 4; lane++)
       if (tb_top.m_axi_wstrb == 64'hFFFF << (16 * lane) &&
           !record_beat.exists(tb_top.m_axi_wdata[128*lane+:32]))
         record_beat[tb_top.m_axi_wdata[128*lane+:32]] = tb_top.cycle;
+    if (measuring && tb_top.m_axi_arvalid && tb_top.m_axi_arready)
+      for (int unsigned beat = 0; beat <= tb_top.m_axi_arlen; beat++)
+        desc_read[tb_top.m_axi_arid].push_back(
+            in_submission_ring(tb_top.m_axi_araddr + 64 * beat));
+    if (measuring && tb_top.m_axi_rvalid && tb_top.m_axi_rready &&
+        desc_read[tb_top.m_axi_rid].size() != 0 && desc_read[tb_top.m_axi_rid].pop_front() &&
+        !desc_beat.exists(tb_top.m_axi_rdata[95:64]))
+      desc_beat[tb_top.m_axi_rdata[95:64]] = tb_top.cycle;
+  end
 
   // entry write round trip
   function automatic longint unsigned entry_trip(input int ctx, input int unsigned tag);
@@ -833,6 +852,7 @@ module mel_tests_ring;
     longint unsigned worst_trip = 0;
     longint worst_margin = 0;
     int unsigned worst_tag = 0;
+    int unsigned fetched_late = 0;
     bit have_shared = 1'b0;
     job_t model_job;
     real w_busy;
@@ -877,17 +897,23 @@ module mel_tests_ring;
     host.wait_done(200_000_000);
     measuring = 1'b0;
 
-    // From the record of the job ahead of each rollback to the rollback's own record, against
-    // the fixed part of the bound plus the round trip of the rollback's own entry write.
+    // A rollback becomes runnable once the record of the job ahead of it is written and its own
+    // descriptor has arrived, since the engine acts on no entry whose descriptor is still to
+    // come. From then to its own record it may take the fixed part of the bound plus the round
+    // trip of its own entry write.
     foreach (older[tag]) begin
       longint unsigned trip = entry_trip(int'(owner[tag]), tag);
+      longint unsigned runnable;
       longint unsigned taken;
       rollbacks++;
-      if (!record_beat.exists(tag) || !record_beat.exists(older[tag]) || trip == 0) begin
-        host.fail($sformatf("rollback %0d has no record beat, job record or entry write", tag));
+      if (!record_beat.exists(tag) || !record_beat.exists(older[tag]) || !desc_beat.exists(tag) ||
+          trip == 0) begin
+        host.fail($sformatf("rollback %0d lacks a record, descriptor or entry write", tag));
         continue;
       end
-      taken = record_beat[tag] - record_beat[older[tag]];
+      runnable = record_beat[older[tag]] > desc_beat[tag] ? record_beat[older[tag]] : desc_beat[tag];
+      if (desc_beat[tag] > record_beat[older[tag]]) fetched_late++;
+      taken = record_beat[tag] - runnable;
       if (taken > RollbackFixedCycles + trip) late++;
       if (taken > worst) begin
         worst = taken;
@@ -903,6 +929,7 @@ module mel_tests_ring;
              tb_top.mem.stat_cycles);
     $display("rollback target: longest rollback %0d cycles (tag %0d, entry write round trip %0d), %0d over %0d plus their round trip",
              worst, worst_tag, worst_trip, late, RollbackFixedCycles);
+    $display("rollback target: %0d rollbacks arrived after the record of their job", fetched_late);
     if (rollbacks == 0) host.fail("rollback target: no rollback was sent");
     tb_top.tests_target.report("rollback_w_busy", w_busy, WriteBusyTarget, 1'b1);
     tb_top.tests_target.report("rollback_latency_beyond_round_trip", worst_margin,
