@@ -666,11 +666,12 @@ module mel_host;
     end
   endfunction
 
-  // entry and named areas
+  // Entry and named areas. An A/B pair keeps the entry-only check, because tests of overlapped
+  // A/B areas leave bytes undefined that a later command does not touch.
   function automatic void compare_ctx(input string what, input int ctx);
     bit [511:0] line = shadow_line(ctx);
     compare({what, " table entry"}, table_base + 64 * ctx, 64);
-    if (line[193:192] == 2'd0) return;
+    if (line[193:192] == 2'd0 || line[215:212] == 0) return;
     for (int h = 0; h < 32; h++) compare_named(what, line, h);
   endfunction
 
