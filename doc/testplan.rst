@@ -414,6 +414,107 @@ the monitor checked 3,226 fetches, 1,769 of them with one ring allowed
 (multi_ring 17 of 24, ring_fair_full_table 94 of 114). In stress_1 to
 stress_3 only 30 of 201 had one ring allowed, because doorbells, weight
 writes and errors keep falling between the choices there.
+Ring contexts and rollback
+--------------------------
+
+The ring tests build contexts on rings of 3, 4 and 10 areas, with RESET and
+MIGRATE posted or placed as command descriptors in the submission ring of
+the context. After each record the testbench compares the table entry in
+memory and every area it names (the current area and each area of the run
+of every head in use) with the reference model, whose shadow memory holds
+the state at every position a ROLLBACK can return to. The comparison is
+made whenever no other entry of the context is in flight. For a command
+descriptor the record must name its submission ring and ring index, and
+for a posted command ring and index 0. The AXI monitor checks on every
+state or ``z`` write into a ring that neither the entry in memory nor the
+last entry written OKAY names the bytes written, and on every OKAY entry
+write that each named area has no failed or missing line. A job aborted by
+RESET or DELETE, or cut by an engine reset, has its write-ahead applied to
+the model only when the monitor saw that entry written OKAY, or found it in
+memory after the reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - model_ring
+     - The model alone: entry packing, jobs of 1 to 9 tokens and longer on
+       rings of 3, 4 and 10, every ROLLBACK the run allows, the write-ahead
+       with SLVERR on it, on the commit behind it and on a snapshot write,
+       MIGRATE between rings of 10, 4, 3 and an A/B pair, refused RING and
+       stride values and command descriptors.
+     - Every area a context names holds the state that a token-by-token
+       recomputation gives for its position, and every code and entry
+       field follows the ring rules.
+   * - ring_contexts
+     - Rings of 3, 4 and 10 (one at d = 128) set up by RESET as a
+       descriptor and posted. On each ring a FRESH first job of 1 token and
+       ROLLBACK 1 with a job behind it, jobs of 1 to R+1 tokens (1 to 9 on
+       the ring of 10) and one of 24, then for n = 1 to R-2 a job of R-1
+       tokens and ROLLBACK n, a posted ROLLBACK and a ROLLBACK of one head. On a ring of 10, a 3-token first
+       job and ROLLBACK 2, ROLLBACK of 0 and 9 positions, of no heads and
+       past the head count, and ROLLBACK of a FAULTED, SUSPENDED, deleted
+       and A/B context. Command descriptors with a reserved bit, opcode 9,
+       RING 2 or 11 and a stride of 0, and a job on an entry with RING 2.
+     - Codes, cur and run in memory after each step, ROLLBACK_RANGE with
+       the context FAULTED and the job behind it CTX_FAULTED, no entry write
+       for a refused state, BAD_DESC and BAD_CMD changing nothing, and
+       CTX_INVALID for the bad RING, besides the model comparison.
+   * - ring_rb1
+     - A ring of 10 at cur 0 with run 8 and a 64-token job (``+rb1_tokens``)
+       whose commit entry write gets SLVERR, then RESUME, ROLLBACK 1 and
+       ROLLBACK 8. A second context with the same job is stopped by a
+       quiesce and joint reset after its first state write into the ring,
+       then ROLLBACK 8.
+     - The first AW into areas 2 to 9 comes after the B of the write-ahead,
+       the job gets TABLE_WRITE, memory holds cur 0 and run 0, and both
+       ROLLBACKs are refused. After the reset the ROLLBACK is refused or
+       lands on the state the model gives.
+   * - ring_rb2
+     - ROLLBACK 6 on a run of 5 with a verify job behind it in the ring.
+       Rings of 10 with run 8 migrated to a ring of 10, to a ring of 4 and
+       to an A/B pair, each followed by ROLLBACK descriptors.
+     - ROLLBACK_RANGE, CTX_FAULTED for the job and an entry unchanged but
+       for state and fault code. ROLLBACK 8 succeeds after the move to 10,
+       ROLLBACK 3 is refused and ROLLBACK 2 succeeds after the move to 4,
+       and ROLLBACK 3 is refused after the move to A/B.
+   * - ring_rb3
+     - Completion ring 1 holds three unread records and rings 2 and 3 two
+       each, four INVALIDATEs posted to ring 1 fill the command queue, and
+       three rounds of verify jobs of 5 tokens, each with a ROLLBACK
+       descriptor of 1 to 4 positions behind it, run on ring 0.
+     - CMD_STATUS shows no free entry and a fifth CMD_POST gets SLVERR,
+       every entry of ring 0 completes while the queue stays full, and each
+       state matches the model.
+   * - ring_m4
+     - A job, ROLLBACK 1 and RESET of one context in one ring, with the
+       RESET rung 0 to 3,000 cycles after the others, and in every other
+       round a joint reset as soon as the ROLLBACK's entry write returns. A
+       write-ahead held 2,000 cycles and answered SLVERR. A write-ahead
+       answered OKAY followed by SLVERR on a snapshot write.
+     - No entry write carries the ROLLBACK's host tag without the job's
+       commit, a ROLLBACK succeeds only after its job did, and an aborted
+       job takes its ROLLBACK with it. The held write-ahead gives
+       TABLE_WRITE and leaves the entry as it was, so ROLLBACK 8 succeeds
+       after RESUME. The snapshot error gives STATE_WRITE and a FAULTED
+       entry with run 4, and ROLLBACK 4 succeeds after RESUME.
+   * - ring_random_1
+     - Twelve contexts on four rings, eight on rings of 3, 4 or 10 and four
+       A/B pairs, 1 to 3 heads. Three epochs of 24 draws: verify jobs of 1
+       to 13 tokens over partial head ranges, ROLLBACK descriptors of 1 to
+       4 positions (now and then 0 or 9), RESET and DELETE right behind a
+       job, MIGRATE to a ring of 3, 4 or 10 or an A/B pair, SUSPEND and
+       RESUME, and two bus errors an epoch, the four kinds in turn: the
+       entry (on the write-ahead, the commit or a later write), a state
+       write, a ``z`` write and a state read. Each epoch ends with posted
+       RESUME or RESET and a few posted ROLLBACKs. A last epoch of jobs
+       ends in a joint reset, with or without a quiesce.
+     - Every record and, whenever the context is idle, its entry and named
+       areas match the model. After the reset each context is settled by
+       the host tag in memory and the rest is resubmitted.
 
 Random stress
 -------------
@@ -571,9 +672,24 @@ the new area A, and writes the table only after every copy has returned.
 The write engine testbench fails a ready raised for two clients at once or
 for a request that has not waited a cycle, and a request taken after the
 first cycle of a quiesce or fatal error.
+Its reference follows ring contexts as the interface specification gives
+them: the commit of ``cur`` and ``run``, the write-ahead of a job whose
+range reaches into a run, ROLLBACK accepted and refused, and commands
+placed in the rings as descriptors. Its context cache model applies AHEAD,
+ROLLBACK and COMMIT updates to its table and checks each against the
+reference, and it fails a spill of a job that needs a write-ahead before
+the OKAY answer of that write-ahead.
+A second set of checks is bound into mel_sched in every scheduler test. It
+takes each head's areas from the start fields of its entry and checks that
+spill i of a head leaves after the pass of token T-W+i has finished, writes
+area ``cur+i`` at the head's state and ``z`` offsets, is a snapshot exactly
+when i is below W, and waits for the write-ahead. It also checks that no
+pass of a page starts while its snapshot is read out, and that a migration
+reads and writes each burst of areas ``cur-i`` and ``-i`` once and nothing
+else.
 The table lists the unit tests of the copy engine, the pass order, the
-record order, the refused commands, the address carries, the response
-watchdog and the macro RAMs.
+record order, the refused commands, ring contexts, the address carries,
+the response watchdog and the macro RAMs.
 
 .. list-table::
    :header-rows: 1
@@ -648,6 +764,48 @@ watchdog and the macro RAMs.
        descriptor address plus the head offset, and the fill, spill and
        copy addresses against the area plus the head offset, as in every
        run.
+   * - sched_ring_cmds, sched_ring_cmds_2
+     - Commands of every opcode as descriptors among jobs and posted
+       commands, opcodes 8 to 15, one reserved bit of every reserved field,
+       RESET with NEW_AREAS and MIGRATE to rings of 1, 2, 11 and 15 areas,
+       to a stride of 0 and to a stride with upper bits, a posted RESET to
+       a ring of ten areas, and a command descriptor whose read fails
+       followed by a command and a job of its ring.
+     - Codes OK, BAD_DESC, BAD_CMD, BAD_CTX, DESC_READ and SQ_HALTED, each
+       command record with its ring, ring index, kind and host tag, and the
+       context table as the reference gives.
+   * - sched_rollback, sched_rollback_2
+     - ROLLBACK of 1 and 2 positions on rings of three, four and ten
+       areas, posted and from a ring, then ROLLBACK of 0, 9 and 15
+       positions, of no head, past the head count, over a FRESH head and
+       past a run, each followed by RESUME, ROLLBACK of SUSPENDED,
+       FAULTED, INVALID and A/B contexts and of entries with RING 1 and
+       12, and a ROLLBACK behind a long job with a RESET behind it.
+     - OK with the update of ``cur``, ``run`` and the host tag,
+       ROLLBACK_RANGE with a FAULTED context, the state codes without an
+       update, CTX_INVALID for the bad rings, ABORTED for the ROLLBACK that
+       the RESET passes, and SUSPEND, DELETE and RESET accepted on a bad
+       ring.
+   * - sched_ring_jobs_1 to 3
+     - Seventy jobs of 1 to 12 tokens, ROLLBACKs and RESUMEs on five rings
+       of 3 to 10 areas with random current areas, runs and FRESH heads.
+     - Codes, spill areas and snapshots, the write-aheads that the
+       reference expects and no other, and the context table at the end.
+   * - sched_ahead
+     - Seven jobs whose every head reaches into its run, with write-ahead
+       answers 700 cycles late.
+     - No spill of a job before its write-ahead returns OKAY, and at least
+       three write-aheads answered while a spill of their job waited.
+   * - sched_ahead_fail
+     - A job whose write-ahead fails, then a job, RESUME and a job of the
+       context.
+     - TABLE_WRITE without a further table update, CTX_FAULTED for the
+       next job, and OK after RESUME.
+   * - sched_ahead_abort
+     - A RESET let in once the job before it has sent its write-ahead,
+       whose answer takes 3,000 cycles.
+     - The job completes with ABORTED after the answer, and the job
+       behind the RESET runs on the reset context.
    * - csr_desc_carry
      - Four rings whose bases lie just below a 4 GiB boundary, one of them
        below 2^63, fetched through two wraps each. Ring 0 is first fetched
@@ -734,6 +892,20 @@ watchdog and the macro RAMs.
        copy, with at most the four queued records ahead of it. The copy
        without data appears on AW, at least three bursts follow it, and the
        next W beat belongs to the copy.
+   * - sbuf_snapshot_1, sbuf_snapshot_2
+     - The random page traffic of sbuf_random_1, with snapshot spills of
+       pages that then take more array reads and writes before their last
+       spill.
+     - Every spill beat and array read against the page contents kept by
+       the testbench, so a snapshot must leave the page as it was, and at
+       least one snapshot taken.
+   * - norm_snapshot_1, norm_snapshot_2
+     - Runs of two, three and eight pages, with a snapshot spill of
+       ``z`` after 40 or 80 percent of the passes that are not a head's
+       last, while the other pages' passes go on.
+     - Each snapshot and last spill of ``z`` and every output element
+       against the reference model, so ``z`` must come through a snapshot
+       unchanged.
 
 Target runs
 -----------
@@ -762,6 +934,16 @@ Target runs
      - 64 contexts of 32 heads in one-token jobs.
      - R channel busy at least 80%, reported beside the W channel busy and
        the WREADY backpressure.
+   * - target_rollback
+     - 64 contexts of 32 heads at d = 64 on rings of 10, three rounds of a
+       verify job of 5 tokens per context, each followed in the same
+       submission ring by a ROLLBACK of 0 to 4 positions (0 sends none).
+     - W channel busy at least 80%. A ROLLBACK counts as runnable once the
+       W beat of the record of the job ahead of it has passed and the R beat
+       of its own descriptor has arrived, both seen at the port. From there
+       to the W beat of its own record it may take at most 64 + 2 x 128
+       cycles plus the round trip (AW to B) of its own entry write. The
+       longest ROLLBACK is printed with its round trip.
    * - target_prefill_d64
      - The prefill load at d = 64.
      - Array busy is reported for information, because the 85% target is
@@ -1052,10 +1234,10 @@ assertion and bound into the unit testbench in the ``formal_*`` tests, which
    * - mel_sched
      - Unbounded, k-induction at depth 3, with four jobs and four pages and
        with two jobs and two pages. Neighbours as free inputs, MIGRATE
-       allowed. Covers to 24 cycles, the record order of one context among
-       them.
+       allowed, descriptors of any opcode. Covers to 24 cycles, the record
+       order of one context, a write-ahead and a ROLLBACK among them.
      - proved
-     - formal_sched_sva_1 to 7
+     - formal_sched_sva_1 to 11
 
 The proofs of mel_prof and mel_csr_cq close by induction only with lemmas
 that tie the unit's registers to the checker's own count of references,
@@ -1063,15 +1245,16 @@ credits and records. A proof that fails its induction step with no failure
 in the base case ends undecided, and ``make formal`` reports it as a failure.
 The cover tasks of mel_rd and mel_sched show at which step each case is
 first reached, and the formal README lists them. Entry reuse (steps 8 and
-9), the first page setup and a page for an entry that shares its context
-(step 15) and a MIGRATE copy read (step 13) lie within ``make formal``. A
-migration's record (step 16) and two pages held at once (step 19) lie
-within ``make formal-deep``, and so does a page taken by an entry that
-waited for an older entry of its context (step 37, in a steered
-environment). The cap of eight FILL and COPY bursts (step
-13), a due copy (step 14) and a page set up again after its release (step
-21) lie beyond both, so those cases are checked only by their concurrent
-assertions in simulation.
+9) lies within ``make formal``. The cover task of mel_sched reaches every
+scheduler cover but the page handoff within its 24 steps, from a command
+taken from a ring (step 8), a ROLLBACK update (step 11) and a write-ahead
+answered OKAY (step 14) to a page set up again after its release (step
+22). The cap of eight FILL and COPY bursts (step 13) and a due copy (step
+14) of the shipped read engine lie beyond its runs, so those cases are
+checked only by their concurrent assertions in simulation. The page
+handoff, a page taken by an entry that waited for an older entry of its
+context, was reached at step 37 by ``make formal-deep`` in a steered
+environment, on the scheduler as it was before ring contexts were added.
 The per-stream order of mel_rd is proved within each AXI ID, since beats of
 different IDs may return in any order and every beat carries its offset.
 
@@ -1092,14 +1275,17 @@ The assertion tests of the two newest proofs:
        its last beat, at most eight FILL and COPY bursts in flight, the
        turn of a due copy, and a ready raised only for one waiting client
        with a free split and a free request entry, and not after a stop.
-   * - formal_sched_sva_1 to 7
+   * - formal_sched_sva_1 to 11
      - The mel_sched unit testbench in the multi, migrate_mix, reset,
-       record_order, errors and cmd_errors tests.
+       record_order, errors, cmd_errors, ring_cmds, rollback, ring_jobs
+       and ahead_abort tests.
      - Admission and lookups in fetch order, one holder per page, no pages
        for two entries of one context, pages only for entries that hold a
        cache line, one record per allocation, no table update or record
-       while a copy read of the entry is open, and the records of one
-       context in admission order.
+       while a copy read of the entry is open, the records of one
+       context in admission order, no spill while the entry's
+       ``ahead_wait`` is high, one write-ahead per allocation, and
+       ROLLBACK updates only for ranges their fields allow.
 
 Lint
 ----

@@ -15,6 +15,10 @@ EPS = 0x3A83126F
 RESET, DELETE, SUSPEND, RESUME, MIGRATE, INVALIDATE = 1, 2, 3, 4, 5, 6
 
 
+def shown(value):
+    return f"{value:#x}" if isinstance(value, int) else repr(value)
+
+
 class Checker:
     def __init__(self):
         self.failures = 0
@@ -25,7 +29,7 @@ class Checker:
         if got != expected:
             self.failures += 1
             if self.failures <= 40:
-                print(f"MISMATCH {what}: model {got:#x} expected {expected:#x}")
+                print(f"MISMATCH {what}: model {shown(got)} expected {shown(expected)}")
 
 
 class Bench:
@@ -514,7 +518,7 @@ def main():
     check.equal("fence kind", (record[1] >> 12) & 3, 2)
     check.equal("invalidate all", bench.command(INVALIDATE, 0, all_contexts=1)[0], 0)
     check.equal("invalidate active", bench.command(INVALIDATE, 9)[0], 0)
-    check.equal("unknown opcode", bench.command(7, 9)[0], 0x07)
+    check.equal("unknown opcode", bench.command(8, 9)[0], 0x07)
     check.equal("reset past contexts", bench.command(RESET, 256, config=1)[0], 0x02)
     check.equal("reserved entry bytes", bench.entry(9)["reserved"], [0] * 7)
 

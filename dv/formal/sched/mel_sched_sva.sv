@@ -103,6 +103,9 @@ module mel_sched_sva
   logic [JOBS-1:0] entry_refused;
   logic [JOBS-1:0] entry_started;
   logic [JOBS-1:0] older_unrecorded[JOBS];
+  logic [JOBS-1:0] ahead_seen;
+  logic [PAGES-1:0] spill_snapshot;
+  logic rollback_allowed;
 
   mel_sched_track #(
       .JOBS (JOBS),
@@ -202,7 +205,10 @@ module mel_sched_sva
       .fetched_ctx(fetched_ctx),
       .entry_refused(entry_refused),
       .entry_started(entry_started),
-      .older_unrecorded(older_unrecorded)
+      .older_unrecorded(older_unrecorded),
+      .ahead_seen(ahead_seen),
+      .spill_snapshot(spill_snapshot),
+      .rollback_allowed(rollback_allowed)
   );
 
   localparam int unsigned JobIndexW = (JOBS > 1) ? $clog2(JOBS) : 1;
@@ -210,6 +216,10 @@ module mel_sched_sva
   // unit state for the lemmas
   logic [3:0] job_state[JOBS];
   logic [JOBS-1:0] job_cmd;
+  logic [JOBS-1:0] job_posted;
+  mel_ctxu_op_e job_op[JOBS];
+  mel_ctx_fields_t job_fields[JOBS];
+  mel_cmd_t job_command[JOBS];
   logic [15:0] job_key[JOBS];
   logic [JOBS-1:0] job_blockers[JOBS];
   logic [JOBS-1:0] job_rec_blockers[JOBS];
@@ -223,12 +233,17 @@ module mel_sched_sva
   logic [PAGES-1:0] page_sdone;
   logic [PAGES-1:0] page_ndone;
   logic [PAGES-1:0] page_abort_sent;
+  logic [PAGES-1:0] page_snapshot;
   logic [2:0] half_state[2];
 
   always_comb begin
     for (int job = 0; job < JOBS; job++) begin
       job_state[job] = 4'(u_jobs.state_q[job]);
-      job_cmd[job] = u_jobs.alloc_q[job].is_cmd;
+      job_cmd[job] = u_jobs.cmd_q[job];
+      job_posted[job] = u_jobs.alloc_q[job].is_cmd;
+      job_op[job] = u_jobs.op_q[job];
+      job_fields[job] = u_jobs.fields_q[job];
+      job_command[job] = u_jobs.alloc_q[job].cmd;
       job_key[job] = u_jobs.key_q[job];
       job_blockers[job] = u_jobs.blockers_q[job];
       job_rec_blockers[job] = u_jobs.rec_blockers_q[job];
@@ -247,6 +262,7 @@ module mel_sched_sva
       page_sdone[page] = u_pages.sdone_q[page];
       page_ndone[page] = u_pages.ndone_q[page];
       page_abort_sent[page] = u_pages.abort_sent_q[page];
+      page_snapshot[page] = u_pages.snap_q[page];
     end
   end
 
@@ -261,6 +277,8 @@ module mel_sched_sva
   logic inv_copy;
   logic inv_contexts;
   logic inv_record_order;
+  logic inv_ahead;
+  logic inv_rollback;
 
   mel_sched_inv #(
       .JOBS(JOBS),
@@ -291,8 +309,11 @@ module mel_sched_sva
       .entry_refused(entry_refused),
       .entry_started(entry_started),
       .older_unrecorded(older_unrecorded),
+      .ahead_seen(ahead_seen),
+      .spill_snapshot(spill_snapshot),
       .job_state(job_state),
       .job_cmd(job_cmd),
+      .job_posted(job_posted),
       .key_valid(u_jobs.key_valid_q),
       .key_global(u_jobs.key_global_q),
       .key(job_key),
@@ -303,9 +324,20 @@ module mel_sched_sva
       .cmd_ctx(job_cmd_ctx),
       .code(job_result),
       .rec_blockers(job_rec_blockers),
+      .op(job_op),
+      .fields(job_fields),
+      .command(job_command),
+      .ahead_todo(u_jobs.ahead_todo_q),
+      .ahead_open(u_jobs.ahead_open_q),
+      .ahead_wait(u_jobs.ahead_wait_q),
+      .ahead_fail(u_jobs.ahead_fail_q),
+      .abort(u_jobs.abort_q),
       .held(u_jobs.u_admit.held_q),
       .held_idx(u_jobs.u_admit.held_idx_q),
       .held_cmd(u_jobs.u_admit.held_cmd_q),
+      .held_posted(u_jobs.u_admit.held_posted_q),
+      .held_desc_err(u_jobs.u_admit.held_desc_err_q),
+      .desc_err(u_jobs.desc_err_q),
       .held_global(u_jobs.u_admit.held_global_q),
       .held_code(u_jobs.u_admit.held_code_q),
       .held_ctx(u_jobs.u_admit.held_ctx_q),
@@ -323,6 +355,7 @@ module mel_sched_sva
       .disp_task_job(u_jobs.disp_task.job),
       .ctxu_valid(ctxu_valid),
       .ctxu_job(ctxu.job),
+      .ctxu_op(ctxu.op),
       .rec_valid(rec_valid),
       .rec_job(rec.job),
       .rec_code(rec.code),
@@ -331,8 +364,9 @@ module mel_sched_sva
       .page_sdone(page_sdone),
       .page_ndone(page_ndone),
       .page_abort_sent(page_abort_sent),
+      .page_snapshot(page_snapshot),
       .copy_owner_valid(u_copy.owner_valid_q),
-      .copy_head_valid(u_copy.head_valid_q),
+      .copy_head_valid(u_copy.cursor_q != 3'd0),
       .copy_todo(u_copy.todo_q != '0),
       .copy_owner(u_copy.owner_q),
       .half_state(half_state),
@@ -349,7 +383,9 @@ module mel_sched_sva
       .inv_pages(inv_pages),
       .inv_copy(inv_copy),
       .inv_contexts(inv_contexts),
-      .inv_record_order(inv_record_order)
+      .inv_record_order(inv_record_order),
+      .inv_ahead(inv_ahead),
+      .inv_rollback(inv_rollback)
   );
 
 
@@ -407,6 +443,23 @@ module mel_sched_sva
   else $error("mel_sched_sva: record of entry %0d ahead of an older entry of context %0d",
               rec.job, fetched_ctx[rec.job[JobIndexW-1:0]]);
 
+  // ring contexts
+  a_spill_after_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) spill_valid |->
+                   !u_jobs.ahead_wait[spill.job[JobIndexW-1:0]])
+  else $error("mel_sched_sva: spill of entry %0d while its write-ahead is open", spill.job);
+
+  a_one_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) ctxu_valid && ctxu_ready &&
+                   ctxu.op == MEL_CTXU_AHEAD |-> !ahead_seen[ctxu.job[JobIndexW-1:0]])
+  else $error("mel_sched_sva: second write-ahead of entry %0d", ctxu.job);
+
+  a_rollback_range :
+  assert property (@(posedge clk) disable iff (!rst_n) ctxu_valid &&
+                   ctxu.op == MEL_CTXU_ROLLBACK |-> rollback_allowed)
+  else $error("mel_sched_sva: rollback of entry %0d outside the range of its start fields",
+              ctxu.job);
+
   // lemmas of the induction proof
   a_lemma_encoding :
   assert property (@(posedge clk) disable iff (!rst_n) inv_encoding)
@@ -451,6 +504,14 @@ module mel_sched_sva
   a_lemma_record_order :
   assert property (@(posedge clk) disable iff (!rst_n) inv_record_order)
   else $error("mel_sched_sva: record blockers disagree with the admission order");
+
+  a_lemma_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) inv_ahead)
+  else $error("mel_sched_sva: write-ahead state disagrees with the table updates");
+
+  a_lemma_rollback :
+  assert property (@(posedge clk) disable iff (!rst_n) inv_rollback)
+  else $error("mel_sched_sva: rollback update disagrees with its start fields");
 
   /* verilator lint_on SYNCASYNCNET */
 
