@@ -214,6 +214,12 @@ other commands go from ORDER to UPDATE.
    * - RECWAIT
      - the record is issued. The entry is freed on its response
 
+The update answer of mel_ctx (valid, job and error) is registered as it
+enters the job table, and UPWAIT, the write-ahead bits and the result code
+all act on the registered copy. An answer therefore takes effect one cycle
+after mel_ctx gives it. Each answer is still seen exactly once, because
+mel_ctx gives at most one per cycle.
+
 Context commands
 ~~~~~~~~~~~~~~~~
 

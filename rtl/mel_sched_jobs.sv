@@ -460,6 +460,25 @@ module mel_sched_jobs
       .ctx_unpin_cslot(ctx_unpin_cslot)
   );
 
+  // The update answer is registered on entry, because the answer pick in the context unit
+  // leaves no time for the code update behind it.
+  logic      answer_valid_q;
+  ctxu_rsp_t answer_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answer_valid_q <= 1'b0;
+    end else begin
+      answer_valid_q <= ctxu_rsp_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ctxu_rsp_valid) begin
+      answer_q <= ctxu_rsp;
+    end
+  end
+
   // the commit point of an entry is the cycle its table write is loaded
   job_vec_t committing;
   job_vec_t io_busy;
@@ -471,7 +490,7 @@ module mel_sched_jobs
       committing[j]   = update_load && update_idx == job_idx_t'(j) && !ahead_todo_q[j];
       io_busy[j]      = job_wr_busy[j] || ahead_todo_q[j] || ahead_open_q[j];
       drained[j]      = settle_q[j] == 2'(SettleCycles) && !io_busy[j];
-      ahead_answer[j] = ctxu_rsp_valid && ctxu_rsp.job == MEL_JOB_W'(j) && ahead_open_q[j];
+      ahead_answer[j] = answer_valid_q && answer_q.job == MEL_JOB_W'(j) && ahead_open_q[j];
     end
   end
 
@@ -490,7 +509,7 @@ module mel_sched_jobs
           retire_now[j] = abort_q[j] ||
               (start_fire && start_idx == job_idx_t'(j) && start_code != MEL_ERR_OK);
           E_UPDATE: retire_now[j] = abort_q[j];
-          E_UPWAIT: retire_now[j] = ctxu_rsp_valid && ctxu_rsp.job == MEL_JOB_W'(j);
+          E_UPWAIT: retire_now[j] = answer_valid_q && answer_q.job == MEL_JOB_W'(j);
           E_DRAIN:
           retire_now[j] = drained[j] &&
               (abort_q[j] || ahead_fail_q[j] || (migrate_q[j] && failed_vec[j]));
@@ -682,8 +701,8 @@ module mel_sched_jobs
           end
 
           E_UPWAIT: begin
-            if (ctxu_rsp_valid && ctxu_rsp.job == MEL_JOB_W'(j)) begin
-              if (ctxu_rsp.err) begin
+            if (answer_valid_q && answer_q.job == MEL_JOB_W'(j)) begin
+              if (answer_q.err) begin
                 code_q[j] <= MEL_ERR_TABLE_WRITE;
               end else if (op_q[j] == MEL_CTXU_FAULT) begin
                 code_q[j] <= fail_code_q[j];
@@ -728,7 +747,7 @@ module mel_sched_jobs
         end
         if (ahead_answer[j]) begin
           ahead_open_q[j] <= 1'b0;
-          if (ctxu_rsp.err) begin
+          if (answer_q.err) begin
             ahead_fail_q[j] <= 1'b1;
           end else begin
             ahead_wait_q[j] <= 1'b0;
@@ -782,10 +801,10 @@ module mel_sched_jobs
   else $error("mel_sched: record response for entry %0d not waiting", rec_done.job);
 
   a_ctxu_rsp_known :
-  assert property (@(posedge clk) disable iff (!rst_n) ctxu_rsp_valid |->
-                   state_q[job_idx_t'(ctxu_rsp.job)] == E_UPWAIT ||
-                   ahead_open_q[job_idx_t'(ctxu_rsp.job)])
-  else $error("mel_sched: ctxu response for entry %0d not waiting", ctxu_rsp.job);
+  assert property (@(posedge clk) disable iff (!rst_n) answer_valid_q |->
+                   state_q[job_idx_t'(answer_q.job)] == E_UPWAIT ||
+                   ahead_open_q[job_idx_t'(answer_q.job)])
+  else $error("mel_sched: ctxu response for entry %0d not waiting", answer_q.job);
 
   // write-ahead and rollback updates as they leave
   job_vec_t ahead_sent_q;

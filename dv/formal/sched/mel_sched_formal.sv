@@ -423,6 +423,16 @@ module mel_sched_formal
   logic inv_ahead;
   logic inv_rollback;
 
+  // an answer held in the entry unit's input register is still open
+  logic [JOBS-1:0] answer_open;
+
+  always_comb begin
+    answer_open = update_open;
+    if (dut.u_jobs.answer_valid_q) begin
+      answer_open[dut.u_jobs.answer_q.job[JobIndexW-1:0]] = 1'b1;
+    end
+  end
+
   mel_sched_inv #(
       .JOBS(JOBS),
       .PAGES(PAGES),
@@ -436,7 +446,7 @@ module mel_sched_formal
       .entry_older(entry_older),
       .lookup_passed(lookup_passed),
       .lookup_open(lookup_open),
-      .update_open(update_open),
+      .update_open(answer_open),
       .record_open(record_open),
       .page_held(page_held),
       .page_owner(page_owner),
