@@ -327,8 +327,9 @@ module mel_sched_pages
   assign spill_fire = spill_valid;
 
   // Each snapshot moves the page's spill addresses on to the next area of the ring, going back
-  // by R-1 strides at the wrap. The sums run in halves over the two cycles after the spill,
-  // long before the page can spill again.
+  // by R-1 strides at the wrap. The page's lower halves, stride and span are registered on the
+  // spill, and the sums run in halves over the two cycles after it, long before the page can
+  // spill again.
   logic                 step_q;
   page_idx_t            step_page_q;
   logic                 step_wrap_q;
@@ -344,14 +345,16 @@ module mel_sched_pages
   logic      [  LowW:0] step_z_low;
   logic      [LowW-1:0] step_state_high;
   logic      [LowW-1:0] step_z_high;
+  logic      [LowW-1:0] step_state_base_q;
+  logic      [LowW-1:0] step_z_base_q;
+  logic      [LowW-1:0] step_stride_q;
+  logic      [LowW-1:0] step_span_q;
 
-  assign step_low = step_wrap_q ? ~span_q[step_page_q][LowW-1:0] : ring_stride_q[step_page_q];
+  assign step_low = step_wrap_q ? ~step_span_q : step_stride_q;
   assign step_carry_in = step_wrap_q;
   assign step_high = step_high_wrap_q ? ~LowW'(span_q[step_high_page_q][SpanW-1:LowW]) : '0;
-  assign step_state_low = {1'b0, spill_state_q[step_page_q][LowW-1:0]} + {1'b0, step_low} +
-      (LowW + 1)'(step_carry_in);
-  assign step_z_low = {1'b0, spill_z_q[step_page_q][LowW-1:0]} + {1'b0, step_low} +
-      (LowW + 1)'(step_carry_in);
+  assign step_state_low = {1'b0, step_state_base_q} + {1'b0, step_low} + (LowW + 1)'(step_carry_in);
+  assign step_z_low = {1'b0, step_z_base_q} + {1'b0, step_low} + (LowW + 1)'(step_carry_in);
   assign step_state_high = spill_state_q[step_high_page_q][MEL_ADDR_W-1:LowW] + step_high +
       LowW'(step_state_carry_q);
   assign step_z_high = spill_z_q[step_high_page_q][MEL_ADDR_W-1:LowW] + step_high +
@@ -371,6 +374,10 @@ module mel_sched_pages
     if (spill_fire) begin
       step_page_q <= spill_page;
       step_wrap_q <= area_q[spill_page] == areas_q[spill_page] - 1'b1;
+      step_state_base_q <= spill_state_q[spill_page][LowW-1:0];
+      step_z_base_q <= spill_z_q[spill_page][LowW-1:0];
+      step_stride_q <= ring_stride_q[spill_page];
+      step_span_q <= span_q[spill_page][LowW-1:0];
     end
     if (step_q) begin
       step_high_page_q   <= step_page_q;
