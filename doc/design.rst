@@ -338,9 +338,9 @@ the head task. After each snapshot the page's state and ``z`` spill
 addresses move on by one stride, or back by R-1 strides when the area
 number wraps from R-1 to 0. The dispatch supplies the stride and the
 product of R-1 and the stride. One adder pair serves every page. The spill
-registers the lower halves of the page's two addresses, its stride and the
-lower half of its product, the pair sums the lower halves in the next cycle,
-and the upper halves take the carry in the cycle after that. The page
+registers the page's two addresses, its stride and its product, the pair
+sums the lower halves in the next cycle, and the upper halves, registered
+again beside the carries, are summed in the cycle after that. The page
 cannot spill again before then, and nothing else writes its addresses,
 stride or product in those cycles.
 

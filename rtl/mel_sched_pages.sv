@@ -327,38 +327,39 @@ module mel_sched_pages
   assign spill_fire = spill_valid;
 
   // Each snapshot moves the page's spill addresses on to the next area of the ring, going back
-  // by R-1 strides at the wrap. The page's lower halves, stride and span are registered on the
+  // by R-1 strides at the wrap. The page's addresses, stride and span are registered on the
   // spill, and the sums run in halves over the two cycles after it, long before the page can
   // spill again.
-  logic                 step_q;
-  page_idx_t            step_page_q;
-  logic                 step_wrap_q;
-  logic                 step_high_q;
-  page_idx_t            step_high_page_q;
-  logic                 step_high_wrap_q;
-  logic                 step_state_carry_q;
-  logic                 step_z_carry_q;
-  logic      [LowW-1:0] step_low;
-  logic                 step_carry_in;
-  logic      [LowW-1:0] step_high;
-  logic      [  LowW:0] step_state_low;
-  logic      [  LowW:0] step_z_low;
-  logic      [LowW-1:0] step_state_high;
-  logic      [LowW-1:0] step_z_high;
-  logic      [LowW-1:0] step_state_base_q;
-  logic      [LowW-1:0] step_z_base_q;
-  logic      [LowW-1:0] step_stride_q;
-  logic      [LowW-1:0] step_span_q;
+  logic                       step_q;
+  page_idx_t                  step_page_q;
+  logic                       step_wrap_q;
+  logic                       step_high_q;
+  page_idx_t                  step_high_page_q;
+  logic                       step_high_wrap_q;
+  logic                       step_state_carry_q;
+  logic                       step_z_carry_q;
+  logic      [      LowW-1:0] step_low;
+  logic                       step_carry_in;
+  logic      [      LowW-1:0] step_high;
+  logic      [        LowW:0] step_state_low;
+  logic      [        LowW:0] step_z_low;
+  logic      [      LowW-1:0] step_state_high;
+  logic      [      LowW-1:0] step_z_high;
+  logic      [MEL_ADDR_W-1:0] step_state_base_q;
+  logic      [MEL_ADDR_W-1:0] step_z_base_q;
+  logic      [      LowW-1:0] step_stride_q;
+  logic      [     SpanW-1:0] step_span_q;
+  logic      [      LowW-1:0] step_state_upper_q;
+  logic      [      LowW-1:0] step_z_upper_q;
+  logic      [SpanW-LowW-1:0] step_span_upper_q;
 
-  assign step_low = step_wrap_q ? ~step_span_q : step_stride_q;
+  assign step_low = step_wrap_q ? ~step_span_q[LowW-1:0] : step_stride_q;
   assign step_carry_in = step_wrap_q;
-  assign step_high = step_high_wrap_q ? ~LowW'(span_q[step_high_page_q][SpanW-1:LowW]) : '0;
-  assign step_state_low = {1'b0, step_state_base_q} + {1'b0, step_low} + (LowW + 1)'(step_carry_in);
-  assign step_z_low = {1'b0, step_z_base_q} + {1'b0, step_low} + (LowW + 1)'(step_carry_in);
-  assign step_state_high = spill_state_q[step_high_page_q][MEL_ADDR_W-1:LowW] + step_high +
-      LowW'(step_state_carry_q);
-  assign step_z_high = spill_z_q[step_high_page_q][MEL_ADDR_W-1:LowW] + step_high +
-      LowW'(step_z_carry_q);
+  assign step_high = step_high_wrap_q ? ~LowW'(step_span_upper_q) : '0;
+  assign step_state_low = {1'b0, step_state_base_q[LowW-1:0]} + {1'b0, step_low} + (LowW + 1)'(step_carry_in);
+  assign step_z_low = {1'b0, step_z_base_q[LowW-1:0]} + {1'b0, step_low} + (LowW + 1)'(step_carry_in);
+  assign step_state_high = step_state_upper_q + step_high + LowW'(step_state_carry_q);
+  assign step_z_high = step_z_upper_q + step_high + LowW'(step_z_carry_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -374,16 +375,19 @@ module mel_sched_pages
     if (spill_fire) begin
       step_page_q <= spill_page;
       step_wrap_q <= area_q[spill_page] == areas_q[spill_page] - 1'b1;
-      step_state_base_q <= spill_state_q[spill_page][LowW-1:0];
-      step_z_base_q <= spill_z_q[spill_page][LowW-1:0];
+      step_state_base_q <= spill_state_q[spill_page];
+      step_z_base_q <= spill_z_q[spill_page];
       step_stride_q <= ring_stride_q[spill_page];
-      step_span_q <= span_q[spill_page][LowW-1:0];
+      step_span_q <= span_q[spill_page];
     end
     if (step_q) begin
       step_high_page_q   <= step_page_q;
       step_high_wrap_q   <= step_wrap_q;
       step_state_carry_q <= step_state_low[LowW];
       step_z_carry_q     <= step_z_low[LowW];
+      step_state_upper_q <= step_state_base_q[MEL_ADDR_W-1:LowW];
+      step_z_upper_q     <= step_z_base_q[MEL_ADDR_W-1:LowW];
+      step_span_upper_q  <= step_span_q[SpanW-1:LowW];
     end
   end
 
