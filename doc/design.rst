@@ -413,8 +413,8 @@ bases and area numbers are registered at the pick, and the steps in the next
 cycle. A ring stride is a multiple of 4 KiB, so a step is a 4-bit area
 number times bits [31:12] of the stride, and its lower 12 bits are 0. The
 four partial products are reduced in carry-save form and meet in a single
-24-bit add. The lower add then takes three operands and carries up to two into the upper half,
-which adds the upper bits of the step as well. The head offsets of
+24-bit add. The lower add then takes three operands and carries up to two
+into the upper half, which adds the upper bits of the step as well. The head offsets of
 ``mel_head_state_offset`` and ``mel_head_z_offset`` in mel_pkg, which the
 copy engine uses too, are below 4 MiB. The same cycle registers R-1 times
 the stride, which the page uses to wrap its spill addresses (section
@@ -491,8 +491,8 @@ its last beat has been taken by the write engine.
 
 Before the bursts of an area the cursor spends four cycles on its bases: it
 registers the source and destination area numbers, then their products with
-the old and new strides (formed as in the dispatch), then the lower halves of the base sums with their
-carries, and then the upper halves. An area of an A/B pair is its own base
+the old and new strides (formed as in the dispatch), then the lower halves
+of the base sums with their carries, and then the upper halves. An area of an A/B pair is its own base
 with no product. The read address of a burst is the source area plus the
 burst's offset, and its write address is the new area plus the same offset. The offset is the
 head's state offset plus 4 KiB per burst, or its z offset. The lower 32 bits
