@@ -81,6 +81,15 @@ def candidate_lines(path):
             async_block = False
 
 
+def changed_lines(path, revision):
+    diff = subprocess.run(["git", "diff", "--unified=0", revision, "--", str(path)], cwd=ROOT,
+                          capture_output=True, text=True, check=True).stdout
+    numbers = set()
+    for start, count in re.findall(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        numbers.update(range(int(start), int(start) + int(count or 1)))
+    return numbers
+
+
 def mutate(code, key):
     """Apply one operator, chosen from those that fit the line by a stable hash of key."""
     fitting = [(name, pattern, make) for name, pattern, make in OPERATORS if pattern.search(code)]
@@ -136,7 +145,10 @@ def draw(args):
     for path in files:
         path = path.resolve()
         relative = path.relative_to(ROOT).as_posix()
+        changed = changed_lines(path, args.since) if args.since else None
         for number, code, kind in candidate_lines(path):
+            if changed is not None and number not in changed:
+                continue
             if (relative, number) not in taken:
                 pools[kind].append(f"{relative}:{number}")
 
@@ -193,6 +205,8 @@ def main():
     parser.add_argument("--seed", default="melonite")
     parser.add_argument("--kind", choices=["control", "data"],
                         help="draw every row from one class instead of half from each")
+    parser.add_argument("--since", metavar="REV",
+                        help="draw only lines added or changed since this git revision")
     parser.add_argument("--table", default=str(HERE / "mutants.tsv"))
     parser.add_argument("--rst", action="store_true", help="print the table as reStructuredText")
     parser.add_argument("files", nargs="*", help="RTL files to draw from (default: every unit)")
