@@ -1,7 +1,7 @@
 Mutants
 =======
 
-The mutant table (``dv/mutants/mutants.tsv``) holds 30 one-line faults in
+The mutant table (``dv/mutants/mutants.tsv``) holds 42 one-line faults in
 the RTL. They are deliberate test bugs: each is applied to a copy of
 ``rtl/`` only, to show that the named test fails when that line is wrong,
 and none of them is a change to the design or a switch in it.
@@ -28,7 +28,9 @@ shuffled by ``shuf`` with a random source derived from the seed, the first
 lines are taken, and each line's operator is chosen by a hash of the seed and
 the line. Lines already in the table are skipped and rows are only appended.
 The script names the unit's first test, which the table then replaces with
-the test that must catch the row.
+the test that must catch the row. With ``--since`` and a git revision, only
+the lines that ``git diff`` shows as added or changed since that revision
+are drawn.
 
 .. list-table::
    :header-rows: 1
@@ -48,6 +50,21 @@ the test that must catch the row.
    * - M33, M34
      - ``draw.py --seed melonite-4 --count 2 --kind data rtl/mel_fp_fma.sv``
      - the commit that adds the rows
+   * - M35 to M40
+     - ``draw.py --seed melonite-5 --count 6 --kind control --since 2e79798
+       rtl/mel_ctx*.sv rtl/mel_sched*.sv rtl/mel_csr*.sv``
+     - commit 993b3fc
+   * - M41 to M46
+     - ``draw.py --seed melonite-6 --count 6 --kind data --since 2e79798
+       rtl/mel_ctx*.sv rtl/mel_sched*.sv rtl/mel_csr*.sv``
+     - commit 993b3fc
+
+M35 to M46 cover the ring contexts, ROLLBACK, the write-ahead, snapshots and
+command descriptors. They were drawn from the lines of mel_ctx, mel_sched and
+mel_csr that changed after the first release (commit 2e79798). All twelve
+fell in mel_sched, which holds 189 of the 213 changed lines that an operator
+can change. The changed lines of mel_ctx hold the other 24, and those of
+mel_csr hold none.
 
 A row leaves the table only when it does not build or its line is gone.
 M05 left because its line (``copy_valid`` in ``mel_sched_copy.sv``) went
@@ -73,9 +90,17 @@ reports the move.
 Results
 -------
 
-The last full run was the one in a clean-clone CI run on two cores, with
-``JOBS`` = 1 beside the other CI lane (see the test plan, CI). It took 395 s
-of wall time and 244 s of CPU time and passed with every row accounted for. M32 was run alone after it was drawn and was killed by
+The last full run was ``make mutants`` with ``JOBS`` = 2 on a shared
+eight-core machine, after M35 to M46 were added. It took 708 s of wall time
+and 864 s of CPU time and passed with every row accounted for. The six
+proofs took 792 s of wall time between them. Run one after another, the
+builds, tests and proofs of M35 to M46 take 375 s of wall time, 359 s of it
+in the proofs of M36, M43 and M46, so the one-job run of the CI side lane
+(see the test plan, CI) is expected to take about 770 s instead of 395 s.
+
+Before these rows, the last full run was the one in a clean-clone CI run on
+two cores, with ``JOBS`` = 1 beside the other CI lane. It took 395 s of wall
+time and 244 s of CPU time. M32 was run alone after it was drawn and was killed by
 array_d128. After M33 and M34 were drawn, the rows of mel_fp (M20, M33 and
 M34) were run alone and each was killed by fp_random_1. After the adder was
 rebuilt with a near and a far path, M20 was run alone on its new line and
@@ -91,11 +116,11 @@ lines and run alone, and each was killed by wr_random_1.
      - Count
    * - Killed by the named test
      - M01, M03, M04, M06, M08, M09, M12 to M17, M19 to M21, M23, M25, M27
-       to M34
-     - 25
+       to M35, M37 to M42, M44, M45
+     - 34
    * - Proved equivalent by eqy
-     - M02, M10, M11
-     - 3
+     - M02, M10, M11, M36, M43, M46
+     - 6
    * - Waived
      - M07, M22
      - 2
@@ -119,6 +144,22 @@ and job stops that form it are not visible at the ports. The pass_order test
 (``sched_pass_order``) keeps eight jobs of four heads and 12 tokens running,
 so that most passes are chosen among two or more pages, and fails if fewer
 than 20 passes had a choice.
+
+Before M35 to M46 were given their tests, each was run against all 42 tests
+of the scheduler bench, and each row names the fastest test that killed it.
+Of those tests, only the three address carry tests kill M38, which drops
+bit 31 of the spill area base. M40 stops the snapshot countdown of a page,
+and it is killed by the assertion of mel_sched_pages that the snapshots of a
+page end at its last token, while every check of the testbench passes. A
+page tests for its last token before a due snapshot, so the stale count never
+starts another snapshot and no port shows the fault.
+
+M36, M43 and M46 survived every scheduler test. Their proofs read only the
+module of their line (mel_sched_start, mel_sched_pages and mel_sched_copy)
+and group each bus into one partition. Each proof was also run against a
+fault on the same line that is not equivalent, and it failed there: M36 with
+bits 32 to 1 of the mask, M43 with the carry in tied to zero and M46 with the
+loop stopped one area bit short.
 
 Table
 -----
@@ -346,3 +387,87 @@ named test fails when that line is wrong. None of them is a change to the design
      - ``for (int i = 0; i < SliceCount; i++) begin``
      - ``for (int i = 1; i < SliceCount; i++) begin``
      - fp_random_1
+   * - M35
+     - mel_sched
+     - rtl/mel_sched_start.sv:212
+     - control
+     - ``fields.state == MEL_CTX_FAULTED) begin``
+     - ``fields.state != MEL_CTX_FAULTED) begin``
+     - sched_rollback
+   * - M36
+     - mel_sched
+     - rtl/mel_sched_start.sv:102
+     - control
+     - ``return ones[31:0] << first;``
+     - ``return ones[32:0] << first;``
+     - sched_decode
+   * - M37
+     - mel_sched
+     - rtl/mel_sched_start.sv:110
+     - control
+     - ``if (f.state == MEL_CTX_INVALID || !ring_valid(f.ring)) begin``
+     - ``if (f.state != MEL_CTX_INVALID || !ring_valid(f.ring)) begin``
+     - sched_decode
+   * - M38
+     - mel_sched
+     - rtl/mel_sched_disp.sv:291
+     - control
+     - ``spill_base_q[LowW-1:0], spill_step_q[LowW-1:0], LowW'(mel_head_state_offset(op_head_q))``
+     - ``spill_base_q[LowW-2:0], spill_step_q[LowW-1:0], LowW'(mel_head_state_offset(op_head_q))``
+     - sched_addr_carry_1
+   * - M39
+     - mel_sched
+     - rtl/mel_sched_pages.sv:503
+     - control
+     - ``snap_q[p]  <= 1'b1;``
+     - ``snap_q[p]  <= 1'b0;``
+     - sched_ahead_fail
+   * - M40
+     - mel_sched
+     - rtl/mel_sched_pages.sv:531
+     - control
+     - ``snap_left_q[p] <= snap_left_q[p] - 1'b1;``
+     - ``snap_left_q[p] <= snap_left_q[p] - 1'b0;``
+     - sched_ahead_fail
+   * - M41
+     - mel_sched
+     - rtl/mel_sched_jobs.sv:391
+     - data
+     - ``failed_vec[j] = job_failed[j] || read_fail_q[j] || ahead_fail_q[j];``
+     - ``failed_vec[j] = job_failed[j] && read_fail_q[j] || ahead_fail_q[j];``
+     - sched_errors
+   * - M42
+     - mel_sched
+     - rtl/mel_sched_pages.sv:579
+     - data
+     - ``if (step_q && step_page_q == page_idx_t'(p)) begin``
+     - ``if (step_q && step_page_q != page_idx_t'(p)) begin``
+     - sched_ahead_fail
+   * - M43
+     - mel_sched
+     - rtl/mel_sched_pages.sv:354
+     - data
+     - ``(LowW + 1)'(step_carry_in);``
+     - ``(LowW + 2)'(step_carry_in);``
+     - sched_ring_jobs_1
+   * - M44
+     - mel_sched
+     - rtl/mel_sched_jobs.sv:163
+     - data
+     - ``beat_cmd.cmd_config.rsvd1 != '0 || beat_cmd.cmd_config.rsvd2 != '0 ||``
+     - ``beat_cmd.cmd_config.rsvd1 != '0 && beat_cmd.cmd_config.rsvd2 != '0 ||``
+     - sched_ring_cmds
+   * - M45
+     - mel_sched
+     - rtl/mel_sched_disp.sv:67
+     - data
+     - ``return area_low_t'(base) + area_low_t'(step) + area_low_t'(offset);``
+     - ``return area_low_t'(base) - area_low_t'(step) + area_low_t'(offset);``
+     - sched_ahead_fail
+   * - M46
+     - mel_sched
+     - rtl/mel_sched_copy.sv:89
+     - data
+     - ``for (int b = 0; b < MEL_AREA_W; b++) begin``
+     - ``for (int b = 0; b <= MEL_AREA_W; b++) begin``
+     - sched_ring_cmds
