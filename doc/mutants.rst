@@ -313,7 +313,7 @@ named test fails when that line is wrong. None of them is a change to the design
      - wr_random_1
    * - M22
      - mel_sched
-     - rtl/mel_sched_admit.sv:223
+     - rtl/mel_sched_admit.sv:245
      - data
      - ``.DEPTH(2)``
      - ``.DEPTH(3)``
@@ -362,7 +362,7 @@ named test fails when that line is wrong. None of them is a change to the design
      - fmap_maps_1
    * - M31
      - mel_sched
-     - rtl/mel_sched_pages.sv:278
+     - rtl/mel_sched_pages.sv:296
      - control
      - ``if (!rst_n) begin``
      - ``if (!(!rst_n)) begin``
@@ -411,21 +411,21 @@ named test fails when that line is wrong. None of them is a change to the design
      - sched_decode
    * - M38
      - mel_sched
-     - rtl/mel_sched_disp.sv:291
+     - rtl/mel_sched_disp.sv:299
      - control
      - ``spill_base_q[LowW-1:0], spill_step_q[LowW-1:0], LowW'(mel_head_state_offset(op_head_q))``
      - ``spill_base_q[LowW-2:0], spill_step_q[LowW-1:0], LowW'(mel_head_state_offset(op_head_q))``
      - sched_addr_carry_1
    * - M39
      - mel_sched
-     - rtl/mel_sched_pages.sv:503
+     - rtl/mel_sched_pages.sv:514
      - control
      - ``snap_q[p]  <= 1'b1;``
      - ``snap_q[p]  <= 1'b0;``
      - sched_ahead_fail
    * - M40
      - mel_sched
-     - rtl/mel_sched_pages.sv:531
+     - rtl/mel_sched_pages.sv:542
      - control
      - ``snap_left_q[p] <= snap_left_q[p] - 1'b1;``
      - ``snap_left_q[p] <= snap_left_q[p] - 1'b0;``
@@ -439,14 +439,14 @@ named test fails when that line is wrong. None of them is a change to the design
      - sched_errors
    * - M42
      - mel_sched
-     - rtl/mel_sched_pages.sv:579
+     - rtl/mel_sched_pages.sv:590
      - data
      - ``if (step_q && step_page_q == page_idx_t'(p)) begin``
      - ``if (step_q && step_page_q != page_idx_t'(p)) begin``
      - sched_ahead_fail
    * - M43
      - mel_sched
-     - rtl/mel_sched_pages.sv:354
+     - rtl/mel_sched_pages.sv:360
      - data
      - ``(LowW + 1)'(step_carry_in);``
      - ``(LowW + 2)'(step_carry_in);``
@@ -460,14 +460,14 @@ named test fails when that line is wrong. None of them is a change to the design
      - sched_ring_cmds
    * - M45
      - mel_sched
-     - rtl/mel_sched_disp.sv:67
+     - rtl/mel_sched_disp.sv:68
      - data
      - ``return area_low_t'(base) + area_low_t'(step) + area_low_t'(offset);``
      - ``return area_low_t'(base) - area_low_t'(step) + area_low_t'(offset);``
      - sched_ahead_fail
    * - M46
      - mel_sched
-     - rtl/mel_sched_copy.sv:89
+     - rtl/mel_sched_copy.sv:96
      - data
      - ``for (int b = 0; b < MEL_AREA_W; b++) begin``
      - ``for (int b = 0; b <= MEL_AREA_W; b++) begin``
