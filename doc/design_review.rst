@@ -6,9 +6,9 @@ started. Rows R1 to R10 are the first review, S1 to S6 the second review of
 the consistency protocol, M1, M2 and P1 were found by the protocol
 models, and C1 to C3 come from the review of the migration copy buffer.
 RB1 to RB4 come from the review of ring contexts and rollback, and M3 to
-M6, P2 and P3 were found by the ring models. Ring contexts are not in the
-RTL yet, so their rows are covered by the model runs, and M5 and M6, which
-hold for A/B contexts as well, also by top-level tests on A/B contexts.
+M6, P2 and P3 were found by the ring models. Their rows are covered by the
+model runs and by the top-level ring tests, and M5 and M6, which hold for
+A/B contexts as well, by top-level tests on A/B contexts.
 The tests are specified in the test plan. The model runs are
 described in the consistency protocol page.
 
