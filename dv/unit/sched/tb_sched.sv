@@ -2311,6 +2311,7 @@ module tb_sched;
       void'(add_cmd(MEL_CMD_RESUME, 3, 3));
       void'(add_rollback(3, 0, 0, 8, 2));
       void'(add_cmd(MEL_CMD_RESUME, 3, 0));
+      void'(add_rollback(3, 0, 7, 1, 8));
       void'(add_rollback(3, 1, 9, 23, 1));
       void'(add_rollback(3, 1, 16, 16, 8));
       void'(add_rollback(3, 1, 23, 1, 1));
