@@ -1857,7 +1857,13 @@ module tb_sched;
         ref_ctx[c].area_a = 64'h10_0000_0000 + 64'(c) * 64'h1_0000_0000 - 64'h4_0000;
         ref_ctx[c].area_b = 64'h20_0000_0000 + 64'(c) * 64'h1_0000_0000 - 64'h1_0000;
       end
-      for (int h = 0; h < 32; h++) ref_ctx[c].cur[h] = 4'($urandom % 2);
+      // Each draw goes to a local first. Verilator calls $urandom once for each word of a field
+      // that straddles two words, which can leave the field out of range.
+      for (int h = 0; h < 32; h++) begin
+        logic [3:0] area;
+        area = 4'($urandom % 2);
+        ref_ctx[c].cur[h] = area;
+      end
       ref_ctx[c].fresh = c >= 8 ? '0 : c % 3 == 0 ? '1 : $urandom;
       ref_ctx[c].state = MEL_CTX_ACTIVE;
       ref_ctx[c].head_count = 32;
@@ -1884,8 +1890,12 @@ module tb_sched;
     ref_ctx[c].head_count = 6'(heads);
     ref_ctx[c].fresh = fresh;
     for (int h = 0; h < 32; h++) begin
-      ref_ctx[c].cur[h] = ring < 3 ? 4'd0 : 4'($urandom % ring);
-      ref_ctx[c].run[h] = fresh[h] || ring < 3 ? 4'd0 : 4'($urandom % (run_max + 1));
+      logic [3:0] area;
+      logic [3:0] run;
+      area = ring < 3 ? 4'd0 : 4'($urandom % ring);
+      run  = fresh[h] || ring < 3 ? 4'd0 : 4'($urandom % (run_max + 1));
+      ref_ctx[c].cur[h] = area;
+      ref_ctx[c].run[h] = run;
     end
   endfunction
 
@@ -2165,13 +2175,16 @@ module tb_sched;
       rate_ready = 70;
       watchdog   = 1000000;
       for (int c = 8; c < 14; c++) begin
+        logic [5:0] heads;
         ref_ctx[c].fresh = $urandom & $urandom;
-        ref_ctx[c].head_count = 6'(4 + $urandom % 29);
+        heads = 6'(4 + $urandom % 29);
+        ref_ctx[c].head_count = heads;
       end
       sync_table();
       for (int i = 0; i < 80; i++) begin
         int c;
         int pick;
+        int heads;
         c = 8 + int'($urandom % 6);
         pick = int'($urandom % 100);
         // a RESET may or may not abort older jobs and migrations, so none of them may lie
@@ -2189,7 +2202,8 @@ module tb_sched;
           job_since_reset[c] = 0;
           moved_since_reset[c] = 0;
           s = add_cmd(MEL_CMD_RESET, c, int'($urandom % 4));
-          subs[s].cmd.head_count = 6'(1 + $urandom % 32);
+          heads = 1 + int'($urandom % 32);
+          subs[s].cmd.head_count = 6'(heads);
           subs[s].cmd.dim128 = c % 2 == 0;
         end else begin
           job_since_reset[c] = 1;
