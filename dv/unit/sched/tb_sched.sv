@@ -213,6 +213,7 @@ module tb_sched;
     bit              desc_err;
     int              fill_err_head;
     bit              wr_err;
+    bit              snapshot_err;
     mel_err_e        exp_code;
     bit              may_abort;
     mel_ctx_fields_t start;
@@ -560,7 +561,7 @@ module tb_sched;
           ref_ctx[c].state = MEL_CTX_FAULTED;
         end else begin
           ref_ctx[c] = ahead_applied(ref_ctx[c], mask, int'(u.desc.tokens));
-          if (u.fill_err_head >= 0 || u.wr_err) begin
+          if (u.fill_err_head >= 0 || u.wr_err || u.snapshot_err) begin
             u.exp_code = u.fill_err_head >= 0 ? MEL_ERR_STATE_READ : MEL_ERR_STATE_WRITE;
             ref_ctx[c].state = MEL_CTX_FAULTED;
             ref_ctx[c].fault_code = u.exp_code;
@@ -634,6 +635,16 @@ module tb_sched;
       subs[s].cmd.area_a = 64'h30_0000_0000 + 64'(s) * 64'h1_0000_0000 - 64'h2_0000;
       subs[s].cmd.area_b = 64'h1000_0000_0000 + 64'(s) * 64'h1_0000_0000 - 64'h8_0000;
     end
+    return s;
+  endfunction
+
+  // a MIGRATE to a ring of the given size, or to an A/B pair for size 0
+  function automatic int add_ring_migrate(int ctx, int cq, int ring);
+    int s;
+    s = add_migrate(ctx, cq);
+    subs[s].cmd.ring = 4'(ring);
+    subs[s].cmd.area_a = 64'hA0_0000_0000 + 64'(s) * 64'h1_0000_0000;
+    subs[s].cmd.area_b = ring == 0 ? subs[s].cmd.area_a + 64'h80_0000 : 64'h40_0000;
     return s;
   endfunction
 
@@ -740,6 +751,17 @@ module tb_sched;
   int job_writes[32];
   longint unsigned array_free_at = 0;
   longint unsigned array_busy = 0;
+  int snapshot_stops = 0;
+
+  // a snapshot of the entry's page that has not been read out yet
+  function automatic bit snapshot_open(int j);
+    for (int p = 0; p < 16; p++) begin
+      if (page_used[p] && page_sub[p] >= 0 && sub_entry[page_sub[p]] == j && !page_spilled[p] &&
+          page_sdone[p] < page_spills[p])
+        return 1;
+    end
+    return 0;
+  endfunction
 
   // knobs
   int rate_ready = 100;
@@ -1798,7 +1820,8 @@ module tb_sched;
             norm_spill_done_valid <= 1'b1;
             norm_spill_done_page  <= 4'(e.a);
             page_ndone[e.a]++;
-            post(EvWriteB, lat(10), sub_entry[page_sub[e.a]], 0, 0);
+            post(EvWriteB, lat(10), sub_entry[page_sub[e.a]],
+                 !page_spilled[e.a] && subs[page_sub[e.a]].snapshot_err, 0);
             ndone_sent = 1;
             taken = 1;
           end
@@ -1806,8 +1829,10 @@ module tb_sched;
             if (job_writes[e.a] == 0) fail("write response with no write");
             else job_writes[e.a]--;
             if (e.b == 1 || (e.b == 0 && entry_sub[e.a] >= 0 && subs[entry_sub[e.a]].wr_err &&
-                             !subs[entry_sub[e.a]].is_cmd))
+                             !subs[entry_sub[e.a]].is_cmd)) begin
+              if (!job_failed[e.a] && snapshot_open(e.a)) snapshot_stops++;
               set_failed(e.a, MEL_ERR_STATE_WRITE);
+            end
             taken = 1;
           end
           default: taken = 1;
@@ -2390,6 +2415,50 @@ module tb_sched;
           void'(add_job(int'($urandom % 4), c, 1, first, heads, 1 + int'($urandom % 12)));
         end
       end
+    end else if (test_name == "ring_migrate") begin
+      // MIGRATE of rings with runs and FRESH heads to smaller, larger and A/B rings and back
+      rate_ready = 80;
+      make_ring(1, 10, 4, 8, 0);
+      ref_ctx[1].cur[0] = 4'd1;
+      ref_ctx[1].run[0] = 4'd6;
+      ref_ctx[1].run[1] = 4'd1;
+      make_ring(3, 4, 8, 2, 32'h0000_000f);
+      ref_ctx[3].cur[4] = 4'd0;
+      ref_ctx[3].run[4] = 4'd2;
+      make_ring(5, 3, 2, 1, 0);
+      make_ring(7, 10, 2, 8, 0);
+      ref_ctx[7].run[0] = 4'd8;
+      ref_ctx[7].run[1] = 4'd8;
+      sync_table();
+      void'(add_ring_migrate(1, 0, 4));
+      void'(add_job(0, 1, 1, 0, 4, 3));
+      void'(add_ring_migrate(3, 1, 10));
+      void'(add_job(1, 3, 1, 0, 8, 2));
+      void'(add_ring_migrate(5, 2, 0));
+      void'(add_job(2, 5, 1, 0, 2, 1));
+      // a ring of ten keeps a run of eight, so a ROLLBACK of eight follows
+      void'(add_ring_migrate(7, 3, 10));
+      void'(add_rollback(7, 3, 0, 2, 8));
+      void'(add_job(3, 7, 1, 0, 2, 4));
+      void'(add_ring_migrate(9, 0, 10));
+      void'(add_job(0, 9, 1, 0, 4, 2));
+      void'(add_ring_migrate(9, 1, 3));
+      void'(add_job(1, 9, 1, 0, 4, 1));
+    end else if (test_name == "snapshot_stop") begin
+      // a snapshot write fails while its read-out is still open
+      rate_ready = 85;
+      spill_lat  = 300;
+      make_ring(1, 10, 4, 0, 0);
+      make_ring(3, 4, 2, 0, 0);
+      sync_table();
+      s = add_job(0, 1, 1, 0, 4, 6);
+      subs[s].snapshot_err = 1;
+      void'(add_cmd(MEL_CMD_RESUME, 1, 0));
+      void'(add_job(0, 1, 1, 0, 4, 3));
+      s = add_job(1, 3, 1, 0, 2, 5);
+      subs[s].snapshot_err = 1;
+      void'(add_cmd(MEL_CMD_RESUME, 3, 1));
+      void'(add_job(1, 3, 1, 0, 2, 2));
     end else if (test_name == "ahead") begin
       // every job writes into a run, and the write-ahead answers after the job's last pass
       rate_ready = 90;
@@ -2749,6 +2818,9 @@ module tb_sched;
                aheads, ahead_spills_held);
       if (test_name == "ahead" && ahead_spills_held < 3)
         fail($sformatf("only %0d write-aheads held a spill back", ahead_spills_held));
+      $display("%s: %0d jobs failed while a snapshot was read out", test_name, snapshot_stops);
+      if (test_name == "snapshot_stop" && snapshot_stops < 2)
+        fail($sformatf("only %0d jobs failed while a snapshot was read out", snapshot_stops));
     end
     if (errors == 0) begin
       $display("TEST PASSED");
