@@ -841,7 +841,7 @@ the response watchdog and the macro RAMs.
    * - sbuf_snapshot_1, sbuf_snapshot_2
      - The random page traffic of sbuf_random_1, with snapshot spills of
        pages that then take more array reads and writes before their last
-       spill.
+       spill. A page takes at most four snapshots in one task.
      - Every spill beat and array read against the page contents kept by
        the testbench, so a snapshot must leave the page as it was, and at
        least one snapshot taken.

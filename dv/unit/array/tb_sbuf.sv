@@ -17,6 +17,9 @@ module tb_sbuf;
   localparam int unsigned NumPages = MEL_CFG_DEFAULT.num_pages;
   localparam int unsigned MaxBeats = 1024;
   localparam int unsigned MaxPrinted = 10;
+  // Every snapshot gives its page more array work, so the last busy page could otherwise be
+  // snapshotted forever and its task never end.
+  localparam int unsigned MaxSnapshots = 4;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -85,6 +88,7 @@ module tb_sbuf;
   // page contents in memory order, beat = row * d / 16 + column tile
   mel_beat_t contents[NumPages][MaxBeats];
   phase_e phase[NumPages];
+  int unsigned task_snapshots[NumPages];
   logic dim128[NumPages];
   int unsigned fill_order[NumPages][$];
   int unsigned array_ops[NumPages];
@@ -161,6 +165,7 @@ module tb_sbuf;
       fill_order[page].shuffle();
     end
     array_ops[page] = 20 + $urandom % 40;
+    task_snapshots[page] = 0;
     fill_drain[page] = 3;
     phase[page] = PAGE_FILL;
     tasks_started++;
@@ -341,7 +346,8 @@ module tb_sbuf;
       page = -1;
       if (coin(snapshot_one_in)) begin
         page = pick_page(coin(2) ? PAGE_ARRAY : PAGE_SPILL_WAIT);
-        if (page >= 0 && ((arr_rd_valid && arr_rd_page == page_t'(page)) ||
+        if (page >= 0 && (task_snapshots[page] == MaxSnapshots ||
+                          (arr_rd_valid && arr_rd_page == page_t'(page)) ||
                           (arr_wr_valid && arr_wr_page == page_t'(page)))) begin
           page = -1;
         end
@@ -361,6 +367,7 @@ module tb_sbuf;
         spill_addr[page] = spill.state_addr;
         phase[page] = snapshot ? PAGE_SNAPSHOT : PAGE_SPILL;
         spill_snapshot = snapshot;
+        if (snapshot) task_snapshots[page]++;
         spill_page = page;
         spill_req_seen = 1'b0;
         spill_all_seen = 1'b0;
