@@ -2,10 +2,11 @@ Known issues
 ============
 
 Every item below is open. A release needs all features, every target met,
-``make pnr`` passing and no known data corruption or hang. The whole design
-meets 333 MHz in ``make gates``, ``make pnr`` passes and every target is met,
-so none of the items below holds the release back. No test is listed as a
-known failure.
+``make pnr`` passing and no known data corruption or hang. Release 1.0 met
+all of these. The code after it, with ring contexts and ROLLBACK, is not a
+release: the whole design misses 333 MHz in ``make gates`` and the
+scheduler units have not been laid out on its RTL, as the first items
+below say. No test is listed as a known failure.
 
 .. list-table::
    :header-rows: 1
@@ -13,28 +14,31 @@ known failure.
 
    * - Item
      - Reason
-   * - Timing margin below the aim
-     - ``make gates`` meets 333 MHz with +61.2 ps of worst slack and no
-       negative slack, with the buffer trees in place, against a target of
-       0 ps and an aim of 100 ps. The worst endpoint is the z spill address
-       in the dispatch of mel_sched
-       (``u_sched/u_jobs.u_disp.disp_spill_z_addr[63]``), a 64-bit sum
-       that synthesis built as a ripple chain. The next endpoints were the
-       free-burst count of mel_rd into its per-id counts (+108.5 ps) and
-       the gating request address of the mel_fmap fetch (+112.9 ps). One
-       whole-design run was made on that RTL, so the two-run rule was not
-       reached. Since that run the dispatch sums every fill and spill
-       address in two halves registered a cycle apart, and the whole design
-       has not been synthesized again. In ``make synth-unit TOP=mel_sched``
-       of the 256-context, 4-job build no endpoint of the dispatch is among
-       the 50 worst (+152.2 to +507.0 ps, every one on a path from the
-       unit's ports). The layout estimate is -22.3 ps, on paths from
-       registers of the scheduler's retirement to the unit's ports, whose
-       share of the period synthesis guesses. ``make synth-unit TOP=mel_fmap_fetch``
-       misses by 62.9 ps on a path from its ``task_info`` input, timed with
-       the constraints' 600 ps input delay. That input comes from
-       registers of mel_fmap, and mel_fmap has +112.9 ps within mel_top
-       and +607.2 ps in its layout.
+   * - Whole design misses 333 MHz
+     - The one run of ``make gates`` on the RTL with ring contexts gave a
+       worst slack of -141.5 ps and a total of -1,721.7 ps, against a
+       target of 0 ps and an aim of 100 ps. Every failing endpoint lies in
+       the scheduler's new ring logic: the product of an area number and
+       the stride in the dispatch (``u_sched/u_jobs.u_disp.fill_step_q``,
+       -141.5 ps) and in the copy engine (``u_copy.source_step_q``,
+       -71.1 ps), both built as ripple chains of 36-bit adds, the
+       snapshot step of the page pool (``u_pages.spill_state_q``,
+       -62.5 ps) and the update answer of mel_ctx into the code of a job
+       (``u_jobs.code_q``, -40.4 ps). The mends are known and small: the
+       products can take only bits 31:12 of the stride, which is a
+       multiple of 4 KiB, in carry-save form with one 24-bit add, the
+       snapshot step can add registered operands of the spilling page
+       instead of reading every page through a mux, and the answer of an
+       update can be registered on entry to the job table. They are not in
+       the RTL, so the design has had one of the two runs that a missed
+       clock is given, and the mends with a second run are the next step.
+       The z spill address of the dispatch, the worst endpoint of release
+       1.0 (+61.2 ps), is now summed in two halves registered a cycle
+       apart and no longer limits the clock.
+   * - Scheduler units not laid out on the ring RTL
+     - mel_sched, mel_sched_jobs, mel_sched_pages and mel_sched_copy were
+       last laid out on the RTL of release 1.0. mel_wr, mel_ctx and
+       mel_csr were laid out again on the RTL with ring contexts and pass.
    * - Larger FMA
      - The rebuilt mel_fp_fma took 570.6 um2 (4,012 cells) in
        ``make synth-unit`` against 466.1 um2 (3,324 cells) before, chiefly
@@ -64,7 +68,8 @@ known failure.
        11 ps for a register (DFFHQNx1), so a path into one needs some
        40 ps more delay there than a path between registers.
    * - Flop arrays above 4,096 bits
-     - The 16 pending table entries of mel_ctx (4,368 bits) are flops,
+     - The 16 pending table entries of mel_ctx (8,016 bits, since an entry
+       holds the area and run of every head of a ring) are flops,
        because the write data, the copy into the cache and the read port
        can each take one in the same cycle. The z store of mel_norm (eight
        pages of 8 x 512 bits) is flops, because a page is cleared whole in
@@ -127,13 +132,33 @@ known failure.
        check of mel_top) then fire at that edge. Coverage runs start from
        zero, and ``make test`` keeps the random start in the simulator.
    * - Features of later releases not built
-     - Rollback to any of the last 8 token positions for speculative
-       decoding, a chunked parallel prefill path, FP8 E4M3 activations with
-       per-token scales, BF16 spill of idle states with stochastic rounding
-       and head dimension 256 are not in the RTL. For rollback, the ring
-       contexts and the ROLLBACK command have protocol models
-       (``make model``) whose rules are given in the consistency protocol
-       page, and nothing else of them is built.
+     - A chunked parallel prefill path, FP8 E4M3 activations with
+       per-token scales, BF16 spill of idle states with stochastic
+       rounding and head dimension 256 are not in the RTL.
+   * - A snapshot holds its head for the read-out
+     - After the pass of a snapshot token the head's page waits until its
+       state has been read out, about 1,000 beats at d = 128, while other
+       heads keep the array busy. A long job on a ring context with few
+       heads therefore leaves the array idle for part of its last W-1
+       passes. Prefill on ring contexts is not held to the prefill target,
+       and its array busy figure has not been measured.
+   * - Ring proofs bounded
+     - The context-cache proof reaches its first table write that changes
+       a line at step 16, beyond its bound of 12, so the bounds of the
+       cached current areas and runs are proved for filled lines and
+       checked after updates only in simulation. The deep scheduler cover
+       of the page handoff was reached at step 37 on the scheduler before
+       ring contexts were added and has not been run since.
+   * - One mutant killed only by an assertion
+     - M40 (the snapshot count of a page) is killed by the assertion
+       ``a_snapshot_count`` of mel_sched_pages while the scheduler
+       testbench's own checks pass. No port shows the fault, because the
+       page checks for its last token before a due snapshot.
+   * - Fetch monitor tolerances
+     - The fetch monitor lets a register write or bus response reach the
+       fetch path within 8 cycles, a figure that the interface does not
+       give, and in the stress tests only 30 of 201 fetches had exactly
+       one ring allowed, so there the check is loose.
    * - Unit tests taken from coverage in CI
      - ``.ci/run`` takes the unit tests that passed under coverage from the
        coverage record, so in CI those tests run only in Verilator, in two

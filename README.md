@@ -6,7 +6,10 @@ inference. It runs the recurrence `S = diag(a) S + phi(k) v^T`,
 one 16-by-16 array of FP32 cells. Head states of up to 4,096 contexts live in
 device memory behind one 512-bit AXI4 manager port, and every job's new state
 is written to the context's other area before a per-head select flips, so an
-error, an abort or a reset never exposes a half-written state.
+error, an abort or a reset never exposes a half-written state. A context can
+instead keep a ring of 3 to 10 areas, which holds the states after a job's
+last tokens, so that a ROLLBACK returns it to any of its last 8 token
+positions for speculative decoding.
 
 ```
                 AXI4-Lite                                   irq[3:0]
@@ -65,6 +68,15 @@ error, an abort or a reset never exposes a half-written state.
   every eight on each AXI channel while a copy waits and can be issued, so
   contexts move to new areas during a full prefill load without holding
   token inputs.
+- Ring contexts of 3 to 10 state areas with a current area and a run of
+  up to 8 earlier positions per head, snapshot spills of the states after a
+  job's last tokens while other heads keep the array busy, a write-ahead of
+  the entry before a job overwrites part of a run, ROLLBACK of 1 to 8
+  positions that moves no data, and MIGRATE that carries the run to the new
+  ring.
+- Context commands placed as descriptors in a submission ring, fetched,
+  credited and ordered with the jobs of that ring, as well as posted
+  through the command registers.
 - Per-job error codes for every AXI error case, a response watchdog, and
   in-order admission so a command never overtakes an older job.
 
@@ -73,7 +85,8 @@ in [doc/interface.rst](doc/interface.rst). The units are described in
 [doc/design.rst](doc/design.rst), the consistency protocol and its models in
 [doc/protocol.rst](doc/protocol.rst), the design review in
 [doc/design_review.rst](doc/design_review.rst) and the test plan in
-[doc/testplan.rst](doc/testplan.rst). Software sees the registers through
+[doc/testplan.rst](doc/testplan.rst), and the releases in
+[doc/releases.rst](doc/releases.rst). Software sees the registers through
 [sw/mel_regs.h](sw/mel_regs.h).
 
 ## Using it
@@ -105,7 +118,7 @@ The tests below are run only by the make target named:
 
 | Test | Make target | Reason |
 |---|---|---|
-| target_prefill, target_prefill_d64, target_decode, target_reconfig | `make targets` | performance measurements, each over a full prefill or decode load |
+| target_prefill, target_prefill_d64, target_decode, target_reconfig, target_rollback | `make targets` | performance measurements, each over a full prefill, decode or verify load |
 | stress_long_1, stress_long_2, stress_long_3 | `make targets` | long stress runs of nine epochs of 40 draws with up to 4,096 tokens, beside the three-epoch runs in `make test` |
 | decode_d128_h1 and the reset check on the synthesized netlist | `make gates` | whole-design synthesis must run alone on the machine |
 
@@ -173,14 +186,16 @@ Performance, accuracy and coverage:
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Prefill array busy (8 contexts of 8 heads, 512 tokens, d = 128, 150-cycle latency) | at least 85% | 98.14% | `make targets` (target_prefill) |
-| Prefill array busy, the same load at d = 64 | none, for information | 97.11% | `make targets` (target_prefill_d64) |
-| Decode R channel busy (64 contexts of 32 heads, one-token jobs) | at least 80% | 99.84% (W 98.98%, no WREADY backpressure) | `make targets` (target_decode) |
+| Prefill array busy (8 contexts of 8 heads, 512 tokens, d = 128, 150-cycle latency) | at least 85% | 98.13% | `make targets` (target_prefill) |
+| Prefill array busy, the same load at d = 64 | none, for information | 97.10% | `make targets` (target_prefill_d64) |
+| Decode R channel busy (64 contexts of 32 heads, one-token jobs) | at least 80% | 99.86% (W 99.00%, no WREADY backpressure) | `make targets` (target_decode) |
 | Throughput loss of the prefill contexts with commits every 2,000 cycles to a held slot and nine migrations during the load | at most 1% | 0.11%, every migration done before the load's last record | `make targets` (target_reconfig) |
 | Commit retirement after the old bank drains, under that load | within 32 cycles | at most 22 cycles (1,046 commits, 15 of them waiting for a drain) | `make targets` (target_reconfig) |
+| Verify W channel busy (64 contexts of 32 heads on rings of 10, d = 64, verify jobs of 5 tokens, each followed by a ROLLBACK of 0 to 4 positions in the same ring) | at least 80% | 98.46% | `make targets` (target_rollback) |
+| ROLLBACK record after the command becomes runnable, under that load | within 64 + 2 x 128 cycles plus one table-write round trip | at most 248 cycles beyond the round trip (longest 544 cycles with a 296-cycle round trip), 151 ROLLBACKs | `make targets` (target_rollback) |
 | Commit retirement with a second commit queued behind the held bank | within 32 cycles | at most 10 cycles | `make test` (top_commit_held_queued) |
 | Outputs within 1 BF16 ulp of a float64 recurrence over 2,048 tokens, decays in [0.9, 1) | at least 99.9% | 99.995% to 100% | `make test` (model_numpy) |
-| Line and branch coverage of the final RTL over the 245 simulation tests of the test list it was run with, every one passing (top_migrate_starve at 128 tokens a job, as in `make test`) | at least 90% of each, every cover point hit | 98.5% of lines (775 of 787), 98.0% of branches (1,202 of 1,226), 8 of 8 cover points | `make coverage` |
+| Line and branch coverage of the release 1.0 RTL over the 245 simulation tests of the test list it was run with, every one passing (top_migrate_starve at 128 tokens a job, as in `make test`) | at least 90% of each, every cover point hit | 98.5% of lines (775 of 787), 98.0% of branches (1,202 of 1,226), 8 of 8 cover points | `make coverage` |
 | Line and branch coverage of the final RTL over the unit tests and two top-level tests | at least 90% of each, every cover point hit | 98.1% of lines (772 of 787), 97.8% of branches (1,199 of 1,226), 8 of 8 cover points | `make coverage-ci` |
 
 Synthesis at 333 MHz, ASAP7 slow corner (memory macros at their only,
@@ -197,61 +212,60 @@ step of `make gates`, which runs the recipe of `make synth`:
 
 | Design | Target | Worst slack | Total negative slack | Estimate | Cells | Make target |
 |---|---|---|---|---|---|---|
-| mel_top (default build, macro mapping) | 0 ps or more | +61.2 ps | 0 | -22.3 ps | 4,731,771 | `make gates` |
-| mel_sched within mel_top | 0 ps or more | +61.2 ps | 0 | +49.4 ps or more | 110,939 | `make gates` |
-| mel_rd within mel_top | 0 ps or more | +108.5 ps | 0 | +13.1 ps | 20,391 | `make gates` |
-| mel_fmap within mel_top | 0 ps or more | +112.9 ps | 0 | +49.4 ps or more | 321,563 | `make gates` |
-| mel_ctx within mel_top | 0 ps or more | +205.1 ps | 0 | -13.7 ps | 77,506 | `make gates` |
-| mel_norm within mel_top | 0 ps or more | +357.1 ps | 0 | +49.4 ps or more | 414,100 | `make gates` |
-| mel_wr within mel_top | 0 ps or more | +483.1 ps | 0 | -7.5 ps | 14,467 | `make gates` |
-| mel_csr within mel_top | 0 ps or more | +605.2 ps | 0 | +49.4 ps or more | 13,692 | `make gates` |
-| mel_prof within mel_top | 0 ps or more | +660.3 ps | 0 | +49.4 ps or more | 9,296 | `make gates` |
-| mel_array within mel_top | 0 ps or more | +670.8 ps | 0 | +49.4 ps or more | 3,599,465 | `make gates` |
-| mel_err within mel_top | 0 ps or more | +977.8 ps | 0 | +49.4 ps or more | 3,593 | `make gates` |
-| mel_sbuf within mel_top | 0 ps or more | +1,175.3 ps | 0 | +49.4 ps or more | 146,032 | `make gates` |
+| mel_top (default build, macro mapping) | 0 ps or more | -141.5 ps | -1,721.7 ps | -21.2 ps | 4,781,882 | `make gates` |
+| mel_sched within mel_top | 0 ps or more | -141.5 ps | -1,721.7 ps | +43.0 ps or more | 139,693 | `make gates` |
+| mel_fmap within mel_top | 0 ps or more | +127.3 ps | 0 | +43.0 ps or more | 321,495 | `make gates` |
+| mel_norm within mel_top | 0 ps or more | +169.0 ps | 0 | +43.0 ps or more | 411,676 | `make gates` |
+| mel_rd within mel_top | 0 ps or more | +384.5 ps | 0 | +13.1 ps | 20,282 | `make gates` |
+| mel_ctx within mel_top | 0 ps or more | +408.0 ps | 0 | -13.7 ps | 101,224 | `make gates` |
+| mel_wr within mel_top | 0 ps or more | +425.2 ps | 0 | -7.5 ps | 14,599 | `make gates` |
+| mel_array within mel_top | 0 ps or more | +651.7 ps | 0 | +43.0 ps or more | 3,599,395 | `make gates` |
+| mel_prof within mel_top | 0 ps or more | +799.5 ps | 0 | +43.0 ps or more | 9,306 | `make gates` |
+| mel_csr within mel_top | 0 ps or more | +867.3 ps | 0 | -18.2 ps | 13,993 | `make gates` |
+| mel_sbuf within mel_top | 0 ps or more | +1,078.3 ps | 0 | +43.0 ps or more | 146,008 | `make gates` |
+| mel_err within mel_top | 0 ps or more | +1,175.4 ps | 0 | +43.0 ps or more | 3,593 | `make gates` |
 | mel_fp_mul, mel_fp_add, mel_fp_fma alone | 0 ps or more | +1,479.8, +1,095.6, +1,060.5 ps | 0 | +1,553.7 ps (mel_fp_mul), +1,176.5 ps (mel_fp_add), +1,176.8 ps (mel_fp_fma) | 3,375 (mel_fp_mul), 1,467 (mel_fp_add), 5,730 (mel_fp_fma) | `make synth-unit TOP=...` |
 | mel_array_cell alone | 0 ps or more | +1,115.2 ps | 0 | +1,213.0 ps | 12,417 | `make synth-unit TOP=mel_array_cell` |
 | mel_csr alone | 0 ps or more | +972.1 ps | 0 | +773.9 ps | 13,826 | `make synth-unit TOP=mel_csr` |
 | mel_rd alone | 0 ps or more | +350.0 ps | 0 | +457.1 ps | 20,202 | `make synth-unit TOP=mel_rd` |
-| mel_wr alone | 0 ps or more | +657.4 ps | 0 | +513.8 ps | 14,566 | `make synth-unit TOP=mel_wr` |
+| mel_wr alone | 0 ps or more | +503.7 ps | 0 | +591.3 ps | 14,501 | `make synth-unit TOP=mel_wr` |
 
-Every row comes from the final RTL. The unit rows below mel_top come from
-`make synth-unit`, whose ports carry the constraints' 600 ps input and
-output delays. mel_fp_mul and mel_fp_fma gave the same figures, cell for
-cell, before and after their 3:2 compressors became one module, and
-mel_fp_add and mel_array_cell are unchanged since their rows were measured.
-The mel_rd unit row was measured with the registered beat strobe and
-before the registered readies. After every run the R beat strobe of mel_rd
-was taken from the flop that registers each R beat, the same flop that
-synthesis had merged the strobe's own register into, so the logic that was
-synthesized and laid out is unchanged.
+The mel_top rows come from one run of `make gates` on the RTL with ring
+contexts. The unit rows below mel_top come from `make synth-unit`, whose ports carry the constraints' 600 ps
+input and output delays. The mel_wr row was measured with its registered
+readies. The rows of mel_fp_mul, mel_fp_add, mel_fp_fma, mel_array_cell and
+mel_rd come from release 1.0, whose RTL of those modules is unchanged. The
+mel_csr row comes from release 1.0 too, before CMD_CONFIG took its ring,
+first head and count fields.
 
-The worst endpoint is the spill address of the normalizer in the dispatch
-of mel_sched (`u_sched/u_jobs.u_disp.disp_spill_z_addr[63]`), a 64-bit
-address sum that synthesis built as a ripple chain. The token read request
-of the mel_fmap fetch, which missed the clock by 18.0 ps in the run before,
-now has +112.9 ps, because the read engine raises its readies from
-registers a cycle ahead of the acceptance. None of the 50 worst endpoints
-lies on a path that crosses a unit port. The estimate's latest paths are
-those from registers to the ports of kept units (the record and error
-outputs of the scheduler's retirement, the control bits of mel_csr into
-mel_ctx), whose share of the period synthesis guesses. Every one of them
-starts at a register.
+The design misses 333 MHz by 141.5 ps. Every failing endpoint lies in
+logic added for ring contexts: the product of an area number and the
+stride in the dispatch (`u_sched/u_jobs.u_disp.fill_step_q`, -141.5 ps)
+and in the copy engine (`u_sched/u_copy.source_step_q`, -71.1 ps), which
+synthesis built as ripple chains of 36-bit adds, the snapshot step of the
+page pool, whose adders read the spill addresses of every page through a
+mux (`u_sched/u_pages.spill_state_q`, -62.5 ps), and the answer of a
+context update from the answer pick of mel_ctx into the code of a job
+(`u_sched/u_jobs.code_q`, -40.4 ps). The z spill address of the dispatch,
+the worst endpoint of release 1.0, is now summed in two halves and is no
+longer among the failing paths. The mends of the four paths are given in
+the known issues. They are not in the RTL yet, so the figures above are
+those of the first of the two runs that a missed clock is given.
 
 The synthesized mel_top passes the reset check from unknown state and
 decode_d128_h1 in `make gates`.
 
 Layout of single units at 333 MHz, slack after extraction at the slow (WC)
-and fast (BC) corners. `make pnr` passes every unit of `PNR_UNITS` on the
-final RTL. The nine units whose RTL changed in the release work (mel_fp_mul,
-mel_fp_fma, mel_array_cell, mel_array_slice, mel_norm_recip, mel_norm_slice,
-mel_fmap_lane, mel_rd and mel_wr) were laid out again on it, one at a time
-(`make pnr UNIT=... PNR_CORES=2`), and the other sixteen passed on the same
-RTL of their own in the last whole run (`make -j3 pnr PNR_CORES=2`). The
-shells of mel_array, mel_norm and mel_fmap list the new compressor module
-but replace every module that holds it with a stand-in, so their logic is
-the same. Each unit has every net routed, no router DRC violation, setup
-and hold met at both corners and no slew, capacitance or fanout violation
+and fast (BC) corners. After release 1.0 the RTL of mel_wr, mel_ctx,
+mel_csr and the scheduler changed. mel_wr, mel_ctx and mel_csr were laid
+out again on the RTL with ring contexts (`make pnr UNIT=... PNR_CORES=2`).
+mel_sched, mel_sched_jobs, mel_sched_pages and mel_sched_copy have not been
+laid out on the RTL with ring contexts, and their rows come from release
+1.0. The other units passed on RTL of their own that is unchanged since
+release 1.0 (`make -j3 pnr PNR_CORES=2`), apart from checks in mel_norm and
+mel_sbuf that synthesis does not read. Each unit laid out has every net
+routed, no router DRC violation, setup and hold met at both corners and no
+slew, capacitance or fanout violation
 at either corner, and its routed netlist is proved equal to its RTL. Cells are counted after timing
 repair, and every unit was laid out with the port timing of the virtual
 clock. No fanout limit is set by the libraries or the constraints, so that
@@ -270,15 +284,15 @@ count is zero by construction.
 | mel_norm_recip | 26,031 | +1,686.2 / +1,790.0 ps | +66.8 / +6.0 ps | 0 | `make pnr UNIT=mel_norm_recip PNR_CORES=2` |
 | mel_norm_slice | 72,769 | +1,293.2 / +1,603.2 ps | +68.3 / +5.9 ps | 0 | `make pnr UNIT=mel_norm_slice PNR_CORES=2` |
 | mel_norm (multipliers and FMAs as stand-ins) | 280,365 | +1,020.4 / +1,474.6 ps | +48.1 / +1.3 ps | 0 | `make pnr UNIT=mel_norm PNR_CORES=2` |
-| mel_csr | 18,403 | +894.1 / +1,447.2 ps | +39.6 / +7.3 ps | 0 | `make pnr UNIT=mel_csr PNR_CORES=2` |
+| mel_csr | 18,957 | +908.1 / +1,458.5 ps | +30.2 / +8.0 ps | 0 | `make pnr UNIT=mel_csr PNR_CORES=2` |
 | mel_err | 5,248 | +919.2 / +1,433.0 ps | +58.9 / +7.7 ps | 0 | `make pnr UNIT=mel_err PNR_CORES=2` |
-| mel_wr | 22,787 | +734.7 / +1,444.1 ps | +54.0 / +7.5 ps | 0 | `make pnr UNIT=mel_wr PNR_CORES=2` |
+| mel_wr | 22,714 | +664.2 / +1,630.7 ps | +52.0 / +7.7 ps | 0 | `make pnr UNIT=mel_wr PNR_CORES=2` |
 | mel_rd | 27,516 | +662.1 / +1,519.9 ps | +43.9 / +7.7 ps | 0 | `make pnr UNIT=mel_rd PNR_CORES=2` |
-| mel_ctx (256 contexts, 4 jobs) | 42,451 | +730.5 / +1,314.7 ps | +67.2 / +6.8 ps | 0 | `make pnr UNIT=mel_ctx PNR_CORES=2` |
-| mel_sched_jobs (256 contexts, 4 jobs) | 36,176 | +528.6 / +1,388.9 ps | +54.9 / +7.2 ps | 0 | `make pnr UNIT=mel_sched_jobs PNR_CORES=2` |
-| mel_sched_pages | 31,811 | +484.5 / +1,143.9 ps | +66.1 / +5.6 ps | 0 | `make pnr UNIT=mel_sched_pages PNR_CORES=2` |
-| mel_sched_copy | 12,013 | +1,215.4 / +1,502.7 ps | +71.5 / +7.6 ps | 0 | `make pnr UNIT=mel_sched_copy PNR_CORES=2` |
-| mel_sched (256 contexts, 4 jobs) | 76,567 | +466.2 / +1,135.3 ps | +57.6 / +7.0 ps | 0 | `make pnr UNIT=mel_sched PNR_CORES=2` |
+| mel_ctx (256 contexts, 4 jobs) | 60,024 | +854.0 / +1,342.6 ps | +66.4 / +3.7 ps | 0 | `make pnr UNIT=mel_ctx PNR_CORES=2` |
+| mel_sched_jobs (256 contexts, 4 jobs), release 1.0 RTL | 36,176 | +528.6 / +1,388.9 ps | +54.9 / +7.2 ps | 0 | `make pnr UNIT=mel_sched_jobs PNR_CORES=2` |
+| mel_sched_pages, release 1.0 RTL | 31,811 | +484.5 / +1,143.9 ps | +66.1 / +5.6 ps | 0 | `make pnr UNIT=mel_sched_pages PNR_CORES=2` |
+| mel_sched_copy, release 1.0 RTL | 12,013 | +1,215.4 / +1,502.7 ps | +71.5 / +7.6 ps | 0 | `make pnr UNIT=mel_sched_copy PNR_CORES=2` |
+| mel_sched (256 contexts, 4 jobs), release 1.0 RTL | 76,567 | +466.2 / +1,135.3 ps | +57.6 / +7.0 ps | 0 | `make pnr UNIT=mel_sched PNR_CORES=2` |
 | mel_prof | 14,090 | +855.3 / +1,317.9 ps | +73.9 / +8.7 ps | 0 | `make pnr UNIT=mel_prof PNR_CORES=2` |
 | mel_fmap_lane | 21,957 | +764.3 / +1,351.0 ps | +58.9 / +6.0 ps | 0 | `make pnr UNIT=mel_fmap_lane PNR_CORES=2` |
 | mel_fmap_fetch | 14,408 | +729.9 / +1,277.3 ps | +45.4 / +6.1 ps | 0 | `make pnr UNIT=mel_fmap_fetch PNR_CORES=2` |
@@ -309,20 +323,24 @@ mel_top. The figures come from the synthesis step of `make pnr UNIT=<unit>`
 change.
 
 The performance figures come from the testbench's own AXI memory model,
-measured by `make targets` on the final RTL. The same target runs three
-long stress seeds, and all three pass.
+measured by `make targets` on the RTL with ring contexts. The rollback target
+takes a ROLLBACK as runnable once the record of the job before it has been
+written and its own descriptor has arrived, and it runs at d = 64 to keep
+the memory model within the machine. The long stress seeds of
+`make targets` were last run on release 1.0, where all three passed.
 
-The full coverage figure comes from the final RTL, in one run of 44
-minutes with five jobs. The four tests of failed table writes that still
-reach memory (ab_table_write_landed, ab_migrate_landed and their variants)
-were added to the test list after that run and change no RTL, so they are
-not in it. They run in `make test`.
+The full coverage figure comes from release 1.0, in one run of 44 minutes
+with five jobs, and has not been measured since. The coverage-ci figure
+comes from the RTL with ring contexts.
 
 ## Status
 
-This is release 1.0. Every feature is in and tested at the top level, every
-performance and accuracy target is met, the whole design meets 333 MHz in
-synthesis (`make gates`), `make pnr` passes on the final RTL, and lint, the
-elaboration check, the mutants, the proofs, coverage and the tests pass in
-CI. The limits and weaknesses that remain are listed in
+The last release is release 1.0, whose features and figures are listed in
+[doc/releases.rst](doc/releases.rst). The code here adds ring contexts,
+ROLLBACK and command descriptors, built in the RTL and tested at the top
+level against the C model, and lint, the elaboration check, the mutants,
+the proofs, coverage and the tests pass in CI. It is not a release: the
+whole design misses 333 MHz in `make gates` by 141.5 ps on paths of the
+new ring logic, whose mends are known but not yet in the RTL, and the
+scheduler units have not been laid out on the new RTL. These and the other limits are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
