@@ -189,8 +189,8 @@ Performance, accuracy and coverage:
 | Prefill array busy (8 contexts of 8 heads, 512 tokens, d = 128, 150-cycle latency) | at least 85% | 98.13% | `make targets` (target_prefill) |
 | Prefill array busy, the same load at d = 64 | none, for information | 97.10% | `make targets` (target_prefill_d64) |
 | Decode R channel busy (64 contexts of 32 heads, one-token jobs) | at least 80% | 99.86% (W 99.00%, no WREADY backpressure) | `make targets` (target_decode) |
-| Throughput loss of the prefill contexts with commits every 2,000 cycles to a held slot and nine migrations during the load | at most 1% | 0.11%, every migration done before the load's last record | `make targets` (target_reconfig) |
-| Commit retirement after the old bank drains, under that load | within 32 cycles | at most 22 cycles (1,046 commits, 15 of them waiting for a drain) | `make targets` (target_reconfig) |
+| Throughput loss of the prefill contexts with commits every 2,000 cycles to a held slot and nine migrations during the load | at most 1% | 0.16%, every migration done before the load's last record | `make targets` (target_reconfig) |
+| Commit retirement after the old bank drains, under that load | within 32 cycles | at most 19 cycles (1,047 commits, 19 of them waiting for a drain) | `make targets` (target_reconfig) |
 | Verify W channel busy (64 contexts of 32 heads on rings of 10, d = 64, verify jobs of 5 tokens, each followed by a ROLLBACK of 0 to 4 positions in the same ring) | at least 80% | 98.46% | `make targets` (target_rollback) |
 | ROLLBACK record after the command becomes runnable, under that load | within 64 + 2 x 128 cycles plus one table-write round trip | at most 248 cycles beyond the round trip (longest 544 cycles with a 296-cycle round trip), 151 ROLLBACKs | `make targets` (target_rollback) |
 | Commit retirement with a second commit queued behind the held bank | within 32 cycles | at most 10 cycles | `make test` (top_commit_held_queued) |
