@@ -1108,6 +1108,15 @@ The cover points below are bound into every build that holds their unit.
      - A pending commit waits for jobs that still hold the old buffer.
    * - c_prof_retires_after_drain
      - A pending commit retires after the old buffer has drained.
+   * - c_ctx_ahead_shortens
+     - A write-ahead shortens the run of a head of a ring context.
+   * - c_sched_rollback_max
+     - A ROLLBACK of 8 positions is applied.
+   * - c_sched_rollback_refused
+     - A ROLLBACK is refused with ROLLBACK_RANGE.
+   * - c_sched_snapshot_beside_pass
+     - A snapshot spill reads a page out while another page's pass is in
+       the array.
 
 Coverage results
 ~~~~~~~~~~~~~~~~
@@ -1129,6 +1138,11 @@ On the final RTL, ``make coverage-ci`` in ``.ci/run`` on eight shared cores
 merged 117 tests in 547 s and reached 98.1% of lines (765 of 780) and 98.0%
 of branches (1,188 of 1,212), with every cover point hit and 14 functions
 excluded, the two new ones being the select-group functions of the adder.
+
+On the RTL with ring contexts, ``make coverage-ci`` in ``.ci/run`` on a
+clean clone with six jobs on eight shared cores merged 140 tests in 576 s
+and reached 98.4% of lines (839 of 853) and 97.9% of branches (1,306 of
+1,334), with all 12 cover points hit and 14 functions excluded.
 
 .. list-table::
    :header-rows: 1
