@@ -108,10 +108,13 @@ bounded proofs), `make coverage` (every simulation test, about 45 minutes on fiv
 each target, and their versions, are listed in
 [tools/README.rst](tools/README.rst).
 
-`.ci/run` passed on a clean clone of the release with an empty home folder
+`.ci/run` passed on a clean clone of release 1.0 with an empty home folder
 in 2,374 s (39.6 minutes) held to two cores with `taskset`, against an aim of
 60 minutes, and in 783 s (13.1 minutes) on eight cores, against an aim of 30.
-The steps' figures are in the test plan (section CI).
+The steps' figures are in the test plan (section CI). The code with ring
+contexts has not been timed on two cores. In one run on a clean clone with
+six jobs on eight cores shared with other work, `make coverage-ci` took
+575 s and `make formal` 691 s, both passing.
 
 CI runs every test of `make test`, either in `make test` or under coverage.
 The tests below are run only by the make target named:
