@@ -112,9 +112,11 @@ each target, and their versions, are listed in
 in 2,374 s (39.6 minutes) held to two cores with `taskset`, against an aim of
 60 minutes, and in 783 s (13.1 minutes) on eight cores, against an aim of 30.
 The steps' figures are in the test plan (section CI). The code with ring
-contexts has not been timed on two cores. In one run on a clean clone with
-six jobs on eight cores shared with other work, `make coverage-ci` took
-575 s and `make formal` 691 s, both passing.
+contexts has not been timed on two cores. It passed `.ci/run` on a clean
+clone with an empty home folder in 1,910 s with six jobs on eight cores
+shared with other work (coverage-ci 575 s, test 1,173 s with 286 tests
+passing, formal 691 s, lint 956 s, mutants 243 s, elab 20 s), on the RTL
+and tests of this code.
 
 CI runs every test of `make test`, either in `make test` or under coverage.
 The tests below are run only by the make target named:
