@@ -608,6 +608,26 @@ package mel_pkg;
     return tokens < MEL_TOK_W'(size - 1'b1) ? MEL_AREA_W'(tokens) : size - 1'b1;
   endfunction
 
+  // Byte offset of an area in a ring. The stride is a whole number of 4 KiB pages, so only
+  // bits [31:12] are multiplied, and the partial products are kept in carry-save form until
+  // one 24-bit sum.
+  function automatic logic [MEL_AREA_W+31:0] mel_area_offset(input logic [MEL_AREA_W-1:0] area,
+                                                             input logic [31:12] stride);
+    logic [MEL_AREA_W+19:0] sum;
+    logic [MEL_AREA_W+19:0] carry;
+    logic [MEL_AREA_W+19:0] term;
+    logic [MEL_AREA_W+19:0] next_sum;
+    sum   = '0;
+    carry = '0;
+    for (int b = 0; b < MEL_AREA_W; b++) begin
+      term     = area[b] ? (MEL_AREA_W + 20)'(stride) << b : '0;
+      next_sum = sum ^ carry ^ term;
+      carry    = ((sum & carry) | (sum & term) | (carry & term)) << 1;
+      sum      = next_sum;
+    end
+    return {sum + carry, 12'd0};
+  endfunction
+
   /* verilator lint_off UNUSEDSIGNAL */  // reserved bytes of the entry are ignored on a fill
   function automatic mel_ctx_fields_t mel_entry_fields(input mel_ctx_entry_t entry);
     mel_ctx_fields_t fields;

@@ -59,7 +59,6 @@ module mel_sched_copy
   typedef logic [MEL_ADDR_W-1:LowW] addr_high_t;
   typedef logic [MEL_AREA_W-1:0] area_t;
   typedef logic [SpanW-1:0] span_t;
-  typedef logic [MEL_AREA_W+19:0] product_t;
 
   typedef enum logic [2:0] {
     C_IDLE,
@@ -83,24 +82,6 @@ module mel_sched_copy
     logic     half;
     logic     last;
   } out_entry_t;
-
-  // The stride is a whole number of 4 KiB pages, so only bits [31:12] are multiplied. The
-  // partial products are kept in carry-save form and meet in one 24-bit sum.
-  function automatic span_t area_offset(input area_t area, input logic [31:12] stride);
-    product_t sum;
-    product_t carry;
-    product_t term;
-    product_t next_sum;
-    sum   = '0;
-    carry = '0;
-    for (int b = 0; b < MEL_AREA_W; b++) begin
-      term     = area[b] ? product_t'(stride) << b : '0;
-      next_sum = sum ^ carry ^ term;
-      carry    = ((sum & carry) | (sum & term) | (carry & term)) << 1;
-      sum      = next_sum;
-    end
-    return {sum + carry, 12'd0};
-  endfunction
 
   // owner and its heads
   logic                      owner_valid_q;
@@ -223,8 +204,8 @@ module mel_sched_copy
         last_back_q   <= keep;
       end
       C_PRODUCT: begin
-        source_step_q <= ring_q == '0 ? '0 : area_offset(source_area_q, area_b_q[31:12]);
-        dest_step_q   <= area_offset(dest_area_q, dest_stride_q[31:12]);
+        source_step_q <= ring_q == '0 ? '0 : mel_area_offset(source_area_q, area_b_q[31:12]);
+        dest_step_q   <= mel_area_offset(dest_area_q, dest_stride_q[31:12]);
       end
       C_LOW: begin
         source_q[LowW-1:0] <= source_area_low[LowW-1:0];

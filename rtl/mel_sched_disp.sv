@@ -50,7 +50,6 @@ module mel_sched_disp
   typedef logic [LowW+1:0] area_low_t;
   typedef logic [MEL_AREA_W-1:0] area_t;
   typedef logic [SpanW-1:0] span_t;
-  typedef logic [MEL_AREA_W+19:0] product_t;
 
   // address sums, split so that no carry runs through more than half of an address in a cycle
   function automatic addr_low_t add_low(input logic [LowW-1:0] base, input logic [LowW-1:0] offset);
@@ -71,24 +70,6 @@ module mel_sched_disp
   function automatic addr_high_t add_area_high(
       input addr_high_t base, input logic [SpanW-1:LowW] step, input logic [1:0] carry);
     return base + addr_high_t'(step) + addr_high_t'(carry);
-  endfunction
-
-  // The stride is a whole number of 4 KiB pages, so only bits [31:12] are multiplied. The
-  // partial products are kept in carry-save form and meet in one 24-bit sum.
-  function automatic span_t area_offset(input area_t area, input logic [31:12] stride);
-    product_t sum;
-    product_t carry;
-    product_t term;
-    product_t next_sum;
-    sum   = '0;
-    carry = '0;
-    for (int b = 0; b < MEL_AREA_W; b++) begin
-      term     = area[b] ? product_t'(stride) << b : '0;
-      next_sum = sum ^ carry ^ term;
-      carry    = ((sum & carry) | (sum & term) | (carry & term)) << 1;
-      sum      = next_sum;
-    end
-    return {sum + carry, 12'd0};
   endfunction
 
   logic     [MEL_HCNT_W-1:0] sent_q       [NumJobs];
@@ -208,9 +189,9 @@ module mel_sched_disp
       end
     end
     if (picked_q) begin
-      fill_step_q  <= area_offset(fill_area_q, stride_q[31:12]);
-      spill_step_q <= area_offset(spill_area_q, stride_q[31:12]);
-      span_q       <= area_offset(count_q - 1'b1, stride_q[31:12]);
+      fill_step_q  <= mel_area_offset(fill_area_q, stride_q[31:12]);
+      spill_step_q <= mel_area_offset(spill_area_q, stride_q[31:12]);
+      span_q       <= mel_area_offset(count_q - 1'b1, stride_q[31:12]);
     end
   end
 

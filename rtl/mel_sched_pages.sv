@@ -356,8 +356,10 @@ module mel_sched_pages
   assign step_low = step_wrap_q ? ~step_span_q[LowW-1:0] : step_stride_q;
   assign step_carry_in = step_wrap_q;
   assign step_high = step_high_wrap_q ? ~LowW'(step_span_upper_q) : '0;
-  assign step_state_low = {1'b0, step_state_base_q[LowW-1:0]} + {1'b0, step_low} + (LowW + 1)'(step_carry_in);
-  assign step_z_low = {1'b0, step_z_base_q[LowW-1:0]} + {1'b0, step_low} + (LowW + 1)'(step_carry_in);
+  assign step_state_low = {1'b0, step_state_base_q[LowW-1:0]} + {1'b0, step_low} +
+      (LowW + 1)'(step_carry_in);
+  assign step_z_low = {1'b0, step_z_base_q[LowW-1:0]} + {1'b0, step_low} +
+      (LowW + 1)'(step_carry_in);
   assign step_state_high = step_state_upper_q + step_high + LowW'(step_state_carry_q);
   assign step_z_high = step_z_upper_q + step_high + LowW'(step_z_carry_q);
 
@@ -373,12 +375,12 @@ module mel_sched_pages
 
   always_ff @(posedge clk) begin
     if (spill_fire) begin
-      step_page_q <= spill_page;
-      step_wrap_q <= area_q[spill_page] == areas_q[spill_page] - 1'b1;
+      step_page_q       <= spill_page;
+      step_wrap_q       <= area_q[spill_page] == areas_q[spill_page] - 1'b1;
       step_state_base_q <= spill_state_q[spill_page];
-      step_z_base_q <= spill_z_q[spill_page];
-      step_stride_q <= ring_stride_q[spill_page];
-      step_span_q <= span_q[spill_page];
+      step_z_base_q     <= spill_z_q[spill_page];
+      step_stride_q     <= ring_stride_q[spill_page];
+      step_span_q       <= span_q[spill_page];
     end
     if (step_q) begin
       step_high_page_q   <= step_page_q;
