@@ -410,11 +410,12 @@ The fill reads area ``cur`` of the head and the first spill writes area
 area steps are the area numbers times the stride. For an A/B pair the bases
 are the areas that ``cur`` and ``cur+1`` name, and the steps are 0. The
 bases and area numbers are registered at the pick, and the steps in the next
-cycle. A ring stride is a multiple of 4 KiB, so a step is a 4-bit area
-number times bits [31:12] of the stride, and its lower 12 bits are 0. The
-four partial products are reduced in carry-save form and meet in a single
-24-bit add. The lower add then takes three operands and carries up to two
-into the upper half, which adds the upper bits of the step as well. The head offsets of
+cycle by ``mel_area_offset`` of mel_pkg. A ring stride is a multiple of
+4 KiB, so a step is a 4-bit area number times bits [31:12] of the stride,
+and its lower 12 bits are 0. The four partial products are reduced in
+carry-save form and meet in a single 24-bit add. The lower add then takes
+three operands and carries up to two into the upper half, which adds the
+upper bits of the step as well. The head offsets of
 ``mel_head_state_offset`` and ``mel_head_z_offset`` in mel_pkg, which the
 copy engine uses too, are below 4 MiB. The same cycle registers R-1 times
 the stride, which the page uses to wrap its spill addresses (section
@@ -491,9 +492,9 @@ its last beat has been taken by the write engine.
 
 Before the bursts of an area the cursor spends four cycles on its bases: it
 registers the source and destination area numbers, then their products with
-the old and new strides (formed as in the dispatch), then the lower halves
-of the base sums with their carries, and then the upper halves. An area of an A/B pair is its own base
-with no product. The read address of a burst is the source area plus the
+the old and new strides (``mel_area_offset``, as in the dispatch), then
+the lower halves of the base sums with their carries, and then the upper
+halves. An area of an A/B pair is its own base with no product. The read address of a burst is the source area plus the
 burst's offset, and its write address is the new area plus the same offset. The offset is the
 head's state offset plus 4 KiB per burst, or its z offset. The lower 32 bits
 of both sums and their carries are registered in the cycle after the burst
