@@ -155,9 +155,12 @@ page end at its last token, while every check of the testbench passes. A
 page tests for its last token before a due snapshot, so the stale count never
 starts another snapshot and no port shows the fault.
 
-M36, M43 and M46 survived every scheduler test. Their proofs read only the
-module of their line (mel_sched_start, mel_sched_pages and mel_sched_copy)
-and group each bus into one partition. Each proof was also run against a
+M36, M43 and M46 survived every scheduler test. The proofs of M36 and M43
+read only the module of their line (mel_sched_start and mel_sched_pages).
+M46 lies in the area offset function of mel_pkg, which the dispatch and the
+copy engine both call, and its proof reads the copy engine, whose area and
+stride registers are free in the proof, so it covers the function for every
+input. Each proof groups each bus into one partition. Each proof was also run against a
 fault on the same line that is not equivalent, and it failed there: M36 with
 bits 32 to 1 of the mask, M43 with the carry in tied to zero and M46 with the
 loop stopped one area bit short.
@@ -411,21 +414,21 @@ named test fails when that line is wrong. None of them is a change to the design
      - sched_decode
    * - M38
      - mel_sched
-     - rtl/mel_sched_disp.sv:299
+     - rtl/mel_sched_disp.sv:280
      - control
      - ``spill_base_q[LowW-1:0], spill_step_q[LowW-1:0], LowW'(mel_head_state_offset(op_head_q))``
      - ``spill_base_q[LowW-2:0], spill_step_q[LowW-1:0], LowW'(mel_head_state_offset(op_head_q))``
      - sched_addr_carry_1
    * - M39
      - mel_sched
-     - rtl/mel_sched_pages.sv:514
+     - rtl/mel_sched_pages.sv:516
      - control
      - ``snap_q[p]  <= 1'b1;``
      - ``snap_q[p]  <= 1'b0;``
      - sched_ahead_fail
    * - M40
      - mel_sched
-     - rtl/mel_sched_pages.sv:542
+     - rtl/mel_sched_pages.sv:544
      - control
      - ``snap_left_q[p] <= snap_left_q[p] - 1'b1;``
      - ``snap_left_q[p] <= snap_left_q[p] - 1'b0;``
@@ -439,7 +442,7 @@ named test fails when that line is wrong. None of them is a change to the design
      - sched_errors
    * - M42
      - mel_sched
-     - rtl/mel_sched_pages.sv:590
+     - rtl/mel_sched_pages.sv:592
      - data
      - ``if (step_q && step_page_q == page_idx_t'(p)) begin``
      - ``if (step_q && step_page_q != page_idx_t'(p)) begin``
@@ -460,14 +463,14 @@ named test fails when that line is wrong. None of them is a change to the design
      - sched_ring_cmds
    * - M45
      - mel_sched
-     - rtl/mel_sched_disp.sv:68
+     - rtl/mel_sched_disp.sv:67
      - data
      - ``return area_low_t'(base) + area_low_t'(step) + area_low_t'(offset);``
      - ``return area_low_t'(base) - area_low_t'(step) + area_low_t'(offset);``
      - sched_ahead_fail
    * - M46
      - mel_sched
-     - rtl/mel_sched_copy.sv:96
+     - rtl/mel_pkg.sv:622
      - data
      - ``for (int b = 0; b < MEL_AREA_W; b++) begin``
      - ``for (int b = 0; b <= MEL_AREA_W; b++) begin``
