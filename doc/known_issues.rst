@@ -15,26 +15,21 @@ below say. No test is listed as a known failure.
    * - Item
      - Reason
    * - Whole design misses 333 MHz
-     - The one run of ``make gates`` on the RTL with ring contexts gave a
-       worst slack of -141.5 ps and a total of -1,721.7 ps, against a
-       target of 0 ps and an aim of 100 ps. Every failing endpoint lies in
-       the scheduler's new ring logic: the product of an area number and
-       the stride in the dispatch (``u_sched/u_jobs.u_disp.fill_step_q``,
-       -141.5 ps) and in the copy engine (``u_copy.source_step_q``,
-       -71.1 ps), both built as ripple chains of 36-bit adds, the
-       snapshot step of the page pool (``u_pages.spill_state_q``,
-       -62.5 ps) and the update answer of mel_ctx into the code of a job
-       (``u_jobs.code_q``, -40.4 ps). The mends are known and small: the
-       products can take only bits 31:12 of the stride, which is a
-       multiple of 4 KiB, in carry-save form with one 24-bit add, the
-       snapshot step can add registered operands of the spilling page
-       instead of reading every page through a mux, and the answer of an
-       update can be registered on entry to the job table. They are not in
-       the RTL, so the design has had one of the two runs that a missed
-       clock is given, and the mends with a second run are the next step.
-       The z spill address of the dispatch, the worst endpoint of release
-       1.0 (+61.2 ps), is now summed in two halves registered a cycle
-       apart and no longer limits the clock.
+     - The second and last run of ``make gates`` on the RTL with ring
+       contexts gave a worst slack of -2.0 ps and a total of -10.1 ps over
+       five endpoints, against a target of 0 ps. The failing path is the
+       upper half of the snapshot step of the page pool. The wrap flag of
+       the step (``u_sched/u_pages.step_high_wrap_q``) drives a fanout of
+       30 to select the complement of the span's upper half, which then
+       passes through a 32-bit ripple add and the page's load mux into
+       ``spill_state_q`` (-2.0 ps at ``spill_state_q[3][63]``). The mend
+       is to register the selected upper step in the cycle of the lower
+       sum, beside the carries, so that only the add remains in the upper
+       cycle. It is not in the RTL, because the two runs given to a missed
+       clock have been taken. The first run had missed by 141.5 ps on four
+       paths of the new ring logic (the area products of the dispatch and
+       the copy engine, the snapshot step through a page mux and the update
+       answer of mel_ctx), which the second run no longer lists.
    * - Scheduler units not laid out on the ring RTL
      - mel_sched, mel_sched_jobs, mel_sched_pages and mel_sched_copy were
        last laid out on the RTL of release 1.0. mel_wr, mel_ctx and

@@ -217,45 +217,47 @@ step of `make gates`, which runs the recipe of `make synth`:
 
 | Design | Target | Worst slack | Total negative slack | Estimate | Cells | Make target |
 |---|---|---|---|---|---|---|
-| mel_top (default build, macro mapping) | 0 ps or more | -141.5 ps | -1,721.7 ps | -21.2 ps | 4,781,882 | `make gates` |
-| mel_sched within mel_top | 0 ps or more | -141.5 ps | -1,721.7 ps | +43.0 ps or more | 139,693 | `make gates` |
-| mel_fmap within mel_top | 0 ps or more | +127.3 ps | 0 | +43.0 ps or more | 321,495 | `make gates` |
-| mel_norm within mel_top | 0 ps or more | +169.0 ps | 0 | +43.0 ps or more | 411,676 | `make gates` |
-| mel_rd within mel_top | 0 ps or more | +384.5 ps | 0 | +13.1 ps | 20,282 | `make gates` |
-| mel_ctx within mel_top | 0 ps or more | +408.0 ps | 0 | -13.7 ps | 101,224 | `make gates` |
-| mel_wr within mel_top | 0 ps or more | +425.2 ps | 0 | -7.5 ps | 14,599 | `make gates` |
-| mel_array within mel_top | 0 ps or more | +651.7 ps | 0 | +43.0 ps or more | 3,599,395 | `make gates` |
-| mel_prof within mel_top | 0 ps or more | +799.5 ps | 0 | +43.0 ps or more | 9,306 | `make gates` |
-| mel_csr within mel_top | 0 ps or more | +867.3 ps | 0 | -18.2 ps | 13,993 | `make gates` |
-| mel_sbuf within mel_top | 0 ps or more | +1,078.3 ps | 0 | +43.0 ps or more | 146,008 | `make gates` |
-| mel_err within mel_top | 0 ps or more | +1,175.4 ps | 0 | +43.0 ps or more | 3,593 | `make gates` |
+| mel_top (default build, macro mapping) | 0 ps or more | -2.0 ps | -10.1 ps | -21.1 ps | 4,780,896 | `make gates` |
+| mel_sched within mel_top | 0 ps or more | -2.0 ps | -10.1 ps | +41.2 ps or more | 138,870 | `make gates` |
+| mel_fmap within mel_top | 0 ps or more | +162.6 ps | 0 | +41.2 ps or more | 321,632 | `make gates` |
+| mel_norm within mel_top | 0 ps or more | +359.4 ps | 0 | +41.2 ps or more | 411,442 | `make gates` |
+| mel_rd within mel_top | 0 ps or more | +359.7 ps | 0 | +13.1 ps | 20,258 | `make gates` |
+| mel_ctx within mel_top | 0 ps or more | +407.2 ps | 0 | -13.7 ps | 101,233 | `make gates` |
+| mel_wr within mel_top | 0 ps or more | +425.0 ps | 0 | -7.5 ps | 14,609 | `make gates` |
+| mel_array within mel_top | 0 ps or more | +588.1 ps | 0 | +41.2 ps or more | 3,599,382 | `make gates` |
+| mel_csr within mel_top | 0 ps or more | +670.5 ps | 0 | +41.2 ps or more | 13,961 | `make gates` |
+| mel_sbuf within mel_top | 0 ps or more | +815.4 ps | 0 | +41.2 ps or more | 145,993 | `make gates` |
+| mel_prof within mel_top | 0 ps or more | +1,113.9 ps | 0 | +41.2 ps or more | 9,319 | `make gates` |
+| mel_err within mel_top | 0 ps or more | +1,244.3 ps | 0 | +41.2 ps or more | 3,578 | `make gates` |
 | mel_fp_mul, mel_fp_add, mel_fp_fma alone | 0 ps or more | +1,479.8, +1,095.6, +1,060.5 ps | 0 | +1,553.7 ps (mel_fp_mul), +1,176.5 ps (mel_fp_add), +1,176.8 ps (mel_fp_fma) | 3,375 (mel_fp_mul), 1,467 (mel_fp_add), 5,730 (mel_fp_fma) | `make synth-unit TOP=...` |
 | mel_array_cell alone | 0 ps or more | +1,115.2 ps | 0 | +1,213.0 ps | 12,417 | `make synth-unit TOP=mel_array_cell` |
 | mel_csr alone | 0 ps or more | +972.1 ps | 0 | +773.9 ps | 13,826 | `make synth-unit TOP=mel_csr` |
 | mel_rd alone | 0 ps or more | +350.0 ps | 0 | +457.1 ps | 20,202 | `make synth-unit TOP=mel_rd` |
 | mel_wr alone | 0 ps or more | +503.7 ps | 0 | +591.3 ps | 14,501 | `make synth-unit TOP=mel_wr` |
 
-The mel_top rows come from one run of `make gates` on the RTL with ring
-contexts. The unit rows below mel_top come from `make synth-unit`, whose ports carry the constraints' 600 ps
-input and output delays. The mel_wr row was measured with its registered
-readies. The rows of mel_fp_mul, mel_fp_add, mel_fp_fma, mel_array_cell and
-mel_rd come from release 1.0, whose RTL of those modules is unchanged. The
-mel_csr row comes from release 1.0 too, before CMD_CONFIG took its ring,
+The rows of units alone come from `make synth-unit`, whose ports carry the
+constraints' 600 ps input and output delays. The mel_wr row was measured
+with its registered readies. The rows of mel_fp_mul, mel_fp_add,
+mel_fp_fma and mel_array_cell come from release 1.0, whose RTL of those
+modules is unchanged. The mel_rd and mel_csr rows come from release 1.0
+too, before the beat strobe of mel_rd's performance counter was taken from
+the R handshake without a register and before CMD_CONFIG took its ring,
 first head and count fields.
 
-The design misses 333 MHz by 141.5 ps. Every failing endpoint lies in
-logic added for ring contexts: the product of an area number and the
-stride in the dispatch (`u_sched/u_jobs.u_disp.fill_step_q`, -141.5 ps)
-and in the copy engine (`u_sched/u_copy.source_step_q`, -71.1 ps), which
-synthesis built as ripple chains of 36-bit adds, the snapshot step of the
-page pool, whose adders read the spill addresses of every page through a
-mux (`u_sched/u_pages.spill_state_q`, -62.5 ps), and the answer of a
-context update from the answer pick of mel_ctx into the code of a job
-(`u_sched/u_jobs.code_q`, -40.4 ps). The z spill address of the dispatch,
-the worst endpoint of release 1.0, is now summed in two halves and is no
-longer among the failing paths. The mends of the four paths are given in
-the known issues. They are not in the RTL yet, so the figures above are
-those of the first of the two runs that a missed clock is given.
+The mel_top rows come from the second run of `make gates` on the RTL with
+ring contexts, the last of the two runs that a missed clock is given. The
+design misses 333 MHz by 2.0 ps, with a total of 10.1 ps over five
+endpoints. The one failing path is the upper half of the snapshot step in
+the page pool: from the wrap flag of the step
+(`u_sched/u_pages.step_high_wrap_q`, a fanout of 30), which selects the
+complement of the span's upper half, through a 32-bit ripple add into the
+spill state address of a page (`u_sched/u_pages.spill_state_q[3][63]`,
+-2.0 ps). The first run missed by 141.5 ps (-1,721.7 ps in total) on the
+products of an area number and the stride in the dispatch and the copy
+engine, the snapshot step read through a page mux and the update answer
+of mel_ctx into the code of a job. Those four paths are mended and gone
+from the failing list. The mend of the remaining path is given in the
+known issues.
 
 The synthesized mel_top passes the reset check from unknown state and
 decode_d128_h1 in `make gates`.
