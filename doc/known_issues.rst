@@ -4,9 +4,9 @@ Known issues
 Every item below is open. A release needs all features, every target met,
 ``make pnr`` passing and no known data corruption or hang. Release 1.0 met
 all of these. The code after it, with ring contexts and ROLLBACK, is not a
-release: the whole design misses 333 MHz in ``make gates`` and the
-scheduler units have not been laid out on its RTL, as the first items
-below say. No test is listed as a known failure.
+release, because the whole design misses 333 MHz in ``make gates`` by
+2.0 ps, as the first item below says. No test is listed as a known
+failure.
 
 .. list-table::
    :header-rows: 1
@@ -30,10 +30,6 @@ below say. No test is listed as a known failure.
        paths of the new ring logic (the area products of the dispatch and
        the copy engine, the snapshot step through a page mux and the update
        answer of mel_ctx), which the second run no longer lists.
-   * - Scheduler units not laid out on the ring RTL
-     - mel_sched, mel_sched_jobs, mel_sched_pages and mel_sched_copy were
-       last laid out on the RTL of release 1.0. mel_wr, mel_ctx and
-       mel_csr were laid out again on the RTL with ring contexts and pass.
    * - Larger FMA
      - The rebuilt mel_fp_fma took 570.6 um2 (4,012 cells) in
        ``make synth-unit`` against 466.1 um2 (3,324 cells) before, chiefly

@@ -264,19 +264,20 @@ decode_d128_h1 in `make gates`.
 
 Layout of single units at 333 MHz, slack after extraction at the slow (WC)
 and fast (BC) corners. After release 1.0 the RTL of mel_wr, mel_ctx,
-mel_csr and the scheduler changed. mel_wr, mel_ctx and mel_csr were laid
-out again on the RTL with ring contexts (`make pnr UNIT=... PNR_CORES=2`).
-mel_sched, mel_sched_jobs, mel_sched_pages and mel_sched_copy have not been
-laid out on the RTL with ring contexts, and their rows come from release
-1.0. The other units passed on RTL of their own that is unchanged since
-release 1.0 (`make -j3 pnr PNR_CORES=2`), apart from checks in mel_norm and
-mel_sbuf that synthesis does not read. Each unit laid out has every net
-routed, no router DRC violation, setup and hold met at both corners and no
-slew, capacitance or fanout violation
-at either corner, and its routed netlist is proved equal to its RTL. Cells are counted after timing
-repair, and every unit was laid out with the port timing of the virtual
-clock. No fanout limit is set by the libraries or the constraints, so that
-count is zero by construction.
+mel_csr, mel_rd and the scheduler changed, and each of those units was laid
+out again on the final RTL with ring contexts
+(`make pnr UNIT=... PNR_CORES=2`). The other units passed on RTL of their
+own that is unchanged since release 1.0 (`make -j3 pnr PNR_CORES=2`),
+apart from checks in mel_norm and mel_sbuf that synthesis does not read.
+Each unit laid out has every net routed, no router DRC violation, setup
+and hold met at both corners and no slew, capacitance or fanout violation
+at either corner, and its routed netlist is proved equal to its RTL. Cells
+are counted after timing repair, and every unit was laid out with the port
+timing of the virtual clock. No fanout limit is set by the libraries or
+the constraints, so that count is zero by construction. The units pass in
+layout although mel_sched misses by 2.0 ps in `make gates`, because the
+layout flow synthesizes each unit again and repairs its timing after
+placement.
 
 | Unit | Cells | Setup WC / BC | Hold WC / BC | Slew, capacitance and fanout violations WC / BC | Make target |
 |---|---|---|---|---|---|
@@ -296,10 +297,10 @@ count is zero by construction.
 | mel_wr | 22,714 | +664.2 / +1,630.7 ps | +52.0 / +7.7 ps | 0 | `make pnr UNIT=mel_wr PNR_CORES=2` |
 | mel_rd | 27,516 | +662.1 / +1,519.9 ps | +43.9 / +7.7 ps | 0 | `make pnr UNIT=mel_rd PNR_CORES=2` |
 | mel_ctx (256 contexts, 4 jobs) | 60,024 | +854.0 / +1,342.6 ps | +66.4 / +3.7 ps | 0 | `make pnr UNIT=mel_ctx PNR_CORES=2` |
-| mel_sched_jobs (256 contexts, 4 jobs), release 1.0 RTL | 36,176 | +528.6 / +1,388.9 ps | +54.9 / +7.2 ps | 0 | `make pnr UNIT=mel_sched_jobs PNR_CORES=2` |
-| mel_sched_pages, release 1.0 RTL | 31,811 | +484.5 / +1,143.9 ps | +66.1 / +5.6 ps | 0 | `make pnr UNIT=mel_sched_pages PNR_CORES=2` |
-| mel_sched_copy, release 1.0 RTL | 12,013 | +1,215.4 / +1,502.7 ps | +71.5 / +7.6 ps | 0 | `make pnr UNIT=mel_sched_copy PNR_CORES=2` |
-| mel_sched (256 contexts, 4 jobs), release 1.0 RTL | 76,567 | +466.2 / +1,135.3 ps | +57.6 / +7.0 ps | 0 | `make pnr UNIT=mel_sched PNR_CORES=2` |
+| mel_sched_jobs (256 contexts, 4 jobs) | 46,747 | +889.0 / +1,458.5 ps | +48.3 / +6.6 ps | 0 | `make pnr UNIT=mel_sched_jobs PNR_CORES=2` |
+| mel_sched_pages | 37,306 | +503.1 / +1,143.5 ps | +61.9 / +6.3 ps | 0 | `make pnr UNIT=mel_sched_pages PNR_CORES=2` |
+| mel_sched_copy | 13,539 | +1,147.2 / +1,470.6 ps | +70.3 / +6.1 ps | 0 | `make pnr UNIT=mel_sched_copy PNR_CORES=2` |
+| mel_sched (256 contexts, 4 jobs) | 91,746 | +490.9 / +1,147.0 ps | +65.9 / +7.2 ps | 0 | `make pnr UNIT=mel_sched PNR_CORES=2` |
 | mel_prof | 14,090 | +855.3 / +1,317.9 ps | +73.9 / +8.7 ps | 0 | `make pnr UNIT=mel_prof PNR_CORES=2` |
 | mel_fmap_lane | 21,957 | +764.3 / +1,351.0 ps | +58.9 / +6.0 ps | 0 | `make pnr UNIT=mel_fmap_lane PNR_CORES=2` |
 | mel_fmap_fetch | 14,408 | +729.9 / +1,277.3 ps | +45.4 / +6.1 ps | 0 | `make pnr UNIT=mel_fmap_fetch PNR_CORES=2` |
@@ -345,9 +346,10 @@ comes from the RTL with ring contexts.
 The last release is release 1.0, whose features and figures are listed in
 [doc/releases.rst](doc/releases.rst). The code here adds ring contexts,
 ROLLBACK and command descriptors, built in the RTL and tested at the top
-level against the C model, and lint, the elaboration check, the mutants,
-the proofs, coverage and the tests pass in CI. It is not a release: the
-whole design misses 333 MHz in `make gates` by 141.5 ps on paths of the
-new ring logic, whose mends are known but not yet in the RTL, and the
-scheduler units have not been laid out on the new RTL. These and the other limits are listed in
+level against the C model. Every unit whose RTL changed has been laid out
+again and passes, and lint, the elaboration check, the mutants, the proofs,
+coverage and the tests pass in CI. It is not a release, because the whole
+design misses 333 MHz in `make gates` by 2.0 ps on one path of the
+snapshot step, after the two runs that a missed clock is given. This and
+the other limits are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
