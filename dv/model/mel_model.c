@@ -127,6 +127,21 @@ static uint8_t fault_bit[MAX_CONTEXTS];
 static ctx_entry_t held_entry[MAX_CONTEXTS];
 static uint8_t held[MAX_CONTEXTS];
 
+/* jobs that ran their heads, by host tag, the oldest overwritten */
+#define SPILL_LOG_SIZE 4096
+
+typedef struct {
+  uint32_t tag;
+  uint32_t ctx;
+  uint32_t head0;
+  uint32_t head_count;
+  uint32_t writes;
+  ctx_entry_t entry;
+} spill_record_t;
+
+static spill_record_t spill_log[SPILL_LOG_SIZE];
+static uint32_t spill_count;
+
 /* sparse memory */
 
 static size_t page_slot(uint64_t key)
@@ -265,6 +280,7 @@ void mel_model_reset(void)
 
   memset(fault_bit, 0, sizeof fault_bit);
   memset(held, 0, sizeof held);
+  spill_count = 0;
   mel_model_clear_errors();
 }
 
@@ -829,6 +845,41 @@ static int ahead_entry(const job_t *job, const ctx_entry_t *entry, ctx_entry_t *
   return needed;
 }
 
+static void log_spills(const job_t *job, const ctx_entry_t *entry, uint32_t writes)
+{
+  spill_record_t *record = &spill_log[spill_count % SPILL_LOG_SIZE];
+
+  record->tag = job->host_tag;
+  record->ctx = job->ctx;
+  record->head0 = job->head0;
+  record->head_count = job->head_count;
+  record->writes = writes;
+  record->entry = *entry;
+  spill_count++;
+}
+
+int mel_model_job_spills(uint32_t tag, uint32_t entry_words[16], uint32_t fields[4])
+{
+  uint32_t kept = spill_count < SPILL_LOG_SIZE ? spill_count : SPILL_LOG_SIZE;
+  uint32_t back;
+
+  memset(entry_words, 0, 16 * sizeof *entry_words);
+  memset(fields, 0, 4 * sizeof *fields);
+  for (back = 1; back <= kept; back++) {
+    const spill_record_t *record = &spill_log[(spill_count - back) % SPILL_LOG_SIZE];
+
+    if (record->tag != tag)
+      continue;
+    pack_entry(&record->entry, entry_words);
+    fields[0] = record->ctx;
+    fields[1] = record->head0;
+    fields[2] = record->head_count;
+    fields[3] = record->writes;
+    return 1;
+  }
+  return 0;
+}
+
 static uint32_t run_after(const ctx_entry_t *entry, uint32_t head, uint32_t tokens)
 {
   uint32_t longest = area_count(entry) - 2;
@@ -894,6 +945,7 @@ int mel_model_run_job(const uint32_t desc[16], int version, uint32_t record[4])
   }
 
   /* heads */
+  log_spills(&job, &entry, writes);
   updated = entry;
   for (head = job.head0; head < job.head0 + job.head_count; head++) {
     load_head(area_of(&entry, entry.cur[head]), head, dim, (entry.fresh >> head) & 1u);

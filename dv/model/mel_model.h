@@ -37,6 +37,9 @@ int mel_model_run_cmd(const uint32_t cmd[8], uint32_t record[4]);
 int mel_model_run_cmd_desc(const uint32_t desc[16], int ring, int index, uint32_t record[4]);
 int mel_model_abort_cmd(const uint32_t cmd[8], uint32_t record[4]);
 int mel_model_job_ahead(const uint32_t desc[16], int apply, uint32_t entry_words[16]);
+/* the entry a job's heads ran from and its context, first head, head count and areas written W,
+   or 0 when the model ran no heads under that host tag */
+int mel_model_job_spills(uint32_t tag, uint32_t entry_words[16], uint32_t fields[4]);
 /* the state the engine acts on, FAULTED while the fault bit is set */
 int mel_model_context_state(int ctx);
 

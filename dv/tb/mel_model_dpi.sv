@@ -82,6 +82,11 @@ package mel_model_dpi;
     input int apply,
     output int unsigned entry[16]
   );
+  import "DPI-C" function int mel_model_job_spills(
+    input int unsigned tag,
+    output int unsigned entry[16],
+    output int unsigned fields[4]
+  );
 
   // arithmetic
   import "DPI-C" function int unsigned mel_model_fp_mul(
