@@ -60,6 +60,27 @@ module mel_tests_ring;
     return tests.selected("ring") && chosen == name;
   endfunction
 
+  // state and z writes of every job
+  mel_spill_check spills (
+      .clk    (tb_top.clk),
+      .rst_n  (tb_top.rst_n),
+      .awvalid(tb_top.m_axi_awvalid),
+      .awready(tb_top.m_axi_awready),
+      .awid   (tb_top.m_axi_awid),
+      .awaddr (tb_top.m_axi_awaddr),
+      .awlen  (tb_top.m_axi_awlen),
+      .wvalid (tb_top.m_axi_wvalid),
+      .wready (tb_top.m_axi_wready),
+      .wdata  (tb_top.m_axi_wdata)
+  );
+
+  initial if (tests.selected("ring")) spills.start();
+
+  task automatic close();
+    spills.report({"ring_", chosen});
+    tests.close();
+  endtask
+
   // helpers
   function automatic longint unsigned entry_addr(input int ctx);
     return host.table_base + 64 * ctx;
@@ -328,7 +349,7 @@ module mel_tests_ring;
     job(9, 1, tag);
     host.wait_done();
     expect_code(tag, CodeCtxInvalid, "job on an entry with RING 2");
-    tests.close();
+    close();
   endtask
 
   // writes into the run
@@ -408,7 +429,7 @@ module mel_tests_ring;
       host.fail($sformatf("rb1: rollback 8 after the reset completed with %h", host.record_code[tag]));
     if (host.ahead_settled == 0 && host.record_code[tag] == CodeRollbackRange)
       host.fail("rb1: rollback refused although the write-ahead never reached memory");
-    tests.close();
+    close();
   endtask
 
   // refused rollback and MIGRATE
@@ -459,7 +480,7 @@ module mel_tests_ring;
     host.wait_done();
     expect_code(tag, CodeRollbackRange, "rb2: rollback 3 after a migration to an A/B pair");
     expect_code(behind, CodeCtxFaulted, "rb2: job behind it");
-    tests.close();
+    close();
   endtask
 
   // full command queue
@@ -520,7 +541,7 @@ module mel_tests_ring;
     host.wait_done();
     foreach (queued[i]) expect_code(queued[i], CodeOk, "rb3: queued invalidate");
     for (int c = 0; c < 4; c++) host.compare_ctx($sformatf("rb3: ctx %0d at the end", c), c);
-    tests.close();
+    close();
   endtask
 
   // job, rollback and reset
@@ -613,7 +634,7 @@ module mel_tests_ring;
     rollback(2, 4, tag);
     host.wait_done();
     expect_code(tag, CodeOk, "m4: rollback 4 after the refused snapshot write");
-    tests.close();
+    close();
   endtask
 
   function automatic longint unsigned first_entry_tag(input int ctx, input int unsigned tag,
@@ -785,7 +806,7 @@ module mel_tests_ring;
     foreach (host.record_code[t]) codes[host.record_code[t]]++;
     foreach (codes[code]) $display("ring random: code %02h in %0d records", code, codes[code]);
     $display("ring random: %0d write-aheads taken from memory or the bus", host.ahead_settled);
-    tests.close();
+    close();
   endtask
 
   // rollback target run

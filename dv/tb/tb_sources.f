@@ -15,4 +15,5 @@ dv/tb/mel_tests_stress.sv
 dv/tb/mel_tests_cache.sv
 dv/tb/tb_top.sv
 dv/tb/mel_tests_case.sv
+dv/tb/mel_spill_check.sv
 dv/tb/mel_tests_ring.sv
