@@ -215,7 +215,8 @@ described in the consistency protocol page.
      - Write-ahead. Before a spill enters a slot of a head's run, the entry
        is written with the run shortened to min(run, R-1-W) and that write
        has returned OKAY. If it fails, the job fails with TABLE_WRITE.
-     - ctx_ring_msg and ctx_ring_pipe runs, ring_rb1
+     - ctx_ring_msg and ctx_ring_pipe runs, ring_rb1, ring_rb1_t512
+       (512 tokens, ``make targets``)
    * - RB2
      - A MIGRATE drops the run to 0, the host's ROLLBACK 3 is refused with
        the context left ACTIVE, and the next verify job commits on a state

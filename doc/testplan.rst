@@ -464,7 +464,8 @@ memory after the reset.
        for a refused state, BAD_DESC and BAD_CMD changing nothing, and
        CTX_INVALID for the bad RING, besides the model comparison.
    * - ring_rb1
-     - A ring of 10 at cur 0 with run 8 and a 64-token job (``+rb1_tokens``)
+     - A ring of 10 at cur 0 with run 8 and a 64-token job (``+rb1_tokens``,
+       512 in ring_rb1_t512 of ``make targets``)
        whose commit entry write gets SLVERR, then RESUME, ROLLBACK 1 and
        ROLLBACK 8. A second context with the same job is stopped by a
        quiesce and joint reset after its first state write into the ring,

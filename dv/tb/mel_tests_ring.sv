@@ -393,8 +393,8 @@ module mel_tests_ring;
     host.wait_done();
     host.clear_injected();
     ahead_ack = first_entry_ack(0, sent);
-    $display("rb1: write-ahead answered at %0d, first write into the run at %0d", ahead_ack,
-             first_run_aw);
+    $display("rb1: job of %0d tokens, write-ahead answered at %0d, first write into the run at %0d",
+             rb1_tokens, ahead_ack, first_run_aw);
     if (ahead_ack == 0 || first_run_aw == 0) host.fail("rb1: no write-ahead or no write into the run");
     else if (first_run_aw <= ahead_ack)
       host.fail("rb1: a state write entered the run before the write-ahead returned");

@@ -125,6 +125,7 @@ The tests below are run only by the make target named:
 |---|---|---|
 | target_prefill, target_prefill_d64, target_decode, target_reconfig, target_rollback | `make targets` | performance measurements, each over a full prefill, decode or verify load |
 | stress_long_1, stress_long_2, stress_long_3 | `make targets` | long stress runs of nine epochs of 40 draws with up to 4,096 tokens, beside the three-epoch runs in `make test` |
+| ring_rb1_t512 | `make targets` | the RB1 case of the design review at its full size, a 512-token job on a ring of 10 with run 8, beside the 64-token ring_rb1 in `make test` |
 | decode_d128_h1 and the reset check on the synthesized netlist | `make gates` | whole-design synthesis must run alone on the machine |
 
 ## Layout
