@@ -155,6 +155,18 @@ page end at its last token, while every check of the testbench passes. A
 page tests for its last token before a due snapshot, so the stale count never
 starts another snapshot and no port shows the fault.
 
+The ring tests now also count the state and ``z`` writes of every job
+against the areas cur+1 to cur+W that the model gives (see the test plan,
+Ring contexts and rollback). To see whether that check kills M40 without
+the assertion, ``run.py`` was given a table of three copies of the M40 row,
+naming ring_rb1, ring_contexts and ring_random_1, and the simulation command
+of ``make mutants`` with assertions dropped. All three tests passed on the
+mutated copy, every head writing each of its W areas once, so the row keeps
+sched_ahead_fail. In the same setting sched_ahead_fail also passed on M40,
+which shows that the assertion is its only kill. ring_rb1 killed M39 (no
+snapshot is started) and M45 (spill areas stepped backwards) in that
+setting, and the new check reported the missing or misplaced areas of both.
+
 M36, M43 and M46 survived every scheduler test. Their proofs read only the
 module of their line (mel_sched_start, mel_sched_pages and mel_sched_copy)
 and group each bus into one partition. Each proof was also run against a

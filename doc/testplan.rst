@@ -433,6 +433,19 @@ RESET or DELETE, or cut by an engine reset, has its write-ahead applied to
 the model only when the monitor saw that entry written OKAY, or found it in
 memory after the reset.
 
+Every ring test also counts the state and ``z`` writes of each job that the
+model ran through its heads and whose record is OK or TABLE_WRITE. The
+job's commit write is found on the AXI port by its host tag. Its writes are
+the bursts into its ring issued between that commit and the entry write of
+the context before it, which is the write-ahead when the job has one. The
+model gives the entry the job started from and its W. Each head of the job
+must have areas cur+1 to cur+W written, with every line of its 4d^2 bytes
+of state and 4d bytes of ``z`` in each written exactly once, and nothing
+else in the ring may be written. A test prints how many ring jobs it
+checked and how many heads wrote each number of areas, and fails when it
+checked no ring job. A job in flight at an engine reset has no record, so
+it is counted only when it is resubmitted and runs again.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 40 38
