@@ -42,7 +42,6 @@ module mel_spill_check (
   typedef struct {
     longint unsigned seq;
     longint unsigned addr;
-    int unsigned     len;
     int unsigned     beats;
   } table_write_t;
 
@@ -86,7 +85,7 @@ module mel_spill_check (
     beats_left.push_back(len + 1);
     is_table.push_back(id >= NumRings && in_table(addr));
     if (is_table[$]) begin
-      table_open.push_back('{aw_seq, addr, len, 0});
+      table_open.push_back('{aw_seq, addr, 0});
       for (int unsigned beat = 0; beat <= len; beat++)
         entries[int'((addr + beat * LineBytes - host.table_base) / 64)].push_back('{aw_seq, 0, 0});
     end else if (id >= NumRings && tb_top.mon.guarded_page.exists(addr / 4096))
