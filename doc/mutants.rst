@@ -155,13 +155,25 @@ page end at its last token, while every check of the testbench passes. A
 page tests for its last token before a due snapshot, so the stale count never
 starts another snapshot and no port shows the fault.
 
+The ring tests also count the state and ``z`` writes of every job
+against the areas cur+1 to cur+W that the model gives (see the test plan,
+Ring contexts and rollback). To see whether that check kills M40 without
+the assertion, ``run.py`` was given a table of three copies of the M40 row,
+naming ring_rb1, ring_contexts and ring_random_1, and the simulation command
+of ``make mutants`` with assertions dropped. All three tests passed on the
+mutated copy, every head writing each of its W areas once, so the row keeps
+sched_ahead_fail. In the same setting sched_ahead_fail also passed on M40,
+which shows that the assertion is its only kill. ring_rb1 killed M39 (no
+snapshot is started) and M45 (spill areas stepped backwards) in that
+setting, and the new check reported the missing or misplaced areas of both.
+
 M36, M43 and M46 survived every scheduler test. The proofs of M36 and M43
 read only the module of their line (mel_sched_start and mel_sched_pages).
 M46 lies in the area offset function of mel_pkg, which the dispatch and the
 copy engine both call, and its proof reads the copy engine, whose area and
 stride registers are free in the proof, so it covers the function for every
-input. Each proof groups each bus into one partition. Each proof was also run against a
-fault on the same line that is not equivalent, and it failed there: M36 with
+input. Each proof groups each bus into one partition, and each was also
+run against a fault on the same line that is not equivalent, and it failed there: M36 with
 bits 32 to 1 of the mask, M43 with the carry in tied to zero and M46 with the
 loop stopped one area bit short.
 
