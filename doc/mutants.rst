@@ -172,10 +172,10 @@ read only the module of their line (mel_sched_start and mel_sched_pages).
 M46 lies in the area offset function of mel_pkg, which the dispatch and the
 copy engine both call, and its proof reads the copy engine, whose area and
 stride registers are free in the proof, so it covers the function for every
-input. Each proof groups each bus into one partition, and each was also
-run against a fault on the same line that is not equivalent, and it failed there: M36 with
-bits 32 to 1 of the mask, M43 with the carry in tied to zero and M46 with the
-loop stopped one area bit short.
+input. Each proof groups each bus into one partition. Each was also run
+against a fault on the same line that is not equivalent, and it failed
+there: M36 with bits 32 to 1 of the mask, M43 with the carry in tied to
+zero and M46 with the loop stopped one area bit short.
 
 Table
 -----
