@@ -45,18 +45,7 @@ module mel_host;
   localparam longint unsigned HeadBytes = 65536;
   localparam longint unsigned NormOffset = 32 * 65536;
   localparam longint unsigned AreaBytes = NormOffset + 32 * 512;
-  localparam bit [7:0] CodeDescRead = 8'h10;
-  localparam bit [7:0] CodeCtxRead = 8'h11;
-  localparam bit [7:0] CodeAborted = 8'h18;
-  localparam bit [7:0] CodeSqHalted = 8'h19;
   localparam bit [31:0] RecordPositionMask = ~32'h0FFF_0E00;
-  localparam bit [3:0] CmdReset = 4'd1;
-  localparam bit [3:0] CmdDelete = 4'd2;
-  localparam bit [3:0] CmdSuspend = 4'd3;
-  localparam bit [3:0] CmdResume = 4'd4;
-  localparam bit [3:0] CmdMigrate = 4'd5;
-  localparam bit [3:0] CmdInvalidate = 4'd6;
-  localparam bit [3:0] CmdRollback = 4'd7;
   localparam longint unsigned RingStride = 64'h20_4000;
 
   // tensor value ranges, exponent of BF16 magnitudes

@@ -13,12 +13,6 @@ module mel_tests_cache;
   localparam int unsigned Bins = 2 * Window + 1;
   localparam longint unsigned AreaBytes = 32 * 65536 + 32 * 512;
   localparam bit [1:0] CtxSuspended = 2'd2;
-  localparam bit [3:0] CmdReset = 4'd1;
-  localparam bit [3:0] CmdDelete = 4'd2;
-  localparam bit [3:0] CmdSuspend = 4'd3;
-  localparam bit [3:0] CmdResume = 4'd4;
-  localparam bit [3:0] CmdInvalidate = 4'd6;
-  localparam bit [7:0] CodeCtxRead = 8'h11;
 
   typedef enum int {
     OpInvalidate,
