@@ -1928,6 +1928,7 @@ module tb_ctx;
 
   task automatic ring_cases();
     int sizes[3] = '{3, 4, 10};
+    mel_ctxu_op_e token_ops[2] = '{MEL_CTXU_COMMIT, MEL_CTXU_AHEAD};
     mel_ctxu_op_e error_ops[5] = '{
         MEL_CTXU_COMMIT,
         MEL_CTXU_AHEAD,
@@ -1990,27 +1991,17 @@ module tb_ctx;
       mem[ctx] = pack(ring_entry(sizes[size], 0));
       pin(1, ctx);
 
-      // commits of 1 to 12 tokens, on heads that are FRESH, not FRESH and mixed
-      for (int fresh_case = 0; fresh_case < 3; fresh_case++) begin
-        for (int tokens = 1; tokens <= 12; tokens++) begin
-          set_line(1, ring_entry(sizes[size], fresh_case));
-          request = make_update(1, MEL_CTXU_COMMIT);
-          request.tokens = MEL_TOK_W'(tokens);
-          request.head_mask[0] = 1'b1;
-          send(1, request);
-          check_line(1, "commit");
-        end
-      end
-
-      // write-aheads of jobs of 1 to 12 tokens
-      for (int fresh_case = 0; fresh_case < 3; fresh_case++) begin
-        for (int tokens = 1; tokens <= 12; tokens++) begin
-          set_line(1, ring_entry(sizes[size], fresh_case));
-          request = make_update(1, MEL_CTXU_AHEAD);
-          request.tokens = MEL_TOK_W'(tokens);
-          request.head_mask[0] = 1'b1;
-          send(1, request);
-          check_line(1, "write-ahead");
+      // commits and write-aheads of 1 to 12 tokens, on heads that are FRESH, not FRESH and mixed
+      foreach (token_ops[op]) begin
+        for (int fresh_case = 0; fresh_case < 3; fresh_case++) begin
+          for (int tokens = 1; tokens <= 12; tokens++) begin
+            set_line(1, ring_entry(sizes[size], fresh_case));
+            request = make_update(1, token_ops[op]);
+            request.tokens = MEL_TOK_W'(tokens);
+            request.head_mask[0] = 1'b1;
+            send(1, request);
+            check_line(1, (token_ops[op] == MEL_CTXU_COMMIT) ? "commit" : "write-ahead");
+          end
         end
       end
 
