@@ -778,9 +778,10 @@ the response watchdog and the macro RAMs.
      - ROLLBACK of 1 and 2 positions on rings of three, four and ten
        areas, posted and from a ring, then ROLLBACK of 0, 9 and 15
        positions, of no head, past the head count, over a FRESH head and
-       past a run, each followed by RESUME, ROLLBACK of SUSPENDED,
-       FAULTED, INVALID and A/B contexts and of entries with RING 1 and
-       12, and a ROLLBACK behind a long job with a RESET behind it.
+       past a run, each followed by RESUME, ROLLBACK of 8 positions on one
+       head of the ring of ten, ROLLBACK of SUSPENDED, FAULTED, INVALID and
+       A/B contexts and of entries with RING 1 and 12, and a ROLLBACK
+       behind a long job with a RESET behind it.
      - OK with the update of ``cur``, ``run`` and the host tag,
        ROLLBACK_RANGE with a FAULTED context, the state codes without an
        update, CTX_INVALID for the bad rings, ABORTED for the ROLLBACK that
@@ -806,6 +807,21 @@ the response watchdog and the macro RAMs.
        whose answer takes 3,000 cycles.
      - The job completes with ABORTED after the answer, and the job
        behind the RESET runs on the reset context.
+   * - sched_ring_migrate, sched_ring_migrate_2
+     - MIGRATE from a ring of ten to a ring of four, from a ring of four
+       with FRESH heads to a ring of ten, from a ring of three to an A/B
+       pair and from an A/B pair to a ring of ten and on to a ring of
+       three, with current areas that wrap when the run is copied. A ring
+       of ten moves to another ring of ten with runs of eight, and a
+       ROLLBACK of eight follows. Each move is followed by a job.
+     - Every copy read and write against the areas that the reference
+       names, the migrated entry, codes and the context table at the end.
+   * - sched_snapshot_stop, sched_snapshot_stop_2
+     - Jobs of five and six tokens on rings of four and ten whose first
+       snapshot write fails, with the state buffer answering 300 to 450
+       cycles after the spill, then RESUME and a job on each context.
+     - STATE_WRITE with the context faulted, OK after RESUME, and both
+       failures raised while the snapshot was still being read out.
    * - csr_desc_carry
      - Four rings whose bases lie just below a 4 GiB boundary, one of them
        below 2^63, fetched through two wraps each. Ring 0 is first fetched
@@ -1058,9 +1074,9 @@ functions and cover points can be excluded in
 function that only sets localparams runs while the design elaborates and
 never in simulation, yet Verilator gives its body line points, so such
 functions are excluded by name: the macro choice of the two RAM wrappers,
-the select groups of mel_fp_fma and the join masks of mel_fp_compound_add.
-These masks held the four lines of mel_fp_compound_add that earlier runs
-counted as never hit. The rest of that adder is continuous assignments
+the select groups of mel_fp_fma and mel_fp_add and the join masks of
+mel_fp_compound_add. These masks held the four lines of mel_fp_compound_add
+that earlier runs counted as never hit. The rest of that adder is continuous assignments
 without a conditional operator, which carry no line or branch point, so the
 file has no point left. The report is written to
 ``build/coverage/summary.txt``, the missed points to
@@ -1134,15 +1150,16 @@ hierarchical blocks. Each unit build took under a minute. The whole of
 top-level build compiled, and ``build/coverage`` held 88 MB at its end,
 against 5.2 GB before the builds were pruned.
 
-On the final RTL, ``make coverage-ci`` in ``.ci/run`` on eight shared cores
-merged 117 tests in 547 s and reached 98.1% of lines (765 of 780) and 98.0%
-of branches (1,188 of 1,212), with every cover point hit and 14 functions
-excluded, the two new ones being the select-group functions of the adder.
-
-On the RTL with ring contexts, ``make coverage-ci`` in ``.ci/run`` on a
-clean clone with six jobs on eight shared cores merged 140 tests in 576 s
-and reached 98.4% of lines (839 of 853) and 97.9% of branches (1,306 of
-1,334), with all 12 cover points hit and 14 functions excluded.
+With ring contexts, ROLLBACK, the write-ahead and snapshots in the RTL,
+``make coverage-ci JOBS=4`` was run from an empty ``build/coverage`` on a
+shared eight-core machine whose load average fell from about 13 to 1 during
+the run. It merged 140 tests, every unit test but the formal twins and the
+two top-level tests of ``COVERAGE_CI_TOP``, in 533 s of wall time and
+2,838 s of CPU time. The top-level build took 89 s to verilate and 388 s to
+compile. The run reached 98.4% of lines (839 of 853) and 97.9% of branches
+(1,306 of 1,334), with all twelve cover points hit and the 14 functions
+above excluded. In ``.ci/run`` on a clean clone with six jobs on eight
+shared cores, the same 140 tests merged in 576 s with the same figures.
 
 .. list-table::
    :header-rows: 1
@@ -1152,14 +1169,11 @@ and reached 98.4% of lines (839 of 853) and 97.9% of branches (1,306 of
      - Lines
      - Branches
    * - mel_csr_cq
-     - 34 of 35
-     - 32 of 34
+     - 36 of 37
+     - 30 of 32
    * - mel_csr_fetch
-     - 37 of 40
-     - 41 of 42
-   * - mel_fmap_fetch
-     - 16 of 17
-     - 44 of 44
+     - 41 of 44
+     - 47 of 48
    * - mel_fmap_map
      - 5 of 5
      - 5 of 6
@@ -1173,11 +1187,22 @@ and reached 98.4% of lines (839 of 853) and 97.9% of branches (1,306 of
      - 16 of 16
      - 29 of 32
    * - mel_sched_jobs
-     - 54 of 56
-     - 54 of 58
-   * - mel_sched_pages
-     - 34 of 37
-     - 55 of 56
+     - 62 of 64
+     - 69 of 74
+
+Before sched_ring_migrate and sched_snapshot_stop were added, no test of the
+run moved a ring context with a run, and no page was stopped while its
+snapshot was read out. Those cases held six branch points of mel_sched_copy,
+one of mel_sched_retire and a line and a branch of mel_sched_pages. Four
+points of the ring and rollback logic are still not hit. Three of them are
+the failing side of a check that the scheduler never reaches: the error
+answer of mel_ctx to an update opcode that is not defined, the branch of the
+function behind ``a_update_keeps_ring`` in mel_ctx that finds a current area
+or run outside its ring, and the branch of the function behind
+``a_rollback_range`` in mel_sched_jobs that finds a head of the ROLLBACK
+that is FRESH or whose run is shorter than the ROLLBACK. The fourth is the
+default arm of the next state of the copy cursor in mel_sched_copy, whose
+six states leave two encodings unused. None of them is excluded.
 
 The full ``make coverage`` on the release RTL, with ``JOBS`` = 5, ran in one
 part of 44 minutes (11,613 s of CPU time) and ran every one of the 245
