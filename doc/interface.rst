@@ -844,11 +844,15 @@ ends when no eligible ring has fetches left. The next round starts at the
 ring after the one served last and takes the weights as they are at that
 moment, so a weight written during a round takes effect in the next. A
 ring that is not eligible keeps the rest of its fetches until the round
-ends, and only then can it get fewer than its weight. While no job-table
-entry is free, one claimed descriptor waits for an entry and nothing else
-is fetched, so a full job table holds the round where it is and passes no
-turn to another ring. The command queue competes with the rings and goes
-first when it is not empty.
+ends, and only then can it get fewer than its weight. After reset the
+first round starts at ring 0, as if ring 3 had been served last. Only a
+descriptor fetch moves the round. While no ring is eligible (every ring
+empty or disabled, CTRL.ENABLE clear or CTRL.QUIESCE set) the fetches left
+and the ring served last are kept, and the next fetch continues the same
+round. While no job-table entry is free, one claimed descriptor waits for
+an entry and nothing else is fetched, so a full job table holds the round
+where it is and passes no turn to another ring. The command queue competes
+with the rings and goes first when it is not empty.
 
 Descriptor reads are issued on the AXI port in fetch order.
 Entries are admitted in fetch order. Nothing of an entry is validated or
