@@ -155,7 +155,6 @@ module mel_fetch_mon (
     if (violations <= MaxMessages) $error("fetch monitor: %s", what);
   endfunction
 
-  // After reset no ring has been served, so the first round may start at any ring.
   function automatic void clear();
     engine_enable = 1'b0;
     quiesce = 1'b0;
@@ -189,10 +188,10 @@ module mel_fetch_mon (
     view_start.delete();
     rounds.delete();
     chosen_after.delete();
-    for (int n = 0; n < NumRings; n++) begin
-      rounds.push_back('{left: '0, last: 2'(n)});
-      chosen_after.push_back(now);
-    end
+
+    // the first round after reset starts at ring 0, as if ring 3 had ended a round
+    rounds.push_back('{left: '0, last: 2'(NumRings - 1)});
+    chosen_after.push_back(now);
   endfunction
 
   initial begin
@@ -244,7 +243,8 @@ module mel_fetch_mon (
 
   // Eligibility of a ring in a view, at the fetch position of the next fetch. A command takes
   // its completion slot unseen, so the slots held lie between the records written and the
-  // commands posted, and a failed record write may or may not have given its slot back.
+  // commands posted, and a failed record write may or may not have given its slot back. CTRL is
+  // left to the window, because one bit of it stops or starts every ring in the same cycle.
   function automatic bit [1:0] ring_state(input view_t view, input int n);
     int unsigned size = ring_size(view.sq_log2[n]);
     int unsigned cq_size = ring_size(view.cq_log2[n]);
@@ -255,8 +255,7 @@ module mel_fetch_mon (
     longint recorded = view.records[n];
     longint given_back = longint'(view.released[n]) + longint'(view.dropped[n]);
     longint failed = view.failed[n];
-    if (!view.on || !view.enable[n] || view.halt[n] == Yes || view.faulted[n] || size == 0 ||
-        cq_size == 0)
+    if (!view.enable[n] || view.halt[n] == Yes || view.faulted[n] || size == 0 || cq_size == 0)
       return No;
     if ((tail - sq_head[n]) % size == 0) return No;
     if ((recorded > taken ? recorded : taken) - given_back - failed >= slots &&
@@ -271,14 +270,16 @@ module mel_fetch_mon (
     return 1'b0;
   endfunction
 
-  // ring states and weights over the views the fetch path may hold at cycle t
+  // Ring states and weights over the views the fetch path may hold at cycle t, and whether any
+  // of those views has the engine on.
   function automatic void window(input longint unsigned t, output bit [NumRings-1:0][1:0] state,
-                                 output weights_t weights[$]);
+                                 output weights_t weights[$], output bit on);
     bit [NumRings-1:0] seen_yes = '0;
     bit [NumRings-1:0] seen_no = '0;
     int low = 0;
     int high = views.size() - 1;
     weights.delete();
+    on = 1'b0;
 
     // the first view that lasts into the window
     while (low < high) begin
@@ -291,6 +292,7 @@ module mel_fetch_mon (
       longint unsigned last_cycle = i + 1 < views.size() ? view_start[i+1] - 1 : now;
       if (view_start[i] > t) break;
       if (last_cycle + Settle < t) continue;
+      if (views[i].on) on = 1'b1;
       for (int n = 0; n < NumRings; n++)
       case (ring_state(views[i], n))
         Yes: seen_yes[n] = 1'b1;
@@ -360,7 +362,9 @@ module mel_fetch_mon (
       foreach (points[p]) begin
         bit [NumRings-1:0][1:0] state;
         weights_t weights[$];
-        window(points[p], state, weights);
+        bit on;
+        window(points[p], state, weights, on);
+        if (!on) continue;
         for (int mask = 0; mask < 1 << NumRings; mask++) begin
           bit fits = 1'b1;
           bit fresh;
