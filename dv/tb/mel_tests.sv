@@ -18,6 +18,7 @@ module mel_tests;
   localparam int GateVector = 2;
   localparam int unsigned NumRings = 4;
   localparam bit [15:0] RegConfig = 16'h004;
+  localparam bit [15:0] RegCtrl = 16'h008;
   localparam bit [15:0] RegSqBase = 16'h100;
   localparam bit [15:0] SqWeight = 16'h14;
   localparam bit [15:0] SqStatus = 16'h1C;
@@ -389,6 +390,33 @@ module mel_tests;
     close();
   endtask
 
+  // Every ring is rung while the engine is off, so that the first choice after reset is made
+  // among four rings. The second batch finds every ring empty partway through a round.
+  task automatic test_ring_first();
+    bring_up(NumRings);
+    host.profile_commit(0, host.param0(1'b0, FmapElu1, GateScalar, 1'b1), Eps);
+    for (int n = 0; n < NumRings; n++) host.ctx_create(n, 1, 1'b0, n);
+    for (int batch = 0; batch < 2; batch++) begin
+      int unsigned first = tb_top.fetch_mon.fetch_ring.size();
+      string text = "";
+      host.reg_write(RegCtrl, 32'h0);
+      for (int n = 0; n < NumRings; n++) begin
+        job_t job = host.make_job(n, 0, 0, 1, 1);
+        host.queue_job(job, n);
+      end
+      for (int n = 0; n < NumRings; n++) host.doorbell(n);
+      if (tb_top.fetch_mon.fetch_ring.size() != first)
+        host.fail("a descriptor was fetched while the engine was off");
+      host.reg_write(RegCtrl, 32'h1);
+      host.wait_done();
+      for (int i = first; i < tb_top.fetch_mon.fetch_ring.size(); i++) begin
+        text = {text, $sformatf("%0d", tb_top.fetch_mon.fetch_ring[i])};
+      end
+      $display("%s: batch %0d fetch order %s", name, batch, text);
+    end
+    close();
+  endtask
+
   task automatic test_random();
     bring_up(2);
     tb_top.mem.set_latency(60, 55);
@@ -481,7 +509,7 @@ module mel_tests;
                        "mig_behind_invalidate_all", "mig_starve", "mig_overlap", "mig_landed",
                        "ab_overlap",
                        "invalidate_younger", "invalidate_evict", "invalidate_all_commit",
-                       "profile_supersede", "irq", "case", "ring_fair",
+                       "profile_supersede", "irq", "case", "ring_fair", "ring_first",
                        "stress", "cache_churn", "ring", "target_rollback"})) begin
       $display("TEST FAILED");
       $fatal(1, "unknown test '%s'", name);
@@ -502,5 +530,6 @@ module mel_tests;
   initial if (selected("reset_traffic")) test_reset_traffic();
   initial if (selected("out_of_order")) test_out_of_order();
   initial if (selected("ring_fair")) test_ring_fair();
+  initial if (selected("ring_first")) test_ring_first();
 
 endmodule
