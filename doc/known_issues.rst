@@ -157,8 +157,10 @@ below say. No test is listed as a known failure.
    * - Fetch monitor tolerances
      - The fetch monitor lets a register write or bus response reach the
        fetch path within 8 cycles, a figure that the interface does not
-       give, and in the stress tests only 30 of 201 fetches had exactly
-       one ring allowed, so there the check is loose.
+       give, and in the stress tests only 31 of 204 fetches had exactly
+       one ring allowed, so there the check is loose. It also takes a
+       write of CTRL to reach every ring at once, which the interface
+       does not state.
    * - Unit tests taken from coverage in CI
      - ``.ci/run`` takes the unit tests that passed under coverage from the
        coverage record, so in CI those tests run only in Verilator, in two

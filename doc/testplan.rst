@@ -76,6 +76,14 @@ injected on the named transaction only.
        The test places the write to within a round, and the fetch monitor
        checks the order within each round. Records and states match the
        model.
+   * - ring_first_round
+     - After reset, one job is queued on each ring at weights 1 to 4 while
+       CTRL.ENABLE is clear, every ring is rung, and the engine is then
+       enabled. The same is repeated once every job has completed, which
+       leaves the round open with every ring empty.
+     - Nothing is fetched while the engine is off. The fetch monitor checks
+       the first choice after reset, made among four eligible rings, and
+       the second batch, which must continue the open round.
    * - cmd_behind_desc_reset, cmd_behind_desc_suspend, cmd_behind_desc_migrate
      - A job of context C whose descriptor read is delayed, then RESET of
        C, SUSPEND of C and MIGRATE of C in three runs.
@@ -392,7 +400,9 @@ fetches so far allow. A fetch fails the test when no kept state allows it.
    * - Delay from a register write, a failed descriptor read or a record
        write response to the fetch path
      - Up to 8 cycles, in which a ring whose eligibility changed counts as
-       either, and a new round may take the old or the new weights
+       either, and a new round may take the old or the new weights. A write
+       of CTRL counts for every ring at once, because one register bit
+       starts and stops the whole fetch path
    * - The completion slot of a posted command
      - Taken at any time before its record, so the slots held lie between
        a count from the records written and one from the commands posted,
@@ -402,17 +412,17 @@ fetches so far allow. A fetch fails the test when no kept state allows it.
    * - A restart of a halted ring
      - Taken at any time, until the ring is fetched from or SQ_STATUS
        reads HALTED clear
-   * - The ring before the first round after reset
-     - Any ring
 
-The round moves only when a descriptor is chosen, because a full job table
-holds the round where it is, so a time in which no ring is eligible ends no
+After reset the reference holds the round that the interface specification
+gives, with no fetches left and ring 3 served last. It moves only when a
+descriptor is chosen, so a time in which no ring is eligible ends no
 round. A command goes ahead of the rings, which delays a choice without
 changing the round. Each test prints how many fetches were checked and how
-many of them had exactly one ring allowed. In a run of every top-level test
-the monitor checked 3,226 fetches, 1,769 of them with one ring allowed
-(multi_ring 17 of 24, ring_fair_full_table 94 of 114). In stress_1 to
-stress_3 only 30 of 201 had one ring allowed, because doorbells, weight
+many of them had exactly one ring allowed. In a run of all 119 top-level
+tests, those of the macro build included, the monitor checked 3,535
+fetches, 1,960 of them with one ring allowed (multi_ring 17 of 24,
+ring_fair_full_table 94 of 114, ring_first_round 6 of 8). In stress_1 to
+stress_3 only 31 of 204 had one ring allowed, because doorbells, weight
 writes and errors keep falling between the choices there.
 Ring contexts and rollback
 --------------------------
