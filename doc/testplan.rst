@@ -417,7 +417,10 @@ After reset the reference holds the round that the interface specification
 gives, with no fetches left and ring 3 served last. It moves only when a
 descriptor is chosen, so a time in which no ring is eligible ends no
 round. A command goes ahead of the rings, which delays a choice without
-changing the round. Each test prints how many fetches were checked and how
+changing the round. Copies of the RTL whose first round starts at ring 1
+or at ring 3 failed ring_first_round with the monitor's message. The first
+of them passed it under the earlier monitor, which let the first round
+start at any ring. Each test prints how many fetches were checked and how
 many of them had exactly one ring allowed. In a run of all 119 top-level
 tests, those of the macro build included, the monitor checked 3,535
 fetches, 1,960 of them with one ring allowed (multi_ring 17 of 24,
