@@ -444,11 +444,14 @@ memory after the reset.
      - The model alone: entry packing, jobs of 1 to 9 tokens and longer on
        rings of 3, 4 and 10, every ROLLBACK the run allows, the write-ahead
        with SLVERR on it, on the commit behind it and on a snapshot write,
-       MIGRATE between rings of 10, 4, 3 and an A/B pair, refused RING and
-       stride values and command descriptors.
+       SLVERR on the FAULTED write of a refused ROLLBACK, MIGRATE between
+       rings of 10, 4, 3 and an A/B pair, refused RING and stride values
+       and command descriptors.
      - Every area a context names holds the state that a token-by-token
        recomputation gives for its position, and every code and entry
-       field follows the ring rules.
+       field follows the ring rules. A refused ROLLBACK whose FAULTED write
+       fails completes with TABLE_WRITE, as any command whose entry write
+       fails, and leaves the entry as it was.
    * - ring_contexts
      - Rings of 3, 4 and 10 (one at d = 128) set up by RESET as a
        descriptor and posted. On each ring a FRESH first job of 1 token and

@@ -539,12 +539,12 @@ static int commit_entry(uint32_t ctx, const ctx_entry_t *entry, int clears_fault
   return CODE_OK;
 }
 
-static void fault_context(uint32_t ctx, ctx_entry_t entry, int code)
+static int fault_context(uint32_t ctx, ctx_entry_t entry, int code)
 {
   fault_bit[ctx] = 1;
   entry.state = CTX_FAULTED;
   entry.fault_code = (uint32_t)code;
-  commit_entry(ctx, &entry, 0);
+  return commit_entry(ctx, &entry, 0);
 }
 
 /* the state the engine acts on */
@@ -888,7 +888,7 @@ int mel_model_run_job(const uint32_t desc[16], int version, uint32_t record[4])
   /* injected bus errors */
   code = job_access_error(&job, &entry, MEL_PROF_GATING(profile->param0), dim, writes);
   if (code != CODE_OK) {
-    fault_context(job.ctx, entry, code);
+    (void)fault_context(job.ctx, entry, code);
     fill_record(record, &job, code, 0, version);
     return code;
   }
@@ -1040,10 +1040,11 @@ static int rollback(uint32_t ctx, ctx_entry_t entry, uint32_t config, uint32_t t
   for (head = head0; allowed && head < head0 + heads; head++)
     if (((entry.fresh >> head) & 1u) || entry.run[head] < positions)
       allowed = 0;
-  if (!allowed) {
-    fault_context(ctx, entry, CODE_ROLLBACK_RANGE);
-    return CODE_ROLLBACK_RANGE;
-  }
+  /* A job keeps its first error when its FAULTED write fails too, but a refused ROLLBACK is a
+     command whose entry write failed, so it completes with TABLE_WRITE. */
+  if (!allowed)
+    return fault_context(ctx, entry, CODE_ROLLBACK_RANGE) == CODE_OK ? CODE_ROLLBACK_RANGE
+                                                                      : CODE_TABLE_WRITE;
   for (head = head0; head < head0 + heads; head++) {
     entry.cur[head] = (uint8_t)slot_step(entry.cur[head], -(int)positions, area_count(&entry));
     entry.run[head] = (uint8_t)(entry.run[head] - positions);

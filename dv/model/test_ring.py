@@ -358,6 +358,17 @@ def test_write_ahead(bench, profile):
     check.equal("applied write-ahead run", read_entry(bench, 20)["run"][0], 0)
     check.equal("rollback after the applied write-ahead", ring.rollback(1)[0], ROLLBACK_RANGE)
 
+    # a refused ROLLBACK whose FAULTED write fails
+    check.equal("resume after the refused rollback", bench.command(RESUME, 20)[0], OK)
+    before = read_entry(bench, 20)
+    lib.mel_model_inject_entry_write_error(entry_lo, entry_lo + 64, 2, 0, 1)
+    check.equal("refused rollback with a failed write", ring.rollback(1)[0], TABLE_WRITE)
+    lib.mel_model_clear_errors()
+    check.equal("refused rollback with a failed write, entry", read_entry(bench, 20)["words"], before["words"])
+    check.equal("refused rollback with a failed write, fault bit", lib.mel_model_context_state(20), 3)
+    check.equal("resume after the failed refusal", bench.command(RESUME, 20)[0], OK)
+    check.equal("refusal after the failed one", ring.rollback(1)[0], ROLLBACK_RANGE)
+
 
 def test_migrate(bench, profile):
     check = bench.check
