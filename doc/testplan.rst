@@ -622,6 +622,18 @@ draws with at most 512 tokens. The runs in ``make targets``
 (stress_long_1 to stress_long_3) take nine epochs of 40 draws with up to
 4,096 tokens.
 
+The ring RTL passed 28 further runs beyond ``make test``: stress_long_1 to
+stress_long_3, the rows of stress_1 and ring_random_1 with ten more seeds
+each (2101 to 2110 and 1101 to 1110), and ring_random_1 on mel_c256,
+mel_j4, mel_j32, mel_p4 and mel_p16, which allow rings of 10 because the
+ring size does not depend on the build. The rows with other seeds or
+builds are not in any test list, so ``make test`` does not repeat them.
+Seeds 1103 and 1110 of ring_random_1 first failed on a refused ROLLBACK
+whose FAULTED write was answered SLVERR, where the model gave
+ROLLBACK_RANGE and the engine TABLE_WRITE. The model now gives TABLE_WRITE,
+the code that section Errors of the interface specification gives a
+command whose entry write fails, and the 28 runs passed with it.
+
 Builds
 ------
 
