@@ -470,11 +470,14 @@ it is counted only when it is resubmitted and runs again.
      - The model alone: entry packing, jobs of 1 to 9 tokens and longer on
        rings of 3, 4 and 10, every ROLLBACK the run allows, the write-ahead
        with SLVERR on it, on the commit behind it and on a snapshot write,
-       MIGRATE between rings of 10, 4, 3 and an A/B pair, refused RING and
-       stride values and command descriptors.
+       SLVERR on the FAULTED write of a refused ROLLBACK, MIGRATE between
+       rings of 10, 4, 3 and an A/B pair, refused RING and stride values
+       and command descriptors.
      - Every area a context names holds the state that a token-by-token
        recomputation gives for its position, and every code and entry
-       field follows the ring rules.
+       field follows the ring rules. A refused ROLLBACK whose FAULTED write
+       fails completes with TABLE_WRITE, as any command whose entry write
+       fails, and leaves the entry as it was.
    * - ring_contexts
      - Rings of 3, 4 and 10 (one at d = 128) set up by RESET as a
        descriptor and posted. On each ring a FRESH first job of 1 token and
@@ -645,6 +648,18 @@ The runs in ``make test`` (stress_1 to stress_3) take three epochs of 16
 draws with at most 512 tokens. The runs in ``make targets``
 (stress_long_1 to stress_long_3) take nine epochs of 40 draws with up to
 4,096 tokens.
+
+The ring RTL passed 28 further runs beyond ``make test``: stress_long_1 to
+stress_long_3, the rows of stress_1 and ring_random_1 with ten more seeds
+each (2101 to 2110 and 1101 to 1110), and ring_random_1 on mel_c256,
+mel_j4, mel_j32, mel_p4 and mel_p16, which allow rings of 10 because the
+ring size does not depend on the build. The rows with other seeds or
+builds are not in any test list, so ``make test`` does not repeat them.
+Seeds 1103 and 1110 of ring_random_1 first failed on a refused ROLLBACK
+whose FAULTED write was answered SLVERR, where the model gave
+ROLLBACK_RANGE and the engine TABLE_WRITE. The model now gives TABLE_WRITE,
+the code that section Errors of the interface specification gives a
+command whose entry write fails, and the 28 runs passed with it.
 
 Builds
 ------
