@@ -988,8 +988,10 @@ R) for every head of the range, its host tag, and nothing else changed.
 When one fails it writes the entry with state FAULTED and fault code
 ROLLBACK_RANGE and every area unchanged, and completes with
 ROLLBACK_RANGE, so the jobs queued behind it complete with CTX_FAULTED
-instead of running on a state that was not rolled back. An A/B context has
-no run, so every ROLLBACK of it is refused in this way. On a context that
+instead of running on a state that was not rolled back. If that entry
+write fails, the ROLLBACK completes with TABLE_WRITE instead, as every
+command whose entry write fails does. An A/B context has no run, so every
+ROLLBACK of it is refused in this way. On a context that
 is not ACTIVE, or whose fault bit is set, ROLLBACK completes with the code
 of that state and writes nothing.
 
