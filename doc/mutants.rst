@@ -512,6 +512,12 @@ above do not cover them, and their ids start with P.
      - ``with_quota[n] = eligible[n] && quota[n] != '0;``
      - ``with_quota[n] = eligible[n] && quota[n] != '0 && !(n == 1 && head[0] == index_t'(4));``
      - multi_ring
+   * - P02
+     - mel_csr
+     - rtl/mel_csr_fetch.sv:284
+     - ``last_pick       <= 2'(Rings - 1);``
+     - ``last_pick       <= 2'(Rings - 4);``
+     - ring_first_round
 
 P01 takes ring 1 for a ring with no fetches left while the fetch position
 of ring 0 is 4. The turn then passes over ring 1 once, in the round in
@@ -522,6 +528,11 @@ whose fetch monitor flagged the fetch of ring 2 that took the turn of ring
 1. The same copy passed multi_ring under the fetch monitor of the release,
 which let a ring with work wait through two rounds of the weights of the
 other rings, and it passed ring_fair_full_table, where ring 0 keeps the
-turn while its fetch position is 4. The CI times in the test plan were
-taken before P01 was added, which adds two runs of multi_ring to ``make
-mutants``.
+turn while its fetch position is 4.
+
+P02 resets the fetch position as if ring 0 had been served last, so the
+first round after reset starts at ring 1 instead of ring 0. Run alone with
+``dv/mutants/run.py``, it was killed by ring_first_round, whose fetch
+monitor flagged the first fetch of ring 1 where the round allows ring 0.
+multi_ring passes on the same fault, because only ring 0 has work at its
+first fetch.
