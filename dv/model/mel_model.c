@@ -127,6 +127,26 @@ static uint8_t fault_bit[MAX_CONTEXTS];
 static ctx_entry_t held_entry[MAX_CONTEXTS];
 static uint8_t held[MAX_CONTEXTS];
 
+/* images of ring entries for the testbench, each the last entry a step wrote OKAY with the
+   hashes of the areas it names */
+typedef struct {
+  uint32_t ctx;
+  uint32_t tag;
+  int code;
+  uint32_t words[16];
+  uint64_t state_hash[MEL_RING_IMAGE_SLOTS];
+  uint64_t z_hash[MEL_RING_IMAGE_SLOTS];
+} ring_image_t;
+
+static int images_on;
+static ring_image_t *images;
+static size_t images_capacity;
+static size_t images_first;
+static size_t images_count;
+static int step_written;
+static uint32_t step_ctx;
+static ctx_entry_t step_entry;
+
 /* sparse memory */
 
 static size_t page_slot(uint64_t key)
@@ -266,6 +286,7 @@ void mel_model_reset(void)
   memset(fault_bit, 0, sizeof fault_bit);
   memset(held, 0, sizeof held);
   mel_model_clear_errors();
+  mel_model_ring_images(0);
 }
 
 void mel_model_engine_reset(void)
@@ -536,6 +557,9 @@ static int commit_entry(uint32_t ctx, const ctx_entry_t *entry, int clears_fault
   held[ctx] = 0;
   if (clears_fault)
     fault_bit[ctx] = 0;
+  step_written = 1;
+  step_ctx = ctx;
+  step_entry = *entry;
   return CODE_OK;
 }
 
@@ -561,6 +585,111 @@ int mel_model_context_state(int ctx)
     return -1;
   entry = engine_entry((uint32_t)ctx);
   return (int)context_state((uint32_t)ctx, &entry);
+}
+
+/* ring images */
+
+static uint64_t hash_words(uint64_t addr, uint64_t count)
+{
+  uint64_t hash = MEL_HASH_SEED;
+
+  while (count) {
+    const uint8_t *page = find_page(addr, 0);
+    uint64_t offset = addr & (PAGE_BYTES - 1);
+    uint64_t words = (PAGE_BYTES - offset) / 4;
+    uint64_t i;
+
+    if (words > count)
+      words = count;
+    for (i = 0; i < words; i++, offset += 4) {
+      uint32_t word = 0;
+
+      if (page)
+        word = page[offset] | (uint32_t)page[offset + 1] << 8 | (uint32_t)page[offset + 2] << 16 |
+               (uint32_t)page[offset + 3] << 24;
+      hash = (hash ^ word) * MEL_HASH_PRIME;
+    }
+    addr += 4 * words;
+    count -= words;
+  }
+  return hash;
+}
+
+static ring_image_t *new_image(void)
+{
+  if (images_count == images_capacity) {
+    size_t capacity = images_capacity ? 2 * images_capacity : 16;
+    ring_image_t *grown = (ring_image_t *)calloc(capacity, sizeof *grown);
+    size_t i;
+
+    for (i = 0; i < images_count; i++)
+      grown[i] = images[(images_first + i) % images_capacity];
+    free(images);
+    images = grown;
+    images_capacity = capacity;
+    images_first = 0;
+  }
+  images_count++;
+  return &images[(images_first + images_count - 1) % images_capacity];
+}
+
+/* the areas of the last entry the step wrote OKAY, taken before the next step can touch them */
+static void take_image(uint32_t tag, int code)
+{
+  const ctx_entry_t *entry = &step_entry;
+  uint32_t dim = entry->dim128 ? 128 : 64;
+  ring_image_t *image;
+  uint32_t head;
+  uint32_t back;
+
+  if (!images_on || !step_written || entry->ring == 0 || !ring_allowed(entry->ring))
+    return;
+  image = new_image();
+  memset(image, 0, sizeof *image);
+  image->ctx = step_ctx;
+  image->tag = tag;
+  image->code = code;
+  pack_entry(entry, image->words);
+  if (entry->state == CTX_INVALID)
+    return;
+  for (head = 0; head < entry->head_count && head < MAX_HEADS; head++) {
+    if ((entry->fresh >> head) & 1u)
+      continue;
+    for (back = 0; back <= entry->run[head] && back < MEL_RING_POSITIONS; back++) {
+      uint64_t area = area_of(entry, slot_step(entry->cur[head], -(int)back, entry->ring));
+      uint32_t slot = head * MEL_RING_POSITIONS + back;
+
+      image->state_hash[slot] = hash_words(area + HEAD_STATE_BYTES * head, dim * dim);
+      image->z_hash[slot] = hash_words(area + NORM_OFFSET + NORM_BLOCK_BYTES * head, dim);
+    }
+  }
+}
+
+void mel_model_ring_images(int on)
+{
+  images_on = on;
+  images_first = 0;
+  images_count = 0;
+}
+
+int mel_model_ring_image_take(int *ctx, uint32_t *tag, int *code, uint32_t words[16],
+                              uint64_t state_hash[MEL_RING_IMAGE_SLOTS],
+                              uint64_t z_hash[MEL_RING_IMAGE_SLOTS])
+{
+  const ring_image_t *image;
+
+  if (images_count == 0)
+    return 0;
+  image = &images[images_first];
+  *ctx = (int)image->ctx;
+  *tag = image->tag;
+  *code = image->code;
+  memcpy(words, image->words, sizeof image->words);
+  memcpy(state_hash, image->state_hash, sizeof image->state_hash);
+  memcpy(z_hash, image->z_hash, sizeof image->z_hash);
+  images_first = (images_first + 1) % images_capacity;
+  images_count--;
+  return 1;
 }
 
 /* jobs */
@@ -840,7 +969,7 @@ static uint32_t run_after(const ctx_entry_t *entry, uint32_t head, uint32_t toke
   return longest;
 }
 
-int mel_model_run_job(const uint32_t desc[16], int version, uint32_t record[4])
+static int run_job(const uint32_t desc[16], int version, uint32_t record[4])
 {
   job_t job = parse_descriptor(desc);
   const mel_profile_t *profile;
@@ -908,6 +1037,16 @@ int mel_model_run_job(const uint32_t desc[16], int version, uint32_t record[4])
   updated.commit_count = entry.commit_count + 1;
   code = commit_entry(job.ctx, &updated, 0);
   fill_record(record, &job, code, nonfinite, version);
+  return code;
+}
+
+int mel_model_run_job(const uint32_t desc[16], int version, uint32_t record[4])
+{
+  int code;
+
+  step_written = 0;
+  code = run_job(desc, version, record);
+  take_image(desc[2], code);
   return code;
 }
 
@@ -1171,7 +1310,12 @@ static int command(const uint32_t cmd[8], uint32_t record[4])
 
 int mel_model_run_cmd(const uint32_t cmd[8], uint32_t record[4])
 {
-  return command(cmd, record);
+  int code;
+
+  step_written = 0;
+  code = command(cmd, record);
+  take_image(cmd[6], code);
+  return code;
 }
 
 /* reserved command descriptor bits */
@@ -1182,7 +1326,7 @@ static const uint32_t cmd_desc_reserved[16] = {
 
 /* A command descriptor carries the CMD register fields, so it becomes a posted command once its
    reserved bits and opcode pass. Its record names the submission ring and the ring index. */
-int mel_model_run_cmd_desc(const uint32_t desc[16], int ring, int index, uint32_t record[4])
+static int run_cmd_desc(const uint32_t desc[16], int ring, int index, uint32_t record[4])
 {
   uint32_t opcode = desc[3] & 0xFu;
   uint32_t cmd[8];
@@ -1211,6 +1355,16 @@ int mel_model_run_cmd_desc(const uint32_t desc[16], int ring, int index, uint32_
     code = command(cmd, record);
   }
   record[1] |= ((uint32_t)ring & 3u) << 10 | ((uint32_t)index & 0xFFFu) << 16;
+  return code;
+}
+
+int mel_model_run_cmd_desc(const uint32_t desc[16], int ring, int index, uint32_t record[4])
+{
+  int code;
+
+  step_written = 0;
+  code = run_cmd_desc(desc, ring, index, record);
+  take_image(desc[2], code);
   return code;
 }
 

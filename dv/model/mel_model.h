@@ -40,6 +40,18 @@ int mel_model_job_ahead(const uint32_t desc[16], int apply, uint32_t entry_words
 /* the state the engine acts on, FAULTED while the fault bit is set */
 int mel_model_context_state(int ctx);
 
+/* Ring images: after each job or command that wrote an entry of a ring context OKAY, that entry
+   and, for every head, hashes of the state and z in each area of its run, position p of head h
+   at index h * MEL_RING_POSITIONS + p. Take returns 0 when none is left. */
+#define MEL_RING_POSITIONS 9
+#define MEL_RING_IMAGE_SLOTS (32 * MEL_RING_POSITIONS)
+#define MEL_HASH_SEED 0xCBF29CE484222325ull
+#define MEL_HASH_PRIME 0x00000100000001B3ull
+void mel_model_ring_images(int on);
+int mel_model_ring_image_take(int *ctx, uint32_t *tag, int *code, uint32_t words[16],
+                              uint64_t state_hash[MEL_RING_IMAGE_SLOTS],
+                              uint64_t z_hash[MEL_RING_IMAGE_SLOTS]);
+
 /* fp32 operations */
 uint32_t mel_model_fp_mul(uint32_t a, uint32_t b);
 uint32_t mel_model_fp_add(uint32_t a, uint32_t b);

@@ -83,6 +83,11 @@ def load_library():
     lib.mel_model_job_ahead.restype = ctypes.c_int
     lib.mel_model_context_state.argtypes = [ctypes.c_int]
     lib.mel_model_context_state.restype = ctypes.c_int
+    lib.mel_model_ring_images.argtypes = [ctypes.c_int]
+    lib.mel_model_ring_image_take.argtypes = [
+        ctypes.POINTER(ctypes.c_int), ctypes.POINTER(u32), ctypes.POINTER(ctypes.c_int),
+        ctypes.POINTER(u32), ctypes.POINTER(u64), ctypes.POINTER(u64)]
+    lib.mel_model_ring_image_take.restype = ctypes.c_int
     return lib
 
 

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import ctypes
 import random
 import sys
 
@@ -12,6 +13,8 @@ ROLLBACK_RANGE, STATE_WRITE, TABLE_WRITE = 0x0D, 0x14, 0x16
 DIM = 64
 STRIDE = 0x240000
 HEAD_STRIDE, TOKEN_STRIDE = 0x4000, 0x80
+POSITIONS = 9
+HASH_SEED, HASH_PRIME = 0xCBF29CE484222325, 0x100000001B3
 
 
 def config(heads, new_areas=0, ring=0, head0=0, positions=0):
@@ -407,6 +410,89 @@ def test_migrate(bench, profile):
     ring.check("after the copy error")
 
 
+def take_image(lib):
+    ctx, tag, code = ctypes.c_int(), ctypes.c_uint32(), ctypes.c_int()
+    words = (ctypes.c_uint32 * 16)()
+    state = (ctypes.c_uint64 * (32 * POSITIONS))()
+    norm = (ctypes.c_uint64 * (32 * POSITIONS))()
+    if not lib.mel_model_ring_image_take(ctypes.byref(ctx), ctypes.byref(tag), ctypes.byref(code), words,
+                                         state, norm):
+        return None
+    return {"ctx": ctx.value, "tag": tag.value, "code": code.value, "words": list(words),
+            "state": list(state), "norm": list(norm)}
+
+
+def word_hash(words):
+    value = HASH_SEED
+    for word in words:
+        value = ((value ^ word) * HASH_PRIME) & 0xFFFFFFFFFFFFFFFF
+    return value
+
+
+def check_image(bench, label, ctx, tag, code):
+    """the image names the entry in memory and hashes exactly the areas of each run"""
+    check = bench.check
+    image = take_image(bench.lib)
+    check.equal(f"{label} image taken", image is not None, True)
+    if image is None:
+        return
+    entry = read_entry(bench, ctx)
+    check.equal(f"{label} image step", (image["ctx"], image["tag"], image["code"]), (ctx, tag, code))
+    check.equal(f"{label} image entry", image["words"], entry["words"])
+    want_state, want_norm = [0] * (32 * POSITIONS), [0] * (32 * POSITIONS)
+    for head in range(entry["heads"]):
+        if (entry["fresh"] >> head) & 1:
+            continue
+        for back in range(entry["run"][head] + 1):
+            state, norm = read_head(bench, area(entry, (entry["cur"][head] - back) % entry["ring"]), head)
+            want_state[head * POSITIONS + back] = word_hash(state)
+            want_norm[head * POSITIONS + back] = word_hash(norm)
+    check.equal(f"{label} image state hashes", image["state"], want_state)
+    check.equal(f"{label} image z hashes", image["norm"], want_norm)
+
+
+def test_images(bench, profile):
+    check, lib = bench.check, bench.lib
+    lib.mel_model_ring_images(1)
+    ring = Ring(bench, profile, 50, 2, 0x66000000)
+    ring.reset(0xC00000000, 4)
+    check_image(bench, "reset", 50, ring.tag, OK)
+    ring.job(3)
+    check_image(bench, "first job", 50, ring.tag, OK)
+    ring.job(2, head0=1, heads=1)
+    check_image(bench, "job of head 1", 50, ring.tag, OK)
+    ring.rollback(1, head0=1, heads=1)
+    check_image(bench, "rollback", 50, ring.tag, OK)
+    ring.rollback(4)
+    check_image(bench, "refused rollback", 50, ring.tag, ROLLBACK_RANGE)
+    check.equal("resume for images", bench.command(RESUME, 50, tag=0x501)[0], OK)
+    check_image(bench, "resume", 50, 0x501, OK)
+
+    # the write-ahead is not the last entry of its step
+    ring.job(2)
+    check_image(bench, "job after a write-ahead", 50, ring.tag, OK)
+    check.equal("one image a step", take_image(lib), None)
+
+    # a refused entry write leaves no image, nor does a step that writes nothing
+    lib.mel_model_inject_entry_write_error(CTX_BASE + 64 * 50, CTX_BASE + 64 * 51, 2, 0, 1)
+    ring.job(1, expect=TABLE_WRITE)
+    lib.mel_model_clear_errors()
+    check.equal("failed entry write", take_image(lib), None)
+    check.equal("resume after the entry write", bench.command(RESUME, 50, tag=0x505)[0], OK)
+    check_image(bench, "resume after the entry write", 50, 0x505, OK)
+    bench.command(INVALIDATE, 50, tag=0x502)
+    check.equal("invalidate", take_image(lib), None)
+
+    # an A/B context and a switched-off log give none
+    bench.command(MIGRATE, 50, 0xD00000000, 0xD00000000 + STRIDE, config(2, 0, 0), 0x503)
+    check.equal("a/b migrate", take_image(lib), None)
+    bench.command(MIGRATE, 50, 0xE00000000, STRIDE, config(2, 0, 3), 0x504)
+    check_image(bench, "migrate to 3", 50, 0x504, OK)
+    lib.mel_model_ring_images(0)
+    ring.job(1)
+    check.equal("images off", take_image(lib), None)
+
+
 def test_descriptors(bench):
     check, lib = bench.check, bench.lib
     bench.command(RESET, 40, 0xA00000000, STRIDE, config(1, 1, 4), 0x400)
@@ -453,6 +539,7 @@ def main():
     test_write_ahead(bench, profile)
     test_migrate(bench, profile)
     test_descriptors(bench)
+    test_images(bench, profile)
     check = bench.check
     print(f"ring model: {check.checks} checks, {check.failures} mismatches")
     print("TEST PASSED" if check.failures == 0 else "TEST FAILED")
