@@ -36,6 +36,19 @@ module mel_scoreboard;
   localparam bit [15:0] RegCmdTag = 16'h318;
   localparam bit [15:0] RegCmdPost = 16'h31C;
   localparam bit [15:0] RegProfStatus = 16'h440;
+  localparam int unsigned RingPositions = 9;
+  localparam int unsigned RingSlots = 32 * RingPositions;
+  localparam int unsigned RingImagesKept = 64;
+
+  import "DPI-C" function void mel_model_ring_images(input int on);
+  import "DPI-C" function int mel_model_ring_image_take(
+    output int ctx,
+    output int unsigned tag,
+    output int code,
+    output int unsigned words[16],
+    output longint unsigned state_hash[RingSlots],
+    output longint unsigned z_hash[RingSlots]
+  );
 
   typedef struct {
     int              ctx;
@@ -48,12 +61,23 @@ module mel_scoreboard;
 
   typedef int unsigned floor_t[NumSlots];
 
+  typedef struct {
+    bit [511:0]      entry;
+    longint unsigned state_hash[RingSlots];
+    longint unsigned z_hash[RingSlots];
+  } ring_image_t;
+
   bit active = 1'b0;
 
   // images of the selected areas, by context and committed host tag
   image_t latest[int];
   image_t expected[longint unsigned];
   image_t pending[$];
+
+  // entries of ring contexts as the engine wrote them, and the tags that had a record
+  bit rings_watched = 1'b0;
+  ring_image_t ring_written[int][$];
+  bit recorded[int unsigned];
 
   // outcomes the test arranged
   bit ctx_read_armed[int];
@@ -80,6 +104,9 @@ module mel_scoreboard;
   int unsigned passes_unmatched = 0;
   int unsigned ctx_overlaps = 0;
   int unsigned code_count[int unsigned];
+  int unsigned ring_steps = 0;
+  int unsigned ring_images_checked = 0;
+  longint unsigned ring_areas_checked = 0;
 
   bit polling = 1'b0;
   bit hold_refresh = 1'b0;
@@ -216,7 +243,7 @@ module mel_scoreboard;
         aw_addr[id].delete();
         aw_len[id].delete();
       end
-    end else if (active) begin
+    end else if (active || rings_watched) begin
       if (tb_top.m_axi_awvalid && tb_top.m_axi_awready) begin
         aw_addr[tb_top.m_axi_awid].push_back(tb_top.m_axi_awaddr);
         aw_len[tb_top.m_axi_awid].push_back(tb_top.m_axi_awlen);
@@ -227,11 +254,142 @@ module mel_scoreboard;
         if (tb_top.m_axi_bresp == 2'b00)
           for (int unsigned beat = 0; beat <= len; beat++)
           if (addr + 64 * beat >= host.table_base &&
-                addr + 64 * beat < host.table_base + 64 * longint'(host.num_ctx))
-            table_written(addr + 64 * beat);
+                addr + 64 * beat < host.table_base + 64 * longint'(host.num_ctx)) begin
+            if (active) table_written(addr + 64 * beat);
+            if (rings_watched) ring_entry_written(addr + 64 * beat);
+          end
       end
     end
   end
+
+  // ring contexts
+  function automatic void watch_rings();
+    rings_watched = 1'b1;
+    mel_model_ring_images(1);
+  endfunction
+
+  function automatic longint unsigned memory_hash(input longint unsigned addr,
+                                                  input int unsigned words);
+    longint unsigned hash = HashSeed;
+    for (int unsigned offset = 0; offset < 4 * words; offset += 64) begin
+      bit [511:0] line = tb_top.mem.read_line(addr + offset);
+      for (int w = 0; w < 16; w++) hash = mix(hash, line[32*w+:32]);
+    end
+    return hash;
+  endfunction
+
+  function automatic bit ring_entry(input bit [511:0] entry);
+    return entry[215:212] >= 3 && entry[215:212] <= 10;
+  endfunction
+
+  function automatic bit holds_state(input bit [511:0] entry, input int head, input int back);
+    return entry[193:192] != CtxInvalid && head < int'(entry[205:200]) && !entry[160+head] &&
+        back <= int'(tb_top.mon.entry_run(entry, head)) && back < RingPositions;
+  endfunction
+
+  // The areas are hashed when the write is answered, because the engine touches no area of a
+  // run until its next entry write, while the host may read the record much later.
+  function automatic void ring_entry_written(input longint unsigned addr);
+    int ctx = int'((addr - host.table_base) / 64);
+    ring_image_t image;
+    int unsigned dim;
+    image.entry = tb_top.mem.read_line(addr);
+    if (!ring_entry(image.entry)) return;
+    dim = image.entry[208] ? 128 : 64;
+    for (int h = 0; h < 32; h++)
+    for (int back = 0; back < RingPositions; back++) begin
+      longint unsigned area;
+      image.state_hash[h*RingPositions+back] = 0;
+      image.z_hash[h*RingPositions+back] = 0;
+      if (!holds_state(image.entry, h, back)) continue;
+      area = tb_top.mon.named_area(image.entry, h, back);
+      image.state_hash[h*RingPositions+back] = memory_hash(area + h * HeadBytes, dim * dim);
+      image.z_hash[h*RingPositions+back] = memory_hash(area + NormOffset + h * 512, dim);
+    end
+    ring_written[ctx].push_back(image);
+    if (ring_written[ctx].size() > RingImagesKept) void'(ring_written[ctx].pop_front());
+  endfunction
+
+  function automatic string ring_fields(input bit [511:0] entry, input int heads);
+    string text = "";
+    for (int h = 0; h < heads && h < 32; h++)
+    text = {
+      text,
+      $sformatf(" %0d:%0d/%0d", h, tb_top.mon.entry_cur(entry, h), tb_top.mon.entry_run(entry, h))
+    };
+    return text;
+  endfunction
+
+  // A step that completed OK owes an entry write equal to the model's, and every other step is
+  // compared only when the engine wrote the same entry.
+  function automatic void check_ring_step(
+      input int ctx, input int unsigned tag, input int code, input bit [511:0] entry,
+      input longint unsigned state_hash[RingSlots], input longint unsigned z_hash[RingSlots]);
+    bit owed = code == 0 && (recorded.exists(tag) || host.record_code.exists(tag));
+    int found = -1;
+    string where = $sformatf("ctx %0d tag %0d", ctx, tag);
+    ring_steps++;
+    if (ring_written.exists(ctx))
+      for (int i = ring_written[ctx].size() - 1; i >= 0 && found < 0; i--)
+      if (ring_written[ctx][i].entry == entry) found = i;
+    if (found < 0) begin
+      if (owed)
+        host.fail($sformatf(
+                  "%s: no entry write matches the model's, head:cur/run model%s, engine's last%s",
+                  where,
+                  ring_fields(
+                      entry, entry[205:200]
+                  ),
+                  ring_written.exists(
+                      ctx
+                  ) && ring_written[ctx].size() != 0 ? ring_fields(
+                      ring_written[ctx][$].entry, entry[205:200]
+                  ) : " none"
+                  ));
+      return;
+    end
+    ring_images_checked++;
+    for (int h = 0; h < 32; h++)
+    for (int back = 0; back < RingPositions; back++) begin
+      int slot = h * RingPositions + back;
+      if (!holds_state(entry, h, back)) continue;
+      ring_areas_checked++;
+      if (ring_written[ctx][found].state_hash[slot] != state_hash[slot])
+        host.fail($sformatf(
+                  "%s: head %0d state at position -%0d differs from the model", where, h, back));
+      if (ring_written[ctx][found].z_hash[slot] != z_hash[slot])
+        host.fail($sformatf("%s: head %0d z at position -%0d differs from the model", where, h, back
+                  ));
+    end
+  endfunction
+
+  function automatic void take_ring_images();
+    int ctx;
+    int unsigned tag;
+    int code;
+    int unsigned words[16];
+    longint unsigned state_hash[RingSlots];
+    longint unsigned z_hash[RingSlots];
+    while (mel_model_ring_image_take(
+        ctx, tag, code, words, state_hash, z_hash
+    ) != 0) begin
+      bit [511:0] entry;
+      for (int w = 0; w < 16; w++) entry[32*w+:32] = words[w];
+      check_ring_step(ctx, tag, code, entry, state_hash, z_hash);
+    end
+  endfunction
+
+  always @(posedge tb_top.clk) if (rings_watched) take_ring_images();
+
+  final
+    if (rings_watched) begin
+      $display("ring check: %0d model steps on rings, %0d entries and %0d areas compared",
+               ring_steps, ring_images_checked, ring_areas_checked);
+      if (ring_steps != 0 && ring_images_checked == 0) begin
+        $display("TEST FAILED");
+        $error("ring check: no step of a ring context was compared");
+      end
+    end
 
   // descriptor fetches take the versions the host has seen current so far
   always @(posedge tb_top.clk) begin
@@ -749,6 +907,7 @@ module mel_scoreboard;
     end
     job = host.outstanding[tag];
     host.outstanding.delete(tag);
+    recorded[tag] = 1'b1;
     if (job.is_cmd != (kind != 0)) host.fail($sformatf("tag %0d record kind %0d", tag, kind));
     if (job.ring != ring)
       host.fail($sformatf("tag %0d record in ring %0d, not %0d", tag, ring, job.ring));

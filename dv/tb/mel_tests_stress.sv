@@ -601,6 +601,14 @@ module mel_tests_stress;
     host.finish(name);
   endtask
 
+  // the random ring test drives the model from the host, and the board checks its rings
+  function automatic bit ring_random();
+    string chosen = "";
+    void'($value$plusargs("case=%s", chosen));
+    return tests.selected("ring") && chosen == "random";
+  endfunction
+
+  initial if (tests.selected("stress") || ring_random()) board.watch_rings();
   initial if (tests.selected("stress")) run();
 
 endmodule
