@@ -379,7 +379,14 @@ module mel_scoreboard;
     end
   endfunction
 
-  always @(posedge tb_top.clk) if (rings_watched) take_ring_images();
+  // drained when a record is taken, since only a step with a record owes a match
+  int unsigned records_taken = 0;
+
+  always @(posedge tb_top.clk)
+    if (rings_watched && host.records_seen + records != records_taken) begin
+      records_taken = host.records_seen + records;
+      take_ring_images();
+    end
 
   final
     if (rings_watched) begin
