@@ -614,6 +614,22 @@ The scoreboard checks the five invariants at the ports:
        or CMD_POST, or when it is a command queued before the other was
        posted or rung in.
 
+Ring contexts are checked at every record, in the stress test and in
+ring_random_1, where the host runs the model. After each job or command
+that wrote the entry of a ring context OKAY, the model keeps that entry and
+a 64-bit hash of the state and of z of every head in the current area and
+in each area of its run. The scoreboard hashes the same areas in device
+memory when the engine's entry write is answered OKAY, because a later job
+may spill into them before the host reads the record. At the record of a
+step that completed OK the engine must have written exactly the model's
+entry, so a wrong ``cur`` or ``run`` of any head fails there, and every
+area hash must match. Areas outside the run and FRESH heads are not
+compared. The stress working set holds A/B pairs only, so the stress runs
+check no ring context. A state word flipped by the memory model in a spill
+that joins the run failed ring_random_1 at the record of the job that wrote
+it, at each of three points tried, while the comparison of idle contexts
+alone passed all three.
+
 The runs in ``make test`` (stress_1 to stress_3) take three epochs of 16
 draws with at most 512 tokens. The runs in ``make targets``
 (stress_long_1 to stress_long_3) take nine epochs of 40 draws with up to
