@@ -113,7 +113,15 @@ module mel_scoreboard;
   int unsigned commit_sequence = 0;
   bit trace = 1'b0;
 
-  initial trace = $test$plusargs("trace");
+  // The random ring test runs the model from the host, and the board checks its rings. No
+  // process is added for it, since one more would move the random draws of the stress test.
+  initial begin
+    string ring_case;
+    ring_case = "";
+    trace = $test$plusargs("trace");
+    void'($value$plusargs("case=%s", ring_case));
+    if (tests.selected("ring") && ring_case == "random") watch_rings();
+  end
   bit poll_stop = 1'b0;
 
   function automatic longint unsigned key(input int ctx, input int unsigned tag);

@@ -568,6 +568,7 @@ module mel_tests_stress;
     void'($value$plusargs("errors_per_epoch=%d", errors_per_epoch));
     void'($value$plusargs("reset_period=%d", reset_period));
     board.active = 1'b1;
+    board.watch_rings();
     bring_up();
 
     // contexts of both dimensions on the four rings, and a pool never touched for table read errors
@@ -601,14 +602,6 @@ module mel_tests_stress;
     host.finish(name);
   endtask
 
-  // the random ring test drives the model from the host, and the board checks its rings
-  function automatic bit ring_random();
-    string chosen = "";
-    void'($value$plusargs("case=%s", chosen));
-    return tests.selected("ring") && chosen == "random";
-  endfunction
-
-  initial if (tests.selected("stress") || ring_random()) board.watch_rings();
   initial if (tests.selected("stress")) run();
 
 endmodule
