@@ -568,6 +568,7 @@ module mel_tests_stress;
     void'($value$plusargs("errors_per_epoch=%d", errors_per_epoch));
     void'($value$plusargs("reset_period=%d", reset_period));
     board.active = 1'b1;
+    board.watch_rings();
     bring_up();
 
     // contexts of both dimensions on the four rings, and a pool never touched for table read errors
