@@ -162,6 +162,13 @@ fault on the same line that is not equivalent, and it failed there: M36 with
 bits 32 to 1 of the mask, M43 with the carry in tied to zero and M46 with the
 loop stopped one area bit short.
 
+The groups of M43 and M46 name the data ports of the FIFOs inside the module
+(``u_task.push_data``, ``u_out.pop_data``), because a bare ``push_data``
+matches no signal of the flattened module and left one partition per bit.
+With the FIFO ports grouped, M43 has 333 partitions instead of 1,243 and M46
+157 instead of 1,311, and on a shared machine their proofs took 52 and 31 s of
+CPU time against 111 and 126 s. Both still fail on the faults above.
+
 Table
 -----
 

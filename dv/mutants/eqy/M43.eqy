@@ -14,8 +14,10 @@ group task_push
 group fill_push
 group fill_req
 group page_abort
-group push_data
-group pop_data
+group u_task.push_data
+group u_task.pop_data
+group u_fill.push_data
+group u_fill.pop_data
 
 [strategy sat]
 use sat

@@ -14,8 +14,8 @@ group out_push
 group copy_wr_data
 group copy_rd_req
 group copy_wr_req
-group push_data
-group pop_data
+group u_out.push_data
+group u_out.pop_data
 
 [strategy sat]
 use sat
