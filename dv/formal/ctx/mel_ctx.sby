@@ -7,6 +7,7 @@ bmc: mode bmc
 bmc: depth 12
 cover: mode cover
 cover: depth 18
+cover: vcd off
 
 [engines]
 bmc: abc bmc3
