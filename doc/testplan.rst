@@ -1027,11 +1027,22 @@ build, differ from the others in three settings, all in
 
 * The array cell and the adder tree are hierarchical blocks
   (``dv/coverage/hierarchy.vlt``). Each is verilated once and compiled with
-  optimization, while the rest of the model is compiled without it.
+  optimization. The rest of the model is compiled without it in the
+  top-level builds and with ``-O1`` in the array unit build.
 * Verilator's liveness optimization is switched off. Verilator inlines the
   testbench tasks at every call, and on the resulting processes that one
   pass took about 240 of the 300 s of a verilation.
 * Loops of more than four passes are not unrolled, which halves the C++.
+
+The models of the array, sbuf, fp and scheduler unit builds are compiled with
+``-O1`` (``OPTIMIZED_TOPS``), and the other models without optimization. With
+``-O1`` their tests ran 2 to 14 times faster (sbuf_random_2 in 2.5 s of CPU
+time against 35.5 s, sched_prefill in 10.3 s against 36.7 s), each build took
+9 to 76 s longer to compile, and the eight tests compared wrote the same
+coverage data. The ctx unit build took 551 s to compile with ``-O1`` against
+71 s without, and the fmap unit build 57 s longer, about what its tests would
+gain, so both are left without, as are the builds whose tests take a few
+seconds.
 
 Every build, and ``make lint`` as well, reads ``dv/verilator.vlt``, which
 splits the per-level arrays of the FMA, the prefix adder and the

@@ -52,6 +52,11 @@ HIER_BLOCKS = ["mel_array_cell", "mel_array_tree"]
 FP_TOP = "tb_fp"
 ARRAY_TOP = "tb_array"
 
+# The tests of these unit builds ran 2 to 14 times faster on a model compiled with -O1, which
+# more than repays the longer compile. The other builds run short tests, or gain about what
+# the compile costs (tb_fmap), or took eight times as long to compile (tb_ctx).
+OPTIMIZED_TOPS = {"tb_array", "tb_fp", "tb_sbuf", "tb_sched"}
+
 # only the product is counted, so the testbench sources carry no points
 TESTBENCH_VLT = """`verilator_config
 coverage_off -file "dv/*"
@@ -133,15 +138,16 @@ def build_commands(key, jobs):
     verilate_command = shlex.split(VERILATE.format(top=top, prefix=prefix, mdir=mdir, filelist=filelist,
                                                    extra=" ".join(extra), c_files=" ".join(c_files)))
     # The array cells and trees run every cycle in 272 instances, so their small libraries
-    # are optimized. The rest of the model compiles without optimization.
+    # are optimized. The rest of the model compiles without optimization outside OPTIMIZED_TOPS.
+    fast = "-O1" if top in OPTIMIZED_TOPS else "-O0"
     steps = []
     if hierarchical:
         libraries = " ".join(f"V{block}/lib{block}.a" for block in HIER_BLOCKS)
         steps.append(dict(makefile=f"{prefix}_hier.mk", fast="-O2", targets=libraries))
-        steps.append(dict(makefile=f"{prefix}_hier.mk", fast="-O0", targets="hier_build"))
+        steps.append(dict(makefile=f"{prefix}_hier.mk", fast=fast, targets="hier_build"))
     else:
         # one file on one core, which saves the two precompiled headers
-        steps.append(dict(makefile=f"{prefix}.mk", fast="-O0", targets="VM_PARALLEL_BUILDS=0"))
+        steps.append(dict(makefile=f"{prefix}.mk", fast=fast, targets="VM_PARALLEL_BUILDS=0"))
     compile_commands = [shlex.split(COMPILE.format(mdir=mdir, jobs=jobs if hierarchical else 1, **step))
                         for step in steps]
     # the record leaves out the job count, which does not change the binary
