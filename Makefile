@@ -38,7 +38,6 @@ PNR_FILELIST_mel_fmap := syn/pnr/mel_fmap_shell.f
 PNR_FILELIST_mel_norm := syn/pnr/mel_norm_shell.f
 PNR_SOURCES := $(wildcard syn/pnr/*.sv)
 PNR_TARGETS := $(addprefix pnr-,$(or $(UNIT),$(PNR_UNITS)))
-COVERAGE_CI_TOP := ^(prefill_d128_t64|cmd_sequence)$$
 GATE_TOP ?= mel_top
 GATE_TESTS ?= decode_d128_h1
 GATE_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
@@ -111,11 +110,11 @@ synth-unit:
 coverage:
 	$(PYTHON) dv/coverage/coverage.py --jobs $(JOBS) --tests '$(TESTS)' $(if $(RESUME),--resume)
 
-# Every unit test and two short top-level tests of the default build, which build mel_top. The
-# formal twins of the unit tests, and eight more top-level tests that ran here before, hit no
-# point that the unit tests miss.
+# Every unit test. The formal twins and the top-level tests that ran here before hit no point
+# that the unit tests miss, and mel_top.sv holds only instances and wiring, which carry none.
 coverage-ci:
-	$(PYTHON) dv/coverage/coverage.py --jobs $(JOBS) --compile-jobs $(JOBS) --tests '^(?!formal_)' --top-tests '$(COVERAGE_CI_TOP)'
+	$(PYTHON) dv/coverage/coverage.py --jobs $(JOBS) --compile-jobs $(JOBS) --tests '^(?!formal_)' --kinds unit \
+	  --wiring rtl/mel_top.sv
 
 formal:
 	$(PYTHON) dv/formal/run_formal.py --jobs $(JOBS) --only '$(PROOFS)'

@@ -1018,8 +1018,7 @@ is left out, because it runs here from zero. ``make test COVERED=<record>``
 takes the tests of the record from it instead of running them: such a test
 passes only when its row shows a pass and its fields match the test list, and
 a missing record fails the run. CI runs ``make test`` in this way after
-``make coverage-ci``. The unit tests with a random start and the two
-top-level tests of ``make coverage-ci`` then run in both.
+``make coverage-ci``. The unit tests with a random start then run in both.
 
 The builds that hold the array, the top-level builds and the array unit
 build, differ from the others in three settings, all in
@@ -1078,19 +1077,29 @@ file has no point left. The report is written to
 ``build/coverage/missed.txt`` and annotated sources to
 ``build/coverage/annotate/``.
 
-``make coverage-ci``, which CI runs, takes every unit test and two short
-top-level tests of the default build (``COVERAGE_CI_TOP`` in the Makefile),
-with the same checks. The two top-level tests build mel_top and run the
-whole design in Verilator. The formal twins of the unit tests
+``make coverage-ci``, which CI runs, takes every unit test
+(``--kinds unit``) with the same checks. The formal twins of the unit tests
 (``formal_*``), which run the unit testbenches with the proofs' properties
-bound in, are left out. Over the unit tests alone (``dv/coverage/coverage.py
---kinds unit``) the other unit tests hit 1,904 of the 1,944 line and branch
-points, and the twins hit none of the other 40 and no cover point that the
-others miss. Eight more top-level tests that ``make coverage-ci`` ran before
-(decode_d128_h4, decode_d64_h32, multi_ring, gating_modes,
-record_write_error, out_of_order, mig_read_error and
-top_commit_held_queued) likewise added no point to the unit tests, in a
-``.ci/run`` on two cores. ``make test`` still runs all of them. A full
+bound in, are left out. Over the unit tests alone the other unit tests hit
+1,904 of the 1,944 line and branch points, and the twins hit none of the
+other 40 and no cover point that the others miss. No top-level test is run
+either. Ten top-level tests that ``make coverage-ci`` ran before
+(prefill_d128_t64, cmd_sequence, decode_d128_h4, decode_d64_h32,
+multi_ring, gating_modes, record_write_error, out_of_order, mig_read_error
+and top_commit_held_queued) added no point to the unit tests. For the first
+two this was checked on the RTL with ring contexts, by merging the data of a
+``make coverage-ci`` run that still held them without their two files: the
+figures and every cover point count came out the same. Their build of
+mel_top took about 1,000 s of CPU time, more than the rest of the run.
+``make test`` still runs all of them.
+
+mel_top.sv is then in no build of the run. It holds only instances and
+wiring, which carry no line or branch point, so the run takes it as wiring
+(``--wiring``) instead of failing it as unbuilt. A file taken as wiring fails
+the run when it holds a process, a loop, a function, a task, an ``if``, a
+``case`` or a conditional operator, so that mel_top.sv is built again once
+it has a point to count. The top-level testbench is therefore built in
+Verilator only by ``make coverage``. A full
 ``make coverage`` takes far longer, because a top-level test runs four to
 twelve times longer than in ``make test`` and the seven top-level
 configurations each need their own build.
@@ -1134,7 +1143,7 @@ Coverage results
 
 ``make coverage-ci``, run by ``.ci/run`` on two cores of a machine shared
 with other jobs, merged 114 passing tests, every unit test but the formal
-twins and the two top-level tests of ``COVERAGE_CI_TOP``, in 1,062 s of wall
+twins and the two top-level tests that it ran then, in 1,062 s of wall
 time. It reached 98.0% of lines (743 of 758) and 97.9% of branches (1,161 of
 1,186), and every cover point was hit. Twelve functions are excluded, all of
 which only set localparams. The top-level build took 76 s to verilate and
@@ -1154,6 +1163,14 @@ On the RTL with ring contexts, ``make coverage-ci`` in ``.ci/run`` on a
 clean clone with six jobs on eight shared cores merged 140 tests in 576 s
 and reached 98.4% of lines (839 of 853) and 97.9% of branches (1,306 of
 1,334), with all 12 cover points hit and 14 functions excluded.
+
+A later run on the same RTL, with the unit tests and the same two top-level
+tests and with the array, sbuf, fp and scheduler models compiled with
+``-O1``, took 2,540 s of CPU time with ``JOBS`` = 2 on a shared machine,
+1,396 s of it in the mel_top build and its two tests. It reached the same
+figures and the same count for every cover point. The present
+``make coverage-ci`` command, given ``--resume`` on that run, merged the 138
+unit tests alone and reached the same figures and counts again.
 
 .. list-table::
    :header-rows: 1

@@ -345,6 +345,8 @@ def main():
     parser.add_argument("--kinds", default="unit,top", help="test kinds to include")
     parser.add_argument("--top-tests", default="",
                         help="regular expression on the names of the top-level tests, for a shorter run")
+    parser.add_argument("--wiring", nargs="*", default=[],
+                        help="product files of instances and wiring only, which no build of the run need hold")
     parser.add_argument("--resume", action="store_true",
                         help="keep the data of tests that passed in an earlier run with the same binary and command")
     args = parser.parse_args()
@@ -479,7 +481,19 @@ def main():
         if source not in table:
             rows.append((source, [0, 0], [0, 0]))
     rows.sort()
-    unreached = sorted(product - compiled)
+
+    # A file of instances and wiring has no line or branch point, so it may stay out of every
+    # build. One that gains a process, a loop or a conditional must be built again.
+    wiring = set()
+    not_wiring = []
+    for source in args.wiring:
+        text = re.sub(r"//[^\n]*|/\*.*?\*/", "", (ROOT / source).read_text(), flags=re.S)
+        found = re.search(r"\b(always\w*|initial|final|if|case\w*|for|while|function|task)\b|\?", text)
+        if found:
+            not_wiring.append(f"coverage: {source} holds '{found.group(0)}', so a build must hold it")
+        else:
+            wiring.add(source)
+    unreached = sorted(product - compiled - wiring)
 
     lines = [f"{'file':32} {'lines':>15} {'branches':>15}"]
     for source, line_pair, branch_pair in rows:
@@ -489,6 +503,8 @@ def main():
                  f" {total['branch'][0]:5}/{total['branch'][1]:<5} {percent(*total['branch']):5.1f}%")
     if unreached:
         lines.append("not built by any passing test: " + " ".join(unreached))
+    if wiring - compiled:
+        lines.append("wiring only, not built: " + " ".join(sorted(wiring - compiled)))
 
     unhit = []
     lines.append("cover points:")
@@ -510,6 +526,9 @@ def main():
     status = 0
     for name, problem in sorted(problems):
         print(f"coverage: test {name} {problem}")
+        status = 1
+    for problem in not_wiring:
+        print(problem)
         status = 1
     if not total["line"][1] or not total["branch"][1]:
         print("coverage: the merged data holds no line or branch point of the RTL")
