@@ -614,10 +614,10 @@ The scoreboard checks the five invariants at the ports:
        or CMD_POST, or when it is a command queued before the other was
        posted or rung in.
 
-The runs in ``make test`` (stress_1 to stress_3) take three epochs of 16
-draws with at most 512 tokens. The runs in ``make targets``
-(stress_long_1 to stress_long_3) take nine epochs of 40 draws with up to
-4,096 tokens.
+The run in ``make test`` (stress_1) takes three epochs of 16 draws with at
+most 512 tokens. stress_2 and stress_3 are the same run with other seeds,
+and stress_long_1 to stress_long_3 take nine epochs of 40 draws with up to
+4,096 tokens. All five run in ``make targets``.
 
 Builds
 ------
@@ -636,7 +636,9 @@ them.
      - decode, prefill, cmd_sequence, state_write_error, reset_traffic and
        stress, each named with the build as a prefix (p4_decode). The
        stress run on these builds has two epochs, one with five error kinds
-       and one with a joint reset.
+       and one with a joint reset. ``make test`` runs the prefill,
+       state_write_error and stress tests of each build, and ``make
+       targets`` the decode, cmd_sequence and reset_traffic tests (see CI).
 
 Macro build
 -----------
@@ -1439,3 +1441,57 @@ lane on two cores. The same 135 tests (all but top_migrate_starve) took
 3,378 s of CPU time in a ``make test`` with ``JOBS`` = 3 on all eight cores,
 against 2,024 s on two cores, so the CPU figures of a run that is not held
 to two cores overstate its two-core time.
+
+The code with ring contexts and ROLLBACK needed about 7,900 s of CPU time in
+``.ci/run``, 66 minutes on two cores, so CI was cut by the changes below.
+Each figure is the CPU time of the same item measured the same way before
+and after, on a shared machine at a load average of 10 to 20, or for a moved
+test its time in the eight-core CI run of that code.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Change
+     - Step
+     - Before
+     - After
+   * - The mel_top build and its two top-level tests are left out of the
+       coverage run, which they added no point to (see Coverage).
+     - coverage-ci
+     - 1,124 s
+     - none
+   * - The array, sbuf, fp and scheduler unit models are compiled with
+       ``-O1`` (builds and tests of the four).
+     - coverage-ci
+     - 826 s
+     - 542 s
+   * - The equivalence proofs of M43 and M46 group the data ports of their
+       FIFOs.
+     - mutants
+     - 237 s
+     - 83 s
+   * - The mel_ctx cover task writes no VCD.
+     - formal
+     - 471 s
+     - 335 s
+   * - stress_2, stress_3 and random_traffic_2 run in ``make targets``.
+     - test
+     - 204 s
+     - none
+   * - The decode, cmd_sequence and reset_traffic tests of the five test
+       builds run in ``make targets``.
+     - test
+     - 522 s
+     - none
+
+The moved tests are further seeds, or the tests of a build whose stimulus
+and checks the test of the same name on the shipped build makes in
+``make test``. Every test build keeps its stress run, its prefill test and
+its state write error test in ``make test``, so each build still runs
+decode and prefill jobs, commands, bus errors and a joint reset there. The
+second row was measured with the unchanged mel_top build in the same run,
+which took 1.2 to 1.35 times its time in the CI run, so it saves about
+300 s in the terms of that run. Together the changes remove about 2,400 s
+of CPU time as measured on a shared machine, about 1,850 s on a quiet one.
+The whole of ``.ci/run`` has not been timed with them.

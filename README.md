@@ -101,8 +101,8 @@ record and runs in `make test`. The other lane runs `make formal`,
 `make lint`, `make mutants` and `make elab`. `make lint` runs Verilator with
 `-Wall` on the default build and the macro build, and slang on every build
 and on every test build and proof harness under `dv`.
-Other targets are `make targets` (the performance measurements, about ten
-minutes), `make model` (the protocol models), `make formal-deep` (the longer
+Other targets are `make targets` (the performance measurements and the tests
+listed below), `make model` (the protocol models), `make formal-deep` (the longer
 bounded proofs), `make coverage` (every simulation test, about 45 minutes on five cores), `make synth`,
 `make synth-unit TOP=module`, `make pnr` and `make gates`. The tools behind
 each target, and their versions, are listed in
@@ -125,6 +125,8 @@ The tests below are run only by the make target named:
 |---|---|---|
 | target_prefill, target_prefill_d64, target_decode, target_reconfig, target_rollback | `make targets` | performance measurements, each over a full prefill, decode or verify load |
 | stress_long_1, stress_long_2, stress_long_3 | `make targets` | long stress runs of nine epochs of 40 draws with up to 4,096 tokens, beside the three-epoch runs in `make test` |
+| stress_2, stress_3, random_traffic_2 | `make targets` | further seeds of stress_1 and random_traffic_1, which make the same checks in `make test` |
+| decode, cmd_sequence and reset_traffic of the test builds (p4_decode, p16_cmd_sequence, ...) | `make targets` | the test of the same name on the shipped build makes the same checks in `make test`, and each test build keeps its stress, prefill and state_write_error tests there |
 | decode_d128_h1 and the reset check on the synthesized netlist | `make gates` | whole-design synthesis must run alone on the machine |
 
 ## Layout
