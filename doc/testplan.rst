@@ -1475,6 +1475,12 @@ test its time in the eight-core CI run of that code.
      - formal
      - 471 s
      - 335 s
+   * - norm_basic and fmap_basic stop at a cycle watchdog of 20,000 cycles
+       (``+max_cycles``) instead of 300,000 and 400,000. They end within
+       700 cycles, and M13 and M15 hang them until the watchdog.
+     - mutants
+     - 26 s
+     - 6 s
    * - stress_2, stress_3 and random_traffic_2 run in ``make targets``.
      - test
      - 204 s

@@ -4,7 +4,6 @@ module tb_fmap;
   import mel_model_dpi::*;
 
   localparam int unsigned NumPages = MEL_CFG_DEFAULT.num_pages;
-  localparam int unsigned WatchdogCycles = 400_000;
   localparam int unsigned ProfileVersion = 1;
 
   typedef struct {
@@ -37,6 +36,7 @@ module tb_fmap;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   int unsigned cycle = 0;
+  int unsigned max_cycles = 400_000;
   int unsigned errors = 0;
   int unsigned checked_beats = 0;
   int unsigned checked_passes = 0;
@@ -47,7 +47,7 @@ module tb_fmap;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) begin
+    if (cycle > max_cycles) begin
       $display("TEST FAILED: watchdog at cycle %0d", cycle);
       $fatal(1, "watchdog");
     end
@@ -486,6 +486,7 @@ module tb_fmap;
   initial begin
     if (!$value$plusargs("mode=%s", mode)) mode = "basic";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($urandom(seed));
     mel_model_reset();
     for (int b = 0; b < MEL_NUM_BUFS; b++) begin

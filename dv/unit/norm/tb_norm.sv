@@ -4,7 +4,6 @@ module tb_norm;
   import mel_model_dpi::*;
 
   localparam int unsigned NumPages = MEL_CFG_DEFAULT.num_pages;
-  localparam int unsigned WatchdogCycles = 300_000;
   localparam int unsigned ReadoutDelay = 25;
   localparam fp32_t One = 32'h3F80_0000;
 
@@ -32,6 +31,7 @@ module tb_norm;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   int unsigned cycle = 0;
+  int unsigned max_cycles = 300_000;
   int unsigned errors = 0;
   string mode;
   int unsigned seed;
@@ -40,7 +40,7 @@ module tb_norm;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) begin
+    if (cycle > max_cycles) begin
       $display("TEST FAILED: watchdog at cycle %0d", cycle);
       $fatal(1, "watchdog");
     end
@@ -578,6 +578,7 @@ module tb_norm;
   initial begin
     if (!$value$plusargs("mode=%s", mode)) mode = "basic";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($urandom(seed));
     mel_model_reset();
     for (int b = 0; b < MEL_NUM_BUFS; b++) begin
