@@ -1037,9 +1037,9 @@ build, differ from the others in three settings, all in
 
 The models of the array, sbuf, fp and scheduler unit builds are compiled with
 ``-O1`` (``OPTIMIZED_TOPS``), and the other models without optimization. With
-``-O1`` their tests ran 2 to 14 times faster (sbuf_random_2 in 2.5 s of CPU
-time against 35.5 s, sched_prefill in 10.3 s against 36.7 s), each build took
-9 to 76 s longer to compile, and the eight tests compared wrote the same
+``-O1`` their tests ran 1.8 to 17 times faster (sbuf_random_2 in 2.5 s of
+CPU time against 35.5 s, sched_prefill in 10.3 s against 36.7 s), each build
+took 7 to 76 s longer to compile, and the eight tests compared wrote the same
 coverage data. The ctx unit build took 551 s to compile with ``-O1`` against
 71 s without, and the fmap unit build 57 s longer, about what its tests would
 gain, so both are left without, as are the builds whose tests take a few
@@ -1092,7 +1092,8 @@ and top_commit_held_queued) added no point to the unit tests. For the first
 two this was checked on the RTL with ring contexts, by merging the data of a
 ``make coverage-ci`` run that still held them without their two files: the
 figures and every cover point count came out the same. Their build of
-mel_top took about 1,000 s of CPU time, more than the rest of the run.
+mel_top took about 1,000 s of CPU time, and with their runs close to half of
+the run.
 ``make test`` still runs all of them.
 
 mel_top.sv is then in no build of the run. It holds only instances and
@@ -1444,9 +1445,10 @@ to two cores overstate its two-core time.
 
 The code with ring contexts and ROLLBACK needed about 7,900 s of CPU time in
 ``.ci/run``, 66 minutes on two cores, so CI was cut by the changes below.
-Each figure is the CPU time of the same item measured the same way before
-and after, on a shared machine at a load average of 10 to 20, or for a moved
-test its time in the eight-core CI run of that code.
+The figures are CPU times in the terms of the eight-core CI run of that
+code, whose times the first row and the moved tests take. The other rows were
+measured before and after side by side, on a shared machine at a load average
+of 10 to 20.
 
 .. list-table::
    :header-rows: 1
@@ -1462,10 +1464,10 @@ test its time in the eight-core CI run of that code.
      - 1,124 s
      - none
    * - The array, sbuf, fp and scheduler unit models are compiled with
-       ``-O1`` (builds and tests of the four).
+       ``-O1`` (the four builds and their 58 tests).
      - coverage-ci
-     - 826 s
-     - 542 s
+     - 825 s
+     - about 510 s
    * - The equivalence proofs of M43 and M46 group the data ports of their
        FIFOs.
      - mutants
@@ -1496,8 +1498,9 @@ and checks the test of the same name on the shipped build makes in
 ``make test``. Every test build keeps its stress run, its prefill test and
 its state write error test in ``make test``, so each build still runs
 decode and prefill jobs, commands, bus errors and a joint reset there. The
-second row was measured with the unchanged mel_top build in the same run,
-which took 1.2 to 1.35 times its time in the CI run, so it saves about
-300 s in the terms of that run. Together the changes remove about 2,400 s
-of CPU time as measured on a shared machine, about 1,850 s on a quiet one.
-The whole of ``.ci/run`` has not been timed with them.
+second row scales the times of the CI run by the ratios measured side by side
+on each of the four builds and two or three of its tests (2.7, 2.1, 1.5 and
+1.1 times the compile time, 3.5, 15, 5 and 1.8 times the test speed for the
+scheduler, sbuf, fp and array builds). Together the changes remove about
+2,450 s of CPU time in the terms of that run, about 1,900 s on a quiet
+machine. The whole of ``.ci/run`` has not been timed with them.

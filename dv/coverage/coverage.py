@@ -52,9 +52,9 @@ HIER_BLOCKS = ["mel_array_cell", "mel_array_tree"]
 FP_TOP = "tb_fp"
 ARRAY_TOP = "tb_array"
 
-# The tests of these unit builds ran 2 to 14 times faster on a model compiled with -O1, which
-# more than repays the longer compile. The other builds run short tests, or gain about what
-# the compile costs (tb_fmap), or took eight times as long to compile (tb_ctx).
+# The tests of these unit builds ran 1.8 to 17 times faster on a model compiled with -O1,
+# which more than repays the longer compile. The other builds run short tests, or gain about
+# what the compile costs (tb_fmap), or took eight times as long to compile (tb_ctx).
 OPTIMIZED_TOPS = {"tb_array", "tb_fp", "tb_sbuf", "tb_sched"}
 
 # only the product is counted, so the testbench sources carry no points
