@@ -660,10 +660,10 @@ that joins the run failed ring_random_1 at the record of the job that wrote
 it, at each of three points tried, while the comparison of idle contexts
 alone passed all three.
 
-The runs in ``make test`` (stress_1 to stress_3) take three epochs of 16
-draws with at most 512 tokens. The runs in ``make targets``
-(stress_long_1 to stress_long_3) take nine epochs of 40 draws with up to
-4,096 tokens.
+The run in ``make test`` (stress_1) takes three epochs of 16 draws with at
+most 512 tokens. stress_2 and stress_3 are the same run with other seeds,
+and stress_long_1 to stress_long_3 take nine epochs of 40 draws with up to
+4,096 tokens. All five run in ``make targets``.
 
 The ring RTL passed 28 further runs beyond ``make test``: stress_long_1 to
 stress_long_3, the rows of stress_1 and ring_random_1 with ten more seeds
@@ -694,7 +694,9 @@ them.
      - decode, prefill, cmd_sequence, state_write_error, reset_traffic and
        stress, each named with the build as a prefix (p4_decode). The
        stress run on these builds has two epochs, one with five error kinds
-       and one with a joint reset.
+       and one with a joint reset. ``make test`` runs the prefill,
+       state_write_error and stress tests of each build, and ``make
+       targets`` the decode, cmd_sequence and reset_traffic tests (see CI).
 
 Macro build
 -----------
@@ -1092,8 +1094,7 @@ is left out, because it runs here from zero. ``make test COVERED=<record>``
 takes the tests of the record from it instead of running them: such a test
 passes only when its row shows a pass and its fields match the test list, and
 a missing record fails the run. CI runs ``make test`` in this way after
-``make coverage-ci``. The unit tests with a random start and the two
-top-level tests of ``make coverage-ci`` then run in both.
+``make coverage-ci``. The unit tests with a random start then run in both.
 
 The builds that hold the array, the top-level builds and the array unit
 build, differ from the others in three settings, all in
@@ -1101,11 +1102,22 @@ build, differ from the others in three settings, all in
 
 * The array cell and the adder tree are hierarchical blocks
   (``dv/coverage/hierarchy.vlt``). Each is verilated once and compiled with
-  optimization, while the rest of the model is compiled without it.
+  optimization. The rest of the model is compiled without it in the
+  top-level builds and with ``-O1`` in the array unit build.
 * Verilator's liveness optimization is switched off. Verilator inlines the
   testbench tasks at every call, and on the resulting processes that one
   pass took about 240 of the 300 s of a verilation.
 * Loops of more than four passes are not unrolled, which halves the C++.
+
+The models of the array, sbuf, fp and scheduler unit builds are compiled with
+``-O1`` (``OPTIMIZED_TOPS``), and the other models without optimization. With
+``-O1`` their tests ran 1.8 to 17 times faster (sbuf_random_2 in 2.5 s of
+CPU time against 35.5 s, sched_prefill in 10.3 s against 36.7 s), each build
+took 7 to 76 s longer to compile, and the eight tests compared wrote the same
+coverage data. The ctx unit build took 551 s to compile with ``-O1`` against
+71 s without, and the fmap unit build 57 s longer, about what its tests would
+gain, so both are left without, as are the builds whose tests take a few
+seconds.
 
 Every build, and ``make lint`` as well, reads ``dv/verilator.vlt``, which
 splits the per-level arrays of the FMA, the prefix adder and the
@@ -1141,19 +1153,30 @@ file has no point left. The report is written to
 ``build/coverage/missed.txt`` and annotated sources to
 ``build/coverage/annotate/``.
 
-``make coverage-ci``, which CI runs, takes every unit test and two short
-top-level tests of the default build (``COVERAGE_CI_TOP`` in the Makefile),
-with the same checks. The two top-level tests build mel_top and run the
-whole design in Verilator. The formal twins of the unit tests
+``make coverage-ci``, which CI runs, takes every unit test
+(``--kinds unit``) with the same checks. The formal twins of the unit tests
 (``formal_*``), which run the unit testbenches with the proofs' properties
-bound in, are left out. Over the unit tests alone (``dv/coverage/coverage.py
---kinds unit``) the other unit tests hit 1,904 of the 1,944 line and branch
-points, and the twins hit none of the other 40 and no cover point that the
-others miss. Eight more top-level tests that ``make coverage-ci`` ran before
-(decode_d128_h4, decode_d64_h32, multi_ring, gating_modes,
-record_write_error, out_of_order, mig_read_error and
-top_commit_held_queued) likewise added no point to the unit tests, in a
-``.ci/run`` on two cores. ``make test`` still runs all of them. A full
+bound in, are left out. Over the unit tests alone the other unit tests hit
+1,904 of the 1,944 line and branch points, and the twins hit none of the
+other 40 and no cover point that the others miss. No top-level test is run
+either. Ten top-level tests that ``make coverage-ci`` ran before
+(prefill_d128_t64, cmd_sequence, decode_d128_h4, decode_d64_h32,
+multi_ring, gating_modes, record_write_error, out_of_order, mig_read_error
+and top_commit_held_queued) added no point to the unit tests. For the first
+two this was checked on the RTL with ring contexts, by merging the data of a
+``make coverage-ci`` run that still held them without their two files: the
+figures and every cover point count came out the same. Their build of
+mel_top took about 1,000 s of CPU time, and with their runs close to half of
+the run.
+``make test`` still runs all of them.
+
+mel_top.sv is then in no build of the run. It holds only instances and
+wiring, which carry no line or branch point, so the run takes it as wiring
+(``--wiring``) instead of failing it as unbuilt. A file taken as wiring fails
+the run when it holds a process, a loop, a function, a task, an ``if``, a
+``case`` or a conditional operator, so that mel_top.sv is built again once
+it has a point to count. The top-level testbench is therefore built in
+Verilator only by ``make coverage``. A full
 ``make coverage`` takes far longer, because a top-level test runs four to
 twelve times longer than in ``make test`` and the seven top-level
 configurations each need their own build.
@@ -1197,7 +1220,7 @@ Coverage results
 
 ``make coverage-ci``, run by ``.ci/run`` on two cores of a machine shared
 with other jobs, merged 114 passing tests, every unit test but the formal
-twins and the two top-level tests of ``COVERAGE_CI_TOP``, in 1,062 s of wall
+twins and the two top-level tests that it ran then, in 1,062 s of wall
 time. It reached 98.0% of lines (743 of 758) and 97.9% of branches (1,161 of
 1,186), and every cover point was hit. Twelve functions are excluded, all of
 which only set localparams. The top-level build took 76 s to verilate and
@@ -1218,6 +1241,14 @@ compile. The run reached 98.4% of lines (839 of 853) and 97.9% of branches
 (1,306 of 1,334), with all twelve cover points hit and the 14 functions
 above excluded. In ``.ci/run`` on a clean clone with six jobs on eight
 shared cores, the same 140 tests merged in 576 s with the same figures.
+
+A later run on the same RTL, with the unit tests and the same two top-level
+tests and with the array, sbuf, fp and scheduler models compiled with
+``-O1``, took 2,540 s of CPU time with ``JOBS`` = 2 on a shared machine,
+1,396 s of it in the mel_top build and its two tests. It reached the same
+figures and the same count for every cover point. The present
+``make coverage-ci`` command, given ``--resume`` on that run, merged the 138
+unit tests alone and reached the same figures and counts again.
 
 .. list-table::
    :header-rows: 1
@@ -1494,3 +1525,65 @@ lane on two cores. The same 135 tests (all but top_migrate_starve) took
 3,378 s of CPU time in a ``make test`` with ``JOBS`` = 3 on all eight cores,
 against 2,024 s on two cores, so the CPU figures of a run that is not held
 to two cores overstate its two-core time.
+
+The code with ring contexts and ROLLBACK needed about 7,900 s of CPU time in
+``.ci/run``, 66 minutes on two cores, so CI was cut by the changes below.
+The figures are CPU times in the terms of the eight-core CI run of that
+code, whose times the first row and the moved tests take. The other rows were
+measured before and after side by side, on a shared machine at a load average
+of 10 to 20.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Change
+     - Step
+     - Before
+     - After
+   * - The mel_top build and its two top-level tests are left out of the
+       coverage run, which they added no point to (see Coverage).
+     - coverage-ci
+     - 1,124 s
+     - none
+   * - The array, sbuf, fp and scheduler unit models are compiled with
+       ``-O1`` (the four builds and their 58 tests).
+     - coverage-ci
+     - 825 s
+     - about 510 s
+   * - The equivalence proofs of M43 and M46 group the data ports of their
+       FIFOs.
+     - mutants
+     - 237 s
+     - 83 s
+   * - The mel_ctx cover task writes no VCD.
+     - formal
+     - 471 s
+     - 335 s
+   * - norm_basic and fmap_basic stop at a cycle watchdog of 20,000 cycles
+       (``+max_cycles``) instead of 300,000 and 400,000. They end within
+       700 cycles, and M13 and M15 hang them until the watchdog.
+     - mutants
+     - 26 s
+     - 6 s
+   * - stress_2, stress_3 and random_traffic_2 run in ``make targets``.
+     - test
+     - 204 s
+     - none
+   * - The decode, cmd_sequence and reset_traffic tests of the five test
+       builds run in ``make targets``.
+     - test
+     - 522 s
+     - none
+
+The moved tests are further seeds, or the tests of a build whose stimulus
+and checks the test of the same name on the shipped build makes in
+``make test``. Every test build keeps its stress run, its prefill test and
+its state write error test in ``make test``, so each build still runs
+decode and prefill jobs, commands, bus errors and a joint reset there. The
+second row scales the times of the CI run by the ratios measured side by side
+on each of the four builds and two or three of its tests (2.7, 2.1, 1.5 and
+1.1 times the compile time, 3.5, 15, 5 and 1.8 times the test speed for the
+scheduler, sbuf, fp and array builds). Together the changes remove about
+2,450 s of CPU time in the terms of that run, about 1,900 s on a quiet
+machine. The whole of ``.ci/run`` has not been timed with them.

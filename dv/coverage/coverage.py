@@ -52,6 +52,11 @@ HIER_BLOCKS = ["mel_array_cell", "mel_array_tree"]
 FP_TOP = "tb_fp"
 ARRAY_TOP = "tb_array"
 
+# The tests of these unit builds ran 1.8 to 17 times faster on a model compiled with -O1,
+# which more than repays the longer compile. The other builds run short tests, or gain about
+# what the compile costs (tb_fmap), or took eight times as long to compile (tb_ctx).
+OPTIMIZED_TOPS = {"tb_array", "tb_fp", "tb_sbuf", "tb_sched"}
+
 # only the product is counted, so the testbench sources carry no points
 TESTBENCH_VLT = """`verilator_config
 coverage_off -file "dv/*"
@@ -133,15 +138,16 @@ def build_commands(key, jobs):
     verilate_command = shlex.split(VERILATE.format(top=top, prefix=prefix, mdir=mdir, filelist=filelist,
                                                    extra=" ".join(extra), c_files=" ".join(c_files)))
     # The array cells and trees run every cycle in 272 instances, so their small libraries
-    # are optimized. The rest of the model compiles without optimization.
+    # are optimized. The rest of the model compiles without optimization outside OPTIMIZED_TOPS.
+    fast = "-O1" if top in OPTIMIZED_TOPS else "-O0"
     steps = []
     if hierarchical:
         libraries = " ".join(f"V{block}/lib{block}.a" for block in HIER_BLOCKS)
         steps.append(dict(makefile=f"{prefix}_hier.mk", fast="-O2", targets=libraries))
-        steps.append(dict(makefile=f"{prefix}_hier.mk", fast="-O0", targets="hier_build"))
+        steps.append(dict(makefile=f"{prefix}_hier.mk", fast=fast, targets="hier_build"))
     else:
         # one file on one core, which saves the two precompiled headers
-        steps.append(dict(makefile=f"{prefix}.mk", fast="-O0", targets="VM_PARALLEL_BUILDS=0"))
+        steps.append(dict(makefile=f"{prefix}.mk", fast=fast, targets="VM_PARALLEL_BUILDS=0"))
     compile_commands = [shlex.split(COMPILE.format(mdir=mdir, jobs=jobs if hierarchical else 1, **step))
                         for step in steps]
     # the record leaves out the job count, which does not change the binary
@@ -339,6 +345,8 @@ def main():
     parser.add_argument("--kinds", default="unit,top", help="test kinds to include")
     parser.add_argument("--top-tests", default="",
                         help="regular expression on the names of the top-level tests, for a shorter run")
+    parser.add_argument("--wiring", nargs="*", default=[],
+                        help="product files of instances and wiring only, which no build of the run need hold")
     parser.add_argument("--resume", action="store_true",
                         help="keep the data of tests that passed in an earlier run with the same binary and command")
     args = parser.parse_args()
@@ -473,7 +481,19 @@ def main():
         if source not in table:
             rows.append((source, [0, 0], [0, 0]))
     rows.sort()
-    unreached = sorted(product - compiled)
+
+    # A file of instances and wiring has no line or branch point, so it may stay out of every
+    # build. One that gains a process, a loop or a conditional must be built again.
+    wiring = set()
+    not_wiring = []
+    for source in args.wiring:
+        text = re.sub(r"//[^\n]*|/\*.*?\*/", "", (ROOT / source).read_text(), flags=re.S)
+        found = re.search(r"\b(always\w*|initial|final|if|case\w*|for|while|function|task)\b|\?", text)
+        if found:
+            not_wiring.append(f"coverage: {source} holds '{found.group(0)}', so a build must hold it")
+        else:
+            wiring.add(source)
+    unreached = sorted(product - compiled - wiring)
 
     lines = [f"{'file':32} {'lines':>15} {'branches':>15}"]
     for source, line_pair, branch_pair in rows:
@@ -483,6 +503,8 @@ def main():
                  f" {total['branch'][0]:5}/{total['branch'][1]:<5} {percent(*total['branch']):5.1f}%")
     if unreached:
         lines.append("not built by any passing test: " + " ".join(unreached))
+    if wiring - compiled:
+        lines.append("wiring only, not built: " + " ".join(sorted(wiring - compiled)))
 
     unhit = []
     lines.append("cover points:")
@@ -504,6 +526,9 @@ def main():
     status = 0
     for name, problem in sorted(problems):
         print(f"coverage: test {name} {problem}")
+        status = 1
+    for problem in not_wiring:
+        print(problem)
         status = 1
     if not total["line"][1] or not total["branch"][1]:
         print("coverage: the merged data holds no line or branch point of the RTL")

@@ -93,7 +93,7 @@ in [doc/interface.rst](doc/interface.rst). The units are described in
 
 `make test` runs the unit and top-level tests. CI runs `.ci/run`, which
 runs two lanes side by side. One runs `make coverage-ci` (line and branch
-coverage of the unit tests and two top-level tests) and then
+coverage of the unit tests) and then
 `make test COVERED=build/coverage/tests.tsv`, which takes the tests that
 passed under coverage from the coverage run's record instead of running them
 again. A test that `make test` starts from a random state is not in the
@@ -101,8 +101,8 @@ record and runs in `make test`. The other lane runs `make formal`,
 `make lint`, `make mutants` and `make elab`. `make lint` runs Verilator with
 `-Wall` on the default build and the macro build, and slang on every build
 and on every test build and proof harness under `dv`.
-Other targets are `make targets` (the performance measurements, about ten
-minutes), `make model` (the protocol models), `make formal-deep` (the longer
+Other targets are `make targets` (the performance measurements and the tests
+listed below), `make model` (the protocol models), `make formal-deep` (the longer
 bounded proofs), `make coverage` (every simulation test, about 45 minutes on five cores), `make synth`,
 `make synth-unit TOP=module`, `make pnr` and `make gates`. The tools behind
 each target, and their versions, are listed in
@@ -126,6 +126,8 @@ The tests below are run only by the make target named:
 | target_prefill, target_prefill_d64, target_decode, target_reconfig, target_rollback | `make targets` | performance measurements, each over a full prefill, decode or verify load |
 | stress_long_1, stress_long_2, stress_long_3 | `make targets` | long stress runs of nine epochs of 40 draws with up to 4,096 tokens, beside the three-epoch runs in `make test` |
 | ring_rb1_t512 | `make targets` | the RB1 case of the design review at its full size, a 512-token job on a ring of 10 with run 8, beside the 64-token ring_rb1 in `make test` |
+| stress_2, stress_3, random_traffic_2 | `make targets` | further seeds of stress_1 and random_traffic_1, which make the same checks in `make test` |
+| decode, cmd_sequence and reset_traffic of the test builds (p4_decode, p16_cmd_sequence, ...) | `make targets` | the test of the same name on the shipped build makes the same checks in `make test`, and each test build keeps its stress, prefill and state_write_error tests there |
 | decode_d128_h1 and the reset check on the synthesized netlist | `make gates` | whole-design synthesis must run alone on the machine |
 
 ## Layout
@@ -202,7 +204,7 @@ Performance, accuracy and coverage:
 | Commit retirement with a second commit queued behind the held bank | within 32 cycles | at most 10 cycles | `make test` (top_commit_held_queued) |
 | Outputs within 1 BF16 ulp of a float64 recurrence over 2,048 tokens, decays in [0.9, 1) | at least 99.9% | 99.995% to 100% | `make test` (model_numpy) |
 | Line and branch coverage of the release 1.0 RTL over the 245 simulation tests of the test list it was run with, every one passing (top_migrate_starve at 128 tokens a job, as in `make test`) | at least 90% of each, every cover point hit | 98.5% of lines (775 of 787), 98.0% of branches (1,202 of 1,226), 8 of 8 cover points | `make coverage` |
-| Line and branch coverage of the RTL with ring contexts over the unit tests and two top-level tests | at least 90% of each, every cover point hit | 98.4% of lines (839 of 853), 97.9% of branches (1,306 of 1,334), 12 of 12 cover points | `make coverage-ci` |
+| Line and branch coverage of the RTL with ring contexts over the unit tests | at least 90% of each, every cover point hit | 98.4% of lines (839 of 853), 97.9% of branches (1,306 of 1,334), 12 of 12 cover points | `make coverage-ci` |
 
 Synthesis at 333 MHz, ASAP7 slow corner (memory macros at their only,
 typical, corner). The netlist keeps the buffer trees that synthesis builds
