@@ -266,21 +266,21 @@ The synthesized mel_top passes the reset check from unknown state and
 decode_d128_h1 in `make gates`.
 
 Layout of single units at 333 MHz, slack after extraction at the slow (WC)
-and fast (BC) corners. After release 1.0 the RTL of mel_wr, mel_ctx,
-mel_csr, mel_rd and the scheduler changed, and each of those units was laid
-out again on the final RTL with ring contexts
-(`make pnr UNIT=... PNR_CORES=2`). The other units passed on RTL of their
-own that is unchanged since release 1.0 (`make -j3 pnr PNR_CORES=2`),
-apart from checks in mel_norm and mel_sbuf that synthesis does not read.
-Each unit laid out has every net routed, no router DRC violation, setup
-and hold met at both corners and no slew, capacitance or fanout violation
-at either corner, and its routed netlist is proved equal to its RTL. Cells
-are counted after timing repair, and every unit was laid out with the port
-timing of the virtual clock. No fanout limit is set by the libraries or
-the constraints, so that count is zero by construction. The units pass in
-layout although mel_sched misses by 2.0 ps in `make gates`, because the
-layout flow synthesizes each unit again and repairs its timing after
-placement.
+and fast (BC) corners. Every unit of `PNR_UNITS` was laid out on the final
+RTL with ring contexts (`make -j3 pnr PNR_CORES=2`, with the scheduler
+units and mel_rd in a run of their own) and passes. mel_norm failed its
+first layout on this RTL by 2.0 ps of hold at BC, where the extracted
+slack came out 7 ps below the estimate that hold repair works from, and
+passed its second with a hold margin of 15 ps
+([syn/pnr/config.mk](syn/pnr/config.mk)). Each unit has every net routed,
+no router DRC violation, setup and hold met at both corners and no slew,
+capacitance or fanout violation at either corner, and its routed netlist
+is proved equal to its RTL. Cells are counted after timing repair, and
+every unit was laid out with the port timing of the virtual clock. No
+fanout limit is set by the libraries or the constraints, so that count is
+zero by construction. The units pass in layout although mel_sched misses
+by 2.0 ps in `make gates`, because the layout flow synthesizes each unit
+again and repairs its timing after placement.
 
 | Unit | Cells | Setup WC / BC | Hold WC / BC | Slew, capacitance and fanout violations WC / BC | Make target |
 |---|---|---|---|---|---|
@@ -294,7 +294,7 @@ placement.
 | mel_array (cells and trees as stand-ins) | 132,520 | +1,362.2 / +1,892.1 ps | +55.5 / +2.3 ps | 0 | `make pnr UNIT=mel_array PNR_CORES=2` |
 | mel_norm_recip | 26,031 | +1,686.2 / +1,790.0 ps | +66.8 / +6.0 ps | 0 | `make pnr UNIT=mel_norm_recip PNR_CORES=2` |
 | mel_norm_slice | 72,769 | +1,293.2 / +1,603.2 ps | +68.3 / +5.9 ps | 0 | `make pnr UNIT=mel_norm_slice PNR_CORES=2` |
-| mel_norm (multipliers and FMAs as stand-ins) | 280,365 | +1,020.4 / +1,474.6 ps | +48.1 / +1.3 ps | 0 | `make pnr UNIT=mel_norm PNR_CORES=2` |
+| mel_norm (multipliers and FMAs as stand-ins) | 298,939 | +1,002.9 / +1,458.7 ps | +44.8 / +4.7 ps | 0 | `make pnr UNIT=mel_norm PNR_CORES=2` |
 | mel_csr | 18,957 | +908.1 / +1,458.5 ps | +30.2 / +8.0 ps | 0 | `make pnr UNIT=mel_csr PNR_CORES=2` |
 | mel_err | 5,248 | +919.2 / +1,433.0 ps | +58.9 / +7.7 ps | 0 | `make pnr UNIT=mel_err PNR_CORES=2` |
 | mel_wr | 22,714 | +664.2 / +1,630.7 ps | +52.0 / +7.7 ps | 0 | `make pnr UNIT=mel_wr PNR_CORES=2` |
@@ -308,7 +308,7 @@ placement.
 | mel_fmap_lane | 21,957 | +764.3 / +1,351.0 ps | +58.9 / +6.0 ps | 0 | `make pnr UNIT=mel_fmap_lane PNR_CORES=2` |
 | mel_fmap_fetch | 14,408 | +729.9 / +1,277.3 ps | +45.4 / +6.1 ps | 0 | `make pnr UNIT=mel_fmap_fetch PNR_CORES=2` |
 | mel_fmap (lanes as stand-ins) | 111,442 | +607.2 / +1,320.8 ps | +22.6 / +16.6 ps | 0 | `make pnr UNIT=mel_fmap PNR_CORES=2` |
-| mel_sbuf (2 pages) | 102,078 | +1,112.3 / +1,486.8 ps | +66.5 / +4.4 ps | 0 | `make pnr UNIT=mel_sbuf PNR_CORES=2` |
+| mel_sbuf (2 pages) | 109,004 | +1,054.5 / +1,467.7 ps | +70.2 / +6.0 ps | 0 | `make pnr UNIT=mel_sbuf PNR_CORES=2` |
 
 mel_fmap is laid out at 25% utilization, with the clock skew limit of mel_ctx
 and mel_sbuf, and takes its wire estimates from the platform's extraction
