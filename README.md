@@ -349,8 +349,8 @@ comes from the RTL with ring contexts.
 The last release is release 1.0, whose features and figures are listed in
 [doc/releases.rst](doc/releases.rst). The code here adds ring contexts,
 ROLLBACK and command descriptors, built in the RTL and tested at the top
-level against the C model. Every unit whose RTL changed has been laid out
-again and passes, and lint, the elaboration check, the mutants, the proofs,
+level against the C model. `make pnr` passes whole on the final RTL, and
+lint, the elaboration check, the mutants, the proofs,
 coverage and the tests pass in CI. It is not a release, because the whole
 design misses 333 MHz in `make gates` by 2.0 ps on one path of the
 snapshot step, after the two runs that a missed clock is given. This and
