@@ -1173,7 +1173,9 @@ tests and with the array, sbuf, fp and scheduler models compiled with
 1,396 s of it in the mel_top build and its two tests. It reached the same
 figures and the same count for every cover point. The present
 ``make coverage-ci`` command, given ``--resume`` on that run, merged the 138
-unit tests alone and reached the same figures and counts again.
+unit tests alone and reached the same figures and counts again. Run afresh
+with ``JOBS`` = 2 on the same machine, it took 1,124 s of CPU time and 629 s
+of wall time, with the same figures and counts.
 
 .. list-table::
    :header-rows: 1
