@@ -198,9 +198,9 @@ Performance, accuracy and coverage:
 | Prefill array busy, the same load at d = 64 | none, for information | 97.10% | `make targets` (target_prefill_d64) |
 | Decode R channel busy (64 contexts of 32 heads, one-token jobs) | at least 80% | 99.86% (W 99.00%, no WREADY backpressure) | `make targets` (target_decode) |
 | Throughput loss of the prefill contexts with commits every 2,000 cycles to a held slot and nine migrations during the load | at most 1% | 0.16%, every migration done before the load's last record | `make targets` (target_reconfig) |
-| Commit retirement after the old bank drains, under that load | within 32 cycles | at most 19 cycles (1,047 commits, 19 of them waiting for a drain) | `make targets` (target_reconfig) |
-| Verify W channel busy (64 contexts of 32 heads on rings of 10, d = 64, verify jobs of 5 tokens, each followed by a ROLLBACK of 0 to 4 positions in the same ring) | at least 80% | 98.46% | `make targets` (target_rollback) |
-| ROLLBACK record after the command becomes runnable, under that load | within 64 + 2 x 128 cycles plus one table-write round trip | at most 248 cycles beyond the round trip (longest 544 cycles with a 296-cycle round trip), 151 ROLLBACKs | `make targets` (target_rollback) |
+| Commit retirement after the old bank drains, under that load | within 32 cycles | at most 21 cycles (1,047 commits, 18 of them waiting for a drain) | `make targets` (target_reconfig) |
+| Verify W channel busy (64 contexts of 32 heads on rings of 10, d = 64, verify jobs of 5 tokens, each followed by a ROLLBACK of 0 to 4 positions in the same ring) | at least 80% | 98.47% | `make targets` (target_rollback) |
+| ROLLBACK record after the command becomes runnable, under that load | within 64 + 2 x 128 cycles plus one table-write round trip | at most 197 cycles beyond the round trip (longest 539 cycles with a 342-cycle round trip), 153 ROLLBACKs | `make targets` (target_rollback) |
 | Commit retirement with a second commit queued behind the held bank | within 32 cycles | at most 10 cycles | `make test` (top_commit_held_queued) |
 | Outputs within 1 BF16 ulp of a float64 recurrence over 2,048 tokens, decays in [0.9, 1) | at least 99.9% | 99.995% to 100% | `make test` (model_numpy) |
 | Line and branch coverage of the release 1.0 RTL over the 245 simulation tests of the test list it was run with, every one passing (top_migrate_starve at 128 tokens a job, as in `make test`) | at least 90% of each, every cover point hit | 98.5% of lines (775 of 787), 98.0% of branches (1,202 of 1,226), 8 of 8 cover points | `make coverage` |
@@ -334,11 +334,11 @@ mel_top. The figures come from the synthesis step of `make pnr UNIT=<unit>`
 change.
 
 The performance figures come from the testbench's own AXI memory model,
-measured by `make targets` on the RTL with ring contexts. The rollback target
+measured by one run of `make targets` on the final RTL with ring contexts,
+in which all 27 of its tests passed. The rollback target
 takes a ROLLBACK as runnable once the record of the job before it has been
 written and its own descriptor has arrived, and it runs at d = 64 to keep
-the memory model within the machine. The long stress seeds of
-`make targets` were last run on release 1.0, where all three passed.
+the memory model within the machine.
 
 The full coverage figure comes from release 1.0, in one run of 44 minutes
 with five jobs, and has not been measured since. The coverage-ci figure
