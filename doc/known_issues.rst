@@ -159,3 +159,13 @@ failure.
        ``make test`` alone runs them in the simulator. The tests that start
        from a random state are left out of the record and run in the
        simulator in CI as well.
+   * - Tests and builds outside CI
+     - To keep ``.ci/run`` within 60 minutes on two cores, 18 top-level
+       tests run only in ``make targets``: stress_2, stress_3 and
+       random_traffic_2, which are further seeds of tests in CI, and the
+       decode, cmd_sequence and reset_traffic tests of the five test
+       builds, whose tests of the same name run in CI on the shipped
+       build. The Verilator build of the top-level testbench and its two
+       runs from zero state left ``make coverage-ci`` as well, because they
+       reached no point that the unit tests miss, so only ``make coverage``
+       builds mel_top in Verilator now.
