@@ -5,8 +5,8 @@ Every item below is open. A release needs all features, every target met,
 ``make pnr`` passing and no known data corruption or hang. Release 1.0 met
 all of these. The code after it, with ring contexts and ROLLBACK, is not a
 release, because the whole design misses 333 MHz in ``make gates`` by
-2.0 ps, as the first item below says. No test is listed as a known
-failure.
+2.0 ps, as the first item below says, and ``.ci/run`` misses its aim of 60
+minutes on two cores. No test is listed as a known failure.
 
 .. list-table::
    :header-rows: 1
@@ -159,6 +159,16 @@ failure.
        ``make test`` alone runs them in the simulator. The tests that start
        from a random state are left out of the record and run in the
        simulator in CI as well.
+   * - CI over 60 minutes on two cores
+     - ``.ci/run`` held to two cores takes at least 71 minutes on the code
+       with ring contexts, against an aim of 60 and a limit of 120. Its side
+       lane alone took 4,282 s, of which ``make formal`` took 3,121 s with
+       one job beside the two of the main lane (1,732 s of CPU time). The
+       main lane was not timed to its end (see the test plan, CI). The cuts
+       made for this code, listed in the test plan, were the first attempt.
+       Further steps are to give the proofs both cores once the main lane
+       ends or to split them between the lanes, and to build mel_top once
+       for the top-level tests instead of once for every run.
    * - Tests and builds outside CI
      - To keep ``.ci/run`` within 60 minutes on two cores, 18 top-level
        tests run only in ``make targets``: stress_2, stress_3 and

@@ -61,5 +61,6 @@ readies in the write engine and the fill and spill addresses of the
 dispatch summed in two halves. ``make pnr`` passes whole on its RTL. It is
 not a release, because the whole design misses
 333 MHz in ``make gates`` by 2.0 ps after the two runs that a missed clock
-is given. The README gives its figures and the known issues list what
+is given, and ``.ci/run`` takes at least 71 minutes on two cores against an
+aim of 60. The README gives its figures and the known issues list what
 remains.

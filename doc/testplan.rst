@@ -1588,4 +1588,48 @@ on each of the four builds and two or three of its tests (2.7, 2.1, 1.5 and
 1.1 times the compile time, 3.5, 15, 5 and 1.8 times the test speed for the
 scheduler, sbuf, fp and array builds). Together the changes remove about
 2,450 s of CPU time in the terms of that run, about 1,900 s on a quiet
-machine. The whole of ``.ci/run`` has not been timed with them.
+machine. A clean clone of the final code with ring contexts, with an empty home
+folder, was run in ``.ci/run`` held to two cores (``taskset``) while other
+work ran on the remaining six. Its side lane took 4,282 s, so the run takes
+at least 4,283 s (71 minutes) and misses the aim of 60 (see the known
+issues). The ``make test`` step was ended after 2,399 s by a kill from
+outside the run, when 66 of its 131 tests had passed. The other 65 passed
+in a separate run of ``dv/run_tests.py`` on four other cores, so every test
+passed, but the main lane was not timed to its end.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 48 20 20
+
+   * - Lane
+     - Step
+     - Wall
+     - CPU
+   * - main
+     - ``make coverage-ci`` (138 tests)
+     - 865 s
+     - 1,224 s
+   * - main
+     - ``make test`` (ended with 66 of 131 tests passed, 138 taken from
+       the record)
+     - 2,399 s
+     - 3,378 s
+   * - side
+     - ``make formal``
+     - 3,121 s
+     - 1,732 s
+   * - side
+     - ``make lint``
+     - 620 s
+     - 532 s
+   * - side
+     - ``make mutants`` (36 killed, 6 equivalent, the 2 waivers)
+     - 485 s
+     - 804 s
+   * - side
+     - ``make elab``
+     - 56 s
+     - 56 s
+
+``make formal`` runs one job beside the two of the main lane, so it took
+nearly twice its CPU time, and the mel_ctx proof alone took 1,070 s of it.

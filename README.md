@@ -111,12 +111,12 @@ each target, and their versions, are listed in
 `.ci/run` passed on a clean clone of release 1.0 with an empty home folder
 in 2,374 s (39.6 minutes) held to two cores with `taskset`, against an aim of
 60 minutes, and in 783 s (13.1 minutes) on eight cores, against an aim of 30.
-The steps' figures are in the test plan (section CI). The code with ring
-contexts has not been timed on two cores. It passed `.ci/run` on a clean
-clone with an empty home folder in 1,910 s with six jobs on eight cores
-shared with other work (coverage-ci 575 s, test 1,173 s with 286 tests
-passing, formal 691 s, lint 956 s, mutants 243 s, elab 20 s), on the RTL
-and tests of this code.
+The steps' figures are in the test plan (section CI). On the code with ring
+contexts, held to two cores, `.ci/run` takes at least 71 minutes, the time
+of its side lane alone (4,282 s), which misses the aim of 60 minutes. Every
+step passed, with the tests of `make test` split over that run and a
+second run, as the test plan describes, and the known issues list the
+miss.
 
 CI runs every test of `make test`, either in `make test` or under coverage.
 The tests below are run only by the make target named:
@@ -350,9 +350,9 @@ The last release is release 1.0, whose features and figures are listed in
 [doc/releases.rst](doc/releases.rst). The code here adds ring contexts,
 ROLLBACK and command descriptors, built in the RTL and tested at the top
 level against the C model. `make pnr` passes whole on the final RTL, and
-lint, the elaboration check, the mutants, the proofs,
-coverage and the tests pass in CI. It is not a release, because the whole
-design misses 333 MHz in `make gates` by 2.0 ps on one path of the
-snapshot step, after the two runs that a missed clock is given. This and
-the other limits are listed in
-[doc/known_issues.rst](doc/known_issues.rst).
+lint, the elaboration check, the mutants, the proofs, coverage-ci and every
+test of `make test` pass on it. It is not a release, because the whole
+design misses 333 MHz in `make gates` by 2.0 ps on one path of the snapshot
+step, after the two runs that a missed clock is given, and `.ci/run` takes
+at least 71 minutes on two cores against an aim of 60. These and the other
+limits are listed in [doc/known_issues.rst](doc/known_issues.rst).
