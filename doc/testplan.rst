@@ -1250,7 +1250,12 @@ figures and the same count for every cover point. The present
 ``make coverage-ci`` command, given ``--resume`` on that run, merged the 138
 unit tests alone and reached the same figures and counts again. Run afresh
 with ``JOBS`` = 2 on the same machine, it took 1,124 s of CPU time and 629 s
-of wall time, with the same figures and counts.
+of wall time, with the same figures and counts. Those runs were made on
+the RTL before the mends of the clock paths (the area offset function and
+the registered operands of the snapshot step and the update answer). On
+the final RTL, in the two-core ``.ci/run`` of the test plan's CI section,
+the 138 unit tests reached 98.4% of lines (837 of 851) and 97.9% of
+branches (1,306 of 1,334), with all twelve cover points hit.
 
 .. list-table::
    :header-rows: 1

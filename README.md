@@ -204,7 +204,7 @@ Performance, accuracy and coverage:
 | Commit retirement with a second commit queued behind the held bank | within 32 cycles | at most 10 cycles | `make test` (top_commit_held_queued) |
 | Outputs within 1 BF16 ulp of a float64 recurrence over 2,048 tokens, decays in [0.9, 1) | at least 99.9% | 99.995% to 100% | `make test` (model_numpy) |
 | Line and branch coverage of the release 1.0 RTL over the 245 simulation tests of the test list it was run with, every one passing (top_migrate_starve at 128 tokens a job, as in `make test`) | at least 90% of each, every cover point hit | 98.5% of lines (775 of 787), 98.0% of branches (1,202 of 1,226), 8 of 8 cover points | `make coverage` |
-| Line and branch coverage of the RTL with ring contexts over the unit tests | at least 90% of each, every cover point hit | 98.4% of lines (839 of 853), 97.9% of branches (1,306 of 1,334), 12 of 12 cover points | `make coverage-ci` |
+| Line and branch coverage of the RTL with ring contexts over the unit tests | at least 90% of each, every cover point hit | 98.4% of lines (837 of 851), 97.9% of branches (1,306 of 1,334), 12 of 12 cover points | `make coverage-ci` |
 
 Synthesis at 333 MHz, ASAP7 slow corner (memory macros at their only,
 typical, corner). The netlist keeps the buffer trees that synthesis builds
