@@ -1593,8 +1593,8 @@ on each of the four builds and two or three of its tests (2.7, 2.1, 1.5 and
 1.1 times the compile time, 3.5, 15, 5 and 1.8 times the test speed for the
 scheduler, sbuf, fp and array builds). Together the changes remove about
 2,450 s of CPU time in the terms of that run, about 1,900 s on a quiet
-machine. A clean clone of the final code with ring contexts, with an empty home
-folder, was run in ``.ci/run`` held to two cores (``taskset``) while other
+machine. A clean clone of the code with ring contexts, on its final RTL, with an
+empty home folder, was run in ``.ci/run`` held to two cores (``taskset``) while other
 work ran on the remaining six. Its side lane took 4,282 s, so the run takes
 at least 4,283 s (71 minutes) and misses the aim of 60 (see the known
 issues). The ``make test`` step was ended after 2,399 s by a kill from

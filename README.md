@@ -101,9 +101,10 @@ record and runs in `make test`. The other lane runs `make formal`,
 `make lint`, `make mutants` and `make elab`. `make lint` runs Verilator with
 `-Wall` on the default build and the macro build, and slang on every build
 and on every test build and proof harness under `dv`.
-Other targets are `make targets` (the performance measurements and the tests
-listed below), `make model` (the protocol models), `make formal-deep` (the longer
-bounded proofs), `make coverage` (every simulation test, about 45 minutes on five cores), `make synth`,
+Other targets are `make targets` (the performance measurements and the
+tests listed below), `make model` (the protocol models), `make formal-deep`
+(the longer bounded proofs), `make coverage` (every simulation test, 44
+minutes on five cores for release 1.0), `make synth`,
 `make synth-unit TOP=module`, `make pnr` and `make gates`. The tools behind
 each target, and their versions, are listed in
 [tools/README.rst](tools/README.rst).
@@ -335,14 +336,14 @@ change.
 
 The performance figures come from the testbench's own AXI memory model,
 measured by one run of `make targets` on the final RTL with ring contexts,
-in which all 27 of its tests passed. The rollback target
-takes a ROLLBACK as runnable once the record of the job before it has been
+in which all 27 of its tests passed. The rollback target takes a ROLLBACK as runnable once the record of the job before it has been
 written and its own descriptor has arrived, and it runs at d = 64 to keep
 the memory model within the machine.
 
 The full coverage figure comes from release 1.0, in one run of 44 minutes
-with five jobs, and has not been measured since. The coverage-ci figure
-comes from the RTL with ring contexts.
+with five jobs, and has not been measured on the ring code, whose run of
+`make coverage` was stopped while it built the top-level testbenches. The
+coverage-ci figure comes from the final RTL with ring contexts.
 
 ## Status
 
