@@ -440,14 +440,14 @@ named test fails when that line is wrong. None of them is a change to the design
      - sched_addr_carry_1
    * - M39
      - mel_sched
-     - rtl/mel_sched_pages.sv:516
+     - rtl/mel_sched_pages.sv:513
      - control
      - ``snap_q[p]  <= 1'b1;``
      - ``snap_q[p]  <= 1'b0;``
      - sched_ahead_fail
    * - M40
      - mel_sched
-     - rtl/mel_sched_pages.sv:544
+     - rtl/mel_sched_pages.sv:541
      - control
      - ``snap_left_q[p] <= snap_left_q[p] - 1'b1;``
      - ``snap_left_q[p] <= snap_left_q[p] - 1'b0;``
@@ -461,14 +461,14 @@ named test fails when that line is wrong. None of them is a change to the design
      - sched_errors
    * - M42
      - mel_sched
-     - rtl/mel_sched_pages.sv:592
+     - rtl/mel_sched_pages.sv:589
      - data
      - ``if (step_q && step_page_q == page_idx_t'(p)) begin``
      - ``if (step_q && step_page_q != page_idx_t'(p)) begin``
      - sched_ahead_fail
    * - M43
      - mel_sched
-     - rtl/mel_sched_pages.sv:360
+     - rtl/mel_sched_pages.sv:358
      - data
      - ``(LowW + 1)'(step_carry_in);``
      - ``(LowW + 2)'(step_carry_in);``

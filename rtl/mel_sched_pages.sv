@@ -329,18 +329,17 @@ module mel_sched_pages
   // Each snapshot moves the page's spill addresses on to the next area of the ring, going back
   // by R-1 strides at the wrap. The page's addresses, stride and span are registered on the
   // spill, and the sums run in halves over the two cycles after it, long before the page can
-  // spill again.
+  // spill again. The upper addend of the wrap is registered with the lower sums, so that the
+  // upper sums start from registers.
   logic                       step_q;
   page_idx_t                  step_page_q;
   logic                       step_wrap_q;
   logic                       step_high_q;
   page_idx_t                  step_high_page_q;
-  logic                       step_high_wrap_q;
   logic                       step_state_carry_q;
   logic                       step_z_carry_q;
   logic      [      LowW-1:0] step_low;
   logic                       step_carry_in;
-  logic      [      LowW-1:0] step_high;
   logic      [        LowW:0] step_state_low;
   logic      [        LowW:0] step_z_low;
   logic      [      LowW-1:0] step_state_high;
@@ -351,17 +350,16 @@ module mel_sched_pages
   logic      [     SpanW-1:0] step_span_q;
   logic      [      LowW-1:0] step_state_upper_q;
   logic      [      LowW-1:0] step_z_upper_q;
-  logic      [SpanW-LowW-1:0] step_span_upper_q;
+  logic      [      LowW-1:0] step_high_add_q;
 
   assign step_low = step_wrap_q ? ~step_span_q[LowW-1:0] : step_stride_q;
   assign step_carry_in = step_wrap_q;
-  assign step_high = step_high_wrap_q ? ~LowW'(step_span_upper_q) : '0;
   assign step_state_low = {1'b0, step_state_base_q[LowW-1:0]} + {1'b0, step_low} +
       (LowW + 1)'(step_carry_in);
   assign step_z_low = {1'b0, step_z_base_q[LowW-1:0]} + {1'b0, step_low} +
       (LowW + 1)'(step_carry_in);
-  assign step_state_high = step_state_upper_q + step_high + LowW'(step_state_carry_q);
-  assign step_z_high = step_z_upper_q + step_high + LowW'(step_z_carry_q);
+  assign step_state_high = step_state_upper_q + step_high_add_q + LowW'(step_state_carry_q);
+  assign step_z_high = step_z_upper_q + step_high_add_q + LowW'(step_z_carry_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -384,12 +382,11 @@ module mel_sched_pages
     end
     if (step_q) begin
       step_high_page_q   <= step_page_q;
-      step_high_wrap_q   <= step_wrap_q;
       step_state_carry_q <= step_state_low[LowW];
       step_z_carry_q     <= step_z_low[LowW];
       step_state_upper_q <= step_state_base_q[MEL_ADDR_W-1:LowW];
       step_z_upper_q     <= step_z_base_q[MEL_ADDR_W-1:LowW];
-      step_span_upper_q  <= step_span_q[SpanW-1:LowW];
+      step_high_add_q    <= step_wrap_q ? ~LowW'(step_span_q[SpanW-1:LowW]) : '0;
     end
   end
 
