@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import contextlib
 import os
+import queue
 import re
 import shlex
 import signal
@@ -28,6 +29,20 @@ TICKS = os.sysconf("SC_CLK_TCK")
 
 # sessions of the runs in flight, which an abort of the calling script ends
 LIVE = set()
+
+# Beside its simulating thread the simulator keeps a second thread busy whenever it has a core
+# to spare, which on a machine whose cores are all taken (as in CI) costs CPU time and gains
+# nothing. Each simulator run holds one core of the runner's CPU set for its time, taken from
+# this pool, so that the runs of one runner share the cores evenly.
+CORES = queue.SimpleQueue()
+
+
+def share_cores(jobs, from_end=False):
+    """Fill the core pool for JOBS runs at once; FROM_END takes the cores in reverse order, so
+    that a second runner beside the first starts on the other end of the set."""
+    cores = sorted(os.sched_getaffinity(0), reverse=from_end)
+    for slot in range(max(1, jobs)):
+        CORES.put(cores[slot % len(cores)])
 
 
 @dataclass
@@ -278,12 +293,20 @@ def run_command(command, workdir, log_path, cpu_limit=None, wall_limit=None):
 
 
 def run_test(test, args, workdir, rtl_dir=None):
+    core = CORES.get()
+    try:
+        return run_test_on(test, args, workdir, rtl_dir, ["taskset", "--cpu-list", str(core)])
+    finally:
+        CORES.put(core)
+
+
+def run_test_on(test, args, workdir, rtl_dir, pin):
     prepare_workdir(workdir, ROOT, rtl_dir)
     extra = args.random_init.format(seed=test.seed, module=test.random_init) if test.random_init else ""
     cpu_limit = test.timeout_s * args.cpu_scale
 
     if args.build and test.kind != "py":
-        usage = run_command(expand(args.build, test, extra), workdir, workdir / "build.log", cpu_limit)
+        usage = run_command(pin + expand(args.build, test, extra), workdir, workdir / "build.log", cpu_limit)
         if usage.code != 0 or usage.limit:
             return Result(test, "nobuild", "build: " + usage.describe(), usage.wall, usage.cpu)
 
@@ -291,7 +314,7 @@ def run_test(test, args, workdir, rtl_dir=None):
     if test.kind == "py":
         command = [sys.executable, test.filelist, "--seed", str(test.seed)]
     else:
-        command = expand(args.sim, test, extra)
+        command = pin + expand(args.sim, test, extra)
     log_path = workdir / "sim.log"
     usage = run_command(command, workdir, log_path, cpu_limit)
     if usage.limit:
@@ -358,6 +381,7 @@ def main():
     # longest first, so that the last tests end together: the top-level tests by their time
     # limits, then the rest
     tests.sort(key=lambda t: (t.kind != "top", -t.timeout_s))
+    share_cores(args.jobs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = [pool.submit(run_test, t, args, out / t.name) for t in tests]
         for future in concurrent.futures.as_completed(futures):

@@ -157,6 +157,8 @@ def main():
 
     # each named test must pass on the unchanged RTL, or its kills mean nothing
     out = Path(args.out)
+    # beside make test in CI, the simulator runs here start from the other end of the cores
+    run_tests.share_cores(args.jobs, from_end=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         names = sorted({r["test"] for r in rows})
         baseline = dict(zip(names, pool.map(
