@@ -6,7 +6,9 @@ SIM_BUILD := poppy sim --lint-only -f {filelist} {c_files} --top {top} {extra}
 SIM_RANDOM_INIT := --two-state=random:{seed} --two-state-module {module}
 SIM_GATE_RUN := poppy sim --threads 1 -nospecify -f {filelist} {c_files} --top {top} --seed {seed} {extra} {plusargs}
 # Test limits count CPU time. Beside its one simulating thread Poppy keeps an output thread
-# busy for most of a run, so a run may use twice its listed seconds.
+# busy for most of a run whenever a core is free for it, so a run may use twice its listed
+# seconds. The runners hold each run to one core, where the two threads take about the run's
+# wall time together, and the factor stays as a margin.
 SIM_CPU_SCALE := 2
 
 # elaboration check, where a warning counts as a finding
