@@ -18,13 +18,13 @@ module mel_spill_check (
   /* verilator lint_off PROCASSINIT */  // testbench variables start from declared values
   /* verilator lint_off UNUSEDSIGNAL */  // monitors take whole channels and use part of them
   import mel_model_dpi::*;
+  import mel_tb_pkg::CodeOk;
+  import mel_tb_pkg::CodeTableWrite;
 
   localparam int unsigned LineBytes = 64;
   localparam int unsigned NumRings = 4;
   localparam longint unsigned HeadBytes = 65536;
   localparam longint unsigned NormOffset = 32 * 65536;
-  localparam bit [7:0] CodeOk = 8'h00;
-  localparam bit [7:0] CodeTableWrite = 8'h16;
   localparam int unsigned PrintLimit = 4;
 
   typedef struct {
