@@ -9,8 +9,10 @@ RB1 to RB4 come from the review of ring contexts and rollback, and M3 to
 M6, P2 and P3 were found by the ring models. Their rows are covered by the
 model runs and by the top-level ring tests, and M5 and M6, which hold for
 A/B contexts as well, by top-level tests on A/B contexts.
-The tests are specified in the test plan. The model runs are
-described in the consistency protocol page.
+A name marked "model" in the last column is a Murphi model in
+``dv/protocol``, which ``make model`` runs, and not a test of ``make
+test``. The models are described in the consistency protocol page, and the
+tests are specified in the test plan.
 
 .. list-table::
    :header-rows: 1
@@ -35,7 +37,7 @@ described in the consistency protocol page.
      - high
      - INVALIDATE waits only for older entries and an outstanding entry
        write, takes no pin and refills in place. No command waits for a pin.
-     - invalidate_younger, ctx_msg run
+     - invalidate_younger, ctx_msg model
    * - R3
      - CQ slots reserved at fetch let the tail pass an unwritten slot when
        a younger job finishes first.
@@ -58,7 +60,7 @@ described in the consistency protocol page.
      - medium
      - The engine is reset only together with the AXI subordinate side or
        after a quiesce. After a watchdog fault only the joint reset is safe.
-     - reset_traffic, ctx_msg run (joint reset)
+     - reset_traffic, ctx_msg model (joint reset)
    * - R6
      - A reset between the table-entry acknowledgement and the record write
        makes the host apply the job's tokens twice.
@@ -66,7 +68,7 @@ described in the consistency protocol page.
      - The entry holds the host tag of the last committed job and a commit
        count, and the host resubmits only later jobs.
      - top_reset_recovery (a reset aimed between the table write's OKAY and
-       the record), reset_traffic, ctx_msg run
+       the record), reset_traffic, ctx_msg model
    * - R7
      - Migration bursts delay token inputs until the prefill prefetch runs
        dry, and copies can take every free page.
@@ -80,7 +82,7 @@ described in the consistency protocol page.
        write ID or AW queue holds back only the writes that the same queue
        holds, so records still pass it.
      - target_reconfig in ``make targets``, top_migrate_starve,
-       migrate_load, rd_copy_1, rd_copy_cap, wr_copy_1, wr_copy_id,
+       sched_migrate_load, rd_copy_1, rd_copy_cap, wr_copy_1, wr_copy_id,
        wr_copy_held
    * - R8
      - The write channel must carry about 79% in decode, so any gap between
@@ -109,20 +111,20 @@ described in the consistency protocol page.
      - high
      - Entries are admitted in fetch order, and nothing acts until every
        older descriptor has landed or failed.
-     - cmd_behind_desc_reset, cmd_behind_desc_suspend, cmd_behind_desc_migrate, ctx_msg run
+     - cmd_behind_desc_reset, cmd_behind_desc_suspend, cmd_behind_desc_migrate, ctx_msg model
    * - S2
      - A line being refilled by INVALIDATE is evicted and retagged, and the
        refill data lands in the other context's line.
      - high
      - A FILLING line is never a victim.
-     - invalidate_evict, ctx_pin_race (unit), ctx_msg run
+     - invalidate_evict, ctx_pin_race (unit), ctx_msg model
    * - S3
      - An INVALIDATE-all refill read is served before a younger job's table
        write and returns after it, which undoes the write in the line.
      - high
      - A table write is held while a read of the entry is outstanding and
        is built from the refilled value.
-     - invalidate_all_commit, invalidate_all_fault, ctx_msg run
+     - invalidate_all_commit, invalidate_all_fault, ctx_msg model
    * - S4
      - A migration copy never gets a page while the prefill load always has
        a head waiting.
@@ -136,14 +138,14 @@ described in the consistency protocol page.
      - high
      - The ring halts, younger fetched jobs of it complete with SQ_HALTED,
        and fetch resumes only after the host restarts the ring.
-     - desc_error_halt, ctx_msg run
+     - desc_error_halt, ctx_msg model
    * - S6
      - A context-table read error either fills the line with the error data,
        which a commit then writes back, or leaves the line FILLING forever.
      - high
      - Every admitted entry of the context completes with CTX_READ, the
        line is dropped and nothing is written to the table.
-     - ctx_read_error, ctx_msg run
+     - ctx_read_error, ctx_msg model
    * - M1
      - A job's state read fails and its FAULTED write fails as well. A
        refill by INVALIDATE (or an eviction) replaces the FAULTED line with
@@ -153,7 +155,7 @@ described in the consistency protocol page.
      - One fault bit per context on chip, set whenever the context becomes
        FAULTED and cleared only by a successful RESET, DELETE or RESUME.
        A job that starts with the bit set completes with CTX_FAULTED.
-     - ctx_fault (unit), ctx_msg run, top_fault_write_error and
+     - ctx_fault (unit), ctx_msg model, top_fault_write_error and
        top_fault_write_error_seed268 (top level)
    * - M2
      - A fill for a RESET (or a job) returns an error. The entries admitted
@@ -162,7 +164,7 @@ described in the consistency protocol page.
        job.
      - high
      - The same fault bit is set on a context-table read error.
-     - ctx_read_error_refill, ctx_fault (unit), ctx_msg run
+     - ctx_read_error_refill, ctx_fault (unit), ctx_msg model
    * - P1
      - Two pins in consecutive cycles both see a line INVALID in the lookup
        stage and allocate it twice. A hit or a victim seen in the lookup
@@ -172,7 +174,7 @@ described in the consistency protocol page.
        and holds the lookup in its register in a cycle in which an update
        is accepted or a fill lands on its line, so no line is allocated
        twice.
-     - ctx_pin_race (unit), ctx_pipe run
+     - ctx_pin_race (unit), ctx_pipe model
    * - C1
      - INVALIDATE with ALL refills context C while a MIGRATE of C, admitted
        after it, issues its table write with the new areas. The write's
@@ -182,7 +184,7 @@ described in the consistency protocol page.
      - No table write is issued for an entry while a read of it is
        outstanding. The write waits for the refill and is built from the
        refilled entry.
-     - mig_behind_invalidate_all, ctx_msg run
+     - mig_behind_invalidate_all, ctx_msg model
    * - C2
      - A RESET that keeps the areas arrives between the issue of a
        MIGRATE's table write and its response. The MIGRATE reports ABORTED
@@ -204,7 +206,7 @@ described in the consistency protocol page.
        failed MIGRATE completes with STATE_READ or STATE_WRITE and leaves
        the context on its old areas, with its state and fault bit
        unchanged.
-     - mig_read_error, mig_read_error_d128, mig_write_error_h32, ctx_msg run
+     - mig_read_error, mig_read_error_d128, mig_write_error_h32, ctx_msg model
    * - RB1
      - A job on a ring of 10 with run 8 writes slots 1 to 9, every write
        returns OKAY, and its commit write fails. The entry keeps run 8, and
@@ -215,7 +217,7 @@ described in the consistency protocol page.
      - Write-ahead. Before a spill enters a slot of a head's run, the entry
        is written with the run shortened to min(run, R-1-W) and that write
        has returned OKAY. If it fails, the job fails with TABLE_WRITE.
-     - ctx_ring_msg and ctx_ring_pipe runs, ring_rb1, ring_rb1_t512
+     - ctx_ring_msg and ctx_ring_pipe models, ring_rb1, ring_rb1_t512
        (512 tokens, ``make targets``)
    * - RB2
      - A MIGRATE drops the run to 0, the host's ROLLBACK 3 is refused with
@@ -224,7 +226,7 @@ described in the consistency protocol page.
      - high
      - A refused ROLLBACK faults the context, so the jobs behind it
        complete with CTX_FAULTED, and MIGRATE copies the run.
-     - ctx_ring_msg run, ring_rb2
+     - ctx_ring_msg model, ring_rb2
    * - RB3
      - The host posts ROLLBACK while the command queue waits for a full
        completion ring and rings the doorbell of the next job, which is
@@ -232,7 +234,7 @@ described in the consistency protocol page.
      - high
      - Context commands may be placed in a submission ring as descriptors
        and are ordered with the ring's jobs.
-     - ctx_ring_msg run, ring_rb3
+     - ctx_ring_msg model, ring_rb3
    * - RB4
      - Under the verify load the entry beat and the record beat of a
        ROLLBACK each wait behind a queued 64-beat burst on W.
@@ -244,7 +246,7 @@ described in the consistency protocol page.
        so the entry names a slot that never held a state.
      - high
      - The first job of a FRESH head sets run to min(T-1, R-2).
-     - ctx_ring_msg run, ring_contexts
+     - ctx_ring_msg model, ring_contexts
    * - M4
      - RESET aborts a job, but a ROLLBACK between them acts on the entry
        without the job and writes its tag. After an engine reset the entry
@@ -252,7 +254,7 @@ described in the consistency protocol page.
      - medium
      - RESET and DELETE abort an older ROLLBACK that has not issued its
        entry write.
-     - ctx_ring_msg run, ring_m4
+     - ctx_ring_msg model, ring_m4
    * - M5
      - A MIGRATE's entry write fails but reaches memory and the FAULTED
        write fails without reaching it. A second MIGRATE into the same new
@@ -260,7 +262,7 @@ described in the consistency protocol page.
      - medium
      - Both rings of a MIGRATE that completes with TABLE_WRITE stay
        allocated until RESUME or RESET completes with OK.
-     - ctx_ring_msg run, ab_migrate_landed, ab_migrate_landed_invalidate
+     - ctx_ring_msg model, ab_migrate_landed, ab_migrate_landed_invalidate
    * - M6
      - A commit write fails but reaches memory, the FAULTED write fails
        without reaching it, and INVALIDATE with ALL drops the line. RESUME
@@ -269,18 +271,18 @@ described in the consistency protocol page.
      - medium
      - After RESUME or RESET the host reads the last committed tag from
        the entry in memory.
-     - ctx_ring_msg run, ab_table_write_landed, ab_table_write_landed_cached
+     - ctx_ring_msg model, ab_table_write_landed, ab_table_write_landed_cached
    * - P2
      - A write-ahead is answered at its response while fill beats defer the
        copy into the line's RAM, and the FAULTED write of the failing job
        reads the old run.
      - high
      - An entry write is answered only after the copy into the RAM.
-     - ctx_ring_pipe run
+     - ctx_ring_pipe model
    * - P3
      - A spill into the run leaves while the write-ahead still waits in
        mel_ctx.
      - high
      - mel_sched holds a spill into the run until the write-ahead is
        answered with OKAY.
-     - ctx_ring_pipe run
+     - ctx_ring_pipe model

@@ -546,6 +546,9 @@ it is counted only when it is resubmitted and runs again.
        areas match the model. After the reset each context is settled by
        the host tag in memory and the rest is resubmitted.
 
+ring_random_1 is the only row of the random ring loop in the test lists,
+so ``make test`` runs it on one seed.
+
 Random stress
 -------------
 
@@ -644,8 +647,8 @@ The scoreboard checks the five invariants at the ports:
        or CMD_POST, or when it is a command queued before the other was
        posted or rung in.
 
-Ring contexts are checked at every record, in the stress test and in
-ring_random_1, where the host runs the model. After each job or command
+Ring contexts are checked at every record in ring_random_1, where the
+host runs the model. After each job or command
 that wrote the entry of a ring context OKAY, the model keeps that entry and
 a 64-bit hash of the state and of z of every head in the current area and
 in each area of its run. The scoreboard hashes the same areas in device
@@ -654,8 +657,9 @@ may spill into them before the host reads the record. At the record of a
 step that completed OK the engine must have written exactly the model's
 entry, so a wrong ``cur`` or ``run`` of any head fails there, and every
 area hash must match. Areas outside the run and FRESH heads are not
-compared. The stress working set holds A/B pairs only, so the stress runs
-check no ring context. A state word flipped by the memory model in a spill
+compared. The scoreboard applies the same check in every top-level test,
+but the stress working set holds A/B pairs only, so the stress runs check
+no ring context. A state word flipped by the memory model in a spill
 that joins the run failed ring_random_1 at the record of the job that wrote
 it, at each of three points tried, while the comparison of idle contexts
 alone passed all three.
@@ -747,9 +751,9 @@ when i is below W, and waits for the write-ahead. It also checks that no
 pass of a page starts while its snapshot is read out, and that a migration
 reads and writes each burst of areas ``cur-i`` and ``-i`` once and nothing
 else.
-The table lists the unit tests of the copy engine, the pass order, the
-record order, the refused commands, ring contexts, the address carries,
-the response watchdog and the macro RAMs.
+The table lists the unit tests of the copy engine, the context cache, the
+pass order, the record order, the refused commands, ring contexts, the
+address carries, the response watchdog and the macro RAMs.
 
 .. list-table::
    :header-rows: 1
@@ -928,6 +932,30 @@ the response watchdog and the macro RAMs.
        transfers, so that every lookup hits or waits on the same line.
      - Cache contents and responses match the testbench's reference of
        the table, and every table access falls inside the one entry.
+   * - ctx_ring
+     - Entries filled and written back unchanged, every eighth with a RING
+       of 1, 2 or 11 to 15. Eight commits on an A/B pair. On rings of 3, 4
+       and 10, COMMIT and AHEAD of 1 to 12 tokens on heads that are all
+       FRESH, none FRESH or mixed, and ROLLBACK of every distance from 1
+       to the smaller of R-2 and 8 with head 0 passing area 0. On a ring
+       of 4, a failed entry write of each update kind.
+     - Every entry write and the cached line after each update against the
+       testbench's reference. Entries written back byte for byte. An A/B
+       commit inverts the select bits of its heads and clears their FRESH
+       bits. A failed write is answered with an error, leaves ``cur``,
+       ``run`` and FRESH as they were and shows the context FAULTED. The
+       test fails unless A/B commits, FRESH commits, wraps of the current
+       area, capped runs, write-ahead cuts, rollbacks and rollback wraps
+       have all occurred.
+   * - ctx_ahead_copy
+     - A write-ahead on a ring of 4 cuts the run of head 0 from 2 to 1. Its
+       write response is held until six fills of other contexts are
+       waiting, then the response and the six fill beats arrive in
+       consecutive cycles, and a FAULT of the same job is sent as soon as
+       the write-ahead is answered.
+     - The write-ahead is answered no earlier than six cycles after its
+       response, so the fill beats held off its copy into the line RAM,
+       and the FAULT writes run 1 with the context FAULTED.
    * - err_watchdog_top
      - A stall with the watchdog limit at 2^32 - 1, its count forced to
        2^32 - 16 and left to run on for 64 cycles.
@@ -1014,7 +1042,11 @@ Target runs
      - 64 contexts of 32 heads at d = 64 on rings of 10, three rounds of a
        verify job of 5 tokens per context, each followed in the same
        submission ring by a ROLLBACK of 0 to 4 positions (0 sends none).
-     - W channel busy at least 80%. A ROLLBACK counts as runnable once the
+     - Only context 0 (the sample, ``+sampled`` of 1 by default) runs
+       through the model, and its records, entries and areas are compared
+       with it. The other 63 contexts reuse the inputs of its first job and
+       are checked only for an OK code on every job and ROLLBACK.
+       W channel busy at least 80%. A ROLLBACK counts as runnable once the
        W beat of the record of the job ahead of it has passed and the R beat
        of its own descriptor has arrived, both seen at the port. From there
        to the W beat of its own record it may take at most 64 + 2 x 128
