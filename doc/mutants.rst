@@ -1,7 +1,7 @@
 Mutants
 =======
 
-The mutant table (``dv/mutants/mutants.tsv``) holds 42 one-line faults in
+The mutant table (``dv/mutants/mutants.tsv``) holds 44 one-line faults in
 the RTL. They are deliberate test bugs: each is applied to a copy of
 ``rtl/`` only, to show that the named test fails when that line is wrong,
 and none of them is a change to the design or a switch in it.
@@ -59,13 +59,23 @@ are drawn.
      - ``draw.py --seed melonite-6 --count 6 --kind data --since 2e79798
        rtl/mel_ctx*.sv rtl/mel_sched*.sv rtl/mel_csr*.sv``
      - commit 993b3fc
+   * - M47
+     - ``draw.py --seed melonite-7 --count 1 --kind control --since 2e79798
+       rtl/mel_ctx*.sv``
+     - commit e6ecb4d
+   * - M48
+     - ``draw.py --seed melonite-8 --count 1 --kind data --since 2e79798
+       rtl/mel_ctx*.sv``
+     - commit e6ecb4d
 
 M35 to M46 cover the ring contexts, ROLLBACK, the write-ahead, snapshots and
 command descriptors. They were drawn from the lines of mel_ctx, mel_sched and
 mel_csr that changed after the first release (commit 2e79798). All twelve
 fell in mel_sched, which holds 189 of the 213 changed lines that an operator
 can change. The changed lines of mel_ctx hold the other 24, and those of
-mel_csr hold none.
+mel_csr hold none. M47 and M48 were then drawn from the changed lines of
+mel_ctx alone, one from each class (11 control and 13 data lines), so that
+the ring update stage of mel_ctx is covered as well.
 
 A row leaves the table only when it does not build or its line is gone.
 M05 left because its line (``copy_valid`` in ``mel_sched_copy.sv``) went
@@ -91,15 +101,18 @@ reports the move.
 Results
 -------
 
-The last full run was ``make mutants`` with ``JOBS`` = 2 on a shared
-eight-core machine, after M35 to M46 were added. It took 708 s of wall time
-and 864 s of CPU time and passed with every row accounted for. The six
+The last full run was ``make mutants`` with ``JOBS`` = 2, held to two cores
+of a shared eight-core machine, after M47 and M48 were added. It took 361 s
+of wall time and 699 s of CPU time and passed with every row accounted for.
+M47 and M48 add about a second of simulation between them. The run before,
+after M35 to M46 were added and on the same machine without the two-core
+hold, took 708 s of wall time and 864 s of CPU time. In that run the six
 proofs took 792 s of wall time between them. Run one after another, the
 builds, tests and proofs of M35 to M46 take 375 s of wall time, 359 s of it
 in the proofs of M36, M43 and M46, so the one-job run of the CI side lane
 (see the test plan, CI) is expected to take about 770 s instead of 395 s.
 
-Before these rows, the last full run was the one in a clean-clone CI run on
+Before M35 to M46, the last full run was the one in a clean-clone CI run on
 two cores, with ``JOBS`` = 1 beside the other CI lane. It took 395 s of wall
 time and 244 s of CPU time. M32 was run alone after it was drawn and was killed by
 array_d128. After M33 and M34 were drawn, the rows of mel_fp (M20, M33 and
@@ -117,8 +130,8 @@ lines and run alone, and each was killed by wr_random_1.
      - Count
    * - Killed by the named test
      - M01, M03, M04, M06, M08, M09, M12 to M17, M19 to M21, M23, M25, M27
-       to M35, M37 to M42, M44, M45
-     - 34
+       to M35, M37 to M42, M44, M45, M47, M48
+     - 36
    * - Proved equivalent by eqy
      - M02, M10, M11, M36, M43, M46
      - 6
@@ -183,6 +196,16 @@ matches no signal of the flattened module and left one partition per bit.
 With the FIFO ports grouped, M43 has 333 partitions instead of 1,243 and M46
 157 instead of 1,311, and on a shared machine their proofs took 52 and 31 s of
 CPU time against 111 and 126 s. Both still fail on the faults above.
+
+M47 and M48 were each run against the 13 tests of the mel_ctx bench, and
+each names the fastest test that killed it. Both are killed by ctx_directed,
+whose check of every context table write reports the fault before any
+assertion does. M47 gives a commit the ring step of a rollback and a
+rollback the step of a commit, so the current areas and runs that are
+written back are wrong. It passes ctx_ahead_copy, whose only updates are a
+write-ahead and a FAULT. M48 subtracts the entry offset from the table base
+instead of adding it, so the entry of every context but context 0 is written
+outside the table. It passes ctx_single, which uses context 0 alone.
 
 Table
 -----
@@ -494,6 +517,20 @@ named test fails when that line is wrong. None of them is a change to the design
      - ``for (int b = 0; b < MEL_AREA_W; b++) begin``
      - ``for (int b = 0; b <= MEL_AREA_W; b++) begin``
      - sched_ring_cmds
+   * - M47
+     - mel_ctx
+     - rtl/mel_ctx.sv:313
+     - control
+     - ``assign update_step = (update_request.op == MEL_CTXU_ROLLBACK) ?``
+     - ``assign update_step = (update_request.op != MEL_CTXU_ROLLBACK) ?``
+     - ctx_directed
+   * - M48
+     - mel_ctx
+     - rtl/mel_ctx.sv:396
+     - data
+     - ``write_addr[apply_job]   <= ctrl.ctx_table_base + MEL_ADDR_W'({apply_ctx, 6'b0});``
+     - ``write_addr[apply_job]   <= ctrl.ctx_table_base - MEL_ADDR_W'({apply_ctx, 6'b0});``
+     - ctx_directed
 
 Rows planted by hand
 --------------------
