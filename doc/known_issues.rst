@@ -81,13 +81,15 @@ minutes on two cores. No test is listed as a known failure.
        product modules are laid out alone and in the slices, and their own
        logic with stand-ins for the product modules.
    * - Formal proofs bounded
-     - The context cache is proved to 12 cycles, the write engine to 11 and
-       its copy client to 10, mel_rd to 9 with every client and to 11 with
-       the FILL and COPY clients. A reduced build of mel_rd, with four
-       entries, a cap of two and a copy turn of two, is proved to 13 cycles
-       for the cap, the copy turn and entry reuse, and to 12 for every
-       property in ``make formal-deep``. It reaches the cap and a due copy at
-       step 7 with all five clients, and a due copy at step 8 with three.
+     - The context cache is proved to 12 cycles in ``make formal`` and to 17
+       in ``make formal-deep``, which CI does not run. The write engine is
+       proved to 11 cycles and its copy client to 10, mel_rd to 9 with
+       every client and to 11 with the FILL and COPY clients. A reduced
+       build of mel_rd, with four entries, a cap of two and a copy turn of
+       two, is proved to 13 cycles for the cap, the copy turn and entry
+       reuse, and to 12 for every property in ``make formal-deep``. It
+       reaches the cap and a due copy at step 7 with all five clients, and
+       a due copy at step 8 with three.
        In the shipped build of mel_rd the cap of eight FILL and COPY bursts
        (reached at step 13) and a due copy (step 14) lie beyond every proof,
        so they are checked there only by their assertions in simulation. No
@@ -134,12 +136,16 @@ minutes on two cores. No test is listed as a known failure.
        passes. Prefill on ring contexts is not held to the prefill target,
        and its array busy figure has not been measured.
    * - Ring proofs bounded
-     - The context-cache proof reaches its first table write that changes
-       a line at step 16, beyond its bound of 12, so the bounds of the
-       cached current areas and runs are proved for filled lines and
-       checked after updates only in simulation. The deep scheduler cover
-       of the page handoff was reached at step 37 on the scheduler before
-       ring contexts were added and has not been run since.
+     - The first table write that changes a line of the context cache is
+       reached at step 16, beyond the 12 cycles of ``make formal``. The bmc
+       run of ``make formal-deep`` (``mel_ctx_deep``, 17 cycles) passed in
+       26.5 minutes on one core, so the bounds of the cached current areas
+       and runs and the rule that they change only on an OKAY table write
+       are proved through that first update. Later updates are checked
+       only in simulation, and the deep run is not part of CI. The deep
+       scheduler cover of the page handoff was reached at step 37 on the
+       scheduler before ring contexts were added and has not been run
+       since.
    * - One mutant killed only by an assertion
      - M40 (the snapshot count of a page) is killed by the assertion
        ``a_snapshot_count`` of mel_sched_pages while the scheduler
