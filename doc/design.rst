@@ -80,9 +80,10 @@ start of a pass, which the scheduler gives from the operand, array and
 normalizer readies in the same cycle so that passes run back to back, and
 the outputs of FIFOs, whose valids compare registers. The readies of the
 read engine and of the write engine are registers.
-In the whole-design run of ``make gates`` none of the 50 worst endpoints
-lies on a path across a unit port, so every such path has more than
-142.6 ps of slack.
+In the last whole-design run of ``make gates`` the latest path across a
+unit port runs from the line read of the context cache
+(``u_ctx/read_line_q``) into the blocker bits of the job table, with
+176.0 ps of slack.
 
 Job flow
 --------

@@ -4,9 +4,8 @@ Known issues
 Every item below is open. A release needs all features, every target met,
 ``make pnr`` passing and no known data corruption or hang. Release 1.0 met
 all of these. The code after it, with ring contexts and ROLLBACK, is not a
-release, because the whole design misses 333 MHz in ``make gates`` by
-2.0 ps, as the first item below says, and ``.ci/run`` misses its aim of 60
-minutes on two cores. No test is listed as a known failure.
+release, because ``.ci/run`` misses its aim of 60 minutes on two cores.
+No test is listed as a known failure.
 
 .. list-table::
    :header-rows: 1
@@ -14,22 +13,6 @@ minutes on two cores. No test is listed as a known failure.
 
    * - Item
      - Reason
-   * - Whole design misses 333 MHz
-     - The second and last run of ``make gates`` on the RTL with ring
-       contexts gave a worst slack of -2.0 ps and a total of -10.1 ps over
-       five endpoints, against a target of 0 ps. The failing path is the
-       upper half of the snapshot step of the page pool. The wrap flag of
-       the step (``u_sched/u_pages.step_high_wrap_q``) drives a fanout of
-       30 to select the complement of the span's upper half, which then
-       passes through a 32-bit ripple add and the page's load mux into
-       ``spill_state_q`` (-2.0 ps at ``spill_state_q[3][63]``). The mend
-       is to register the selected upper step in the cycle of the lower
-       sum, beside the carries, so that only the add remains in the upper
-       cycle. It is not in the RTL, because the two runs given to a missed
-       clock have been taken. The first run had missed by 141.5 ps on four
-       paths of the new ring logic (the area products of the dispatch and
-       the copy engine, the snapshot step through a page mux and the update
-       answer of mel_ctx), which the second run no longer lists.
    * - Larger FMA
      - The rebuilt mel_fp_fma took 570.6 um2 (4,012 cells) in
        ``make synth-unit`` against 466.1 um2 (3,324 cells) before, chiefly

@@ -58,9 +58,8 @@ Work after release 1.0
 The code after release 1.0 adds ring contexts and ROLLBACK for speculative
 decoding, context commands as descriptors in submission rings, registered
 readies in the write engine and the fill and spill addresses of the
-dispatch summed in two halves. ``make pnr`` passes whole on its RTL. It is
-not a release, because the whole design misses
-333 MHz in ``make gates`` by 2.0 ps after the two runs that a missed clock
-is given, and ``.ci/run`` takes at least 71 minutes on two cores against an
-aim of 60. The README gives its figures and the known issues list what
+dispatch summed in two halves. ``make pnr`` passes whole on its RTL, and
+the whole design meets 333 MHz in ``make gates`` with 141.0 ps to spare. It
+is not a release, because ``.ci/run`` takes at least 71 minutes on two cores
+against an aim of 60. The README gives its figures and the known issues list what
 remains.

@@ -1373,7 +1373,7 @@ assertion and bound into the unit testbench in the ``formal_*`` tests, which
      - proved
      - formal_fifo_sva
    * - mel_ctx
-     - Bounded, 12 cycles, two jobs
+     - Bounded, 12 cycles, two jobs, and 17 cycles in ``make formal-deep``
      - no failure found
      - formal_ctx_sva_1, formal_ctx_sva_2
    * - mel_wr

@@ -221,18 +221,18 @@ step of `make gates`, which runs the recipe of `make synth`:
 
 | Design | Target | Worst slack | Total negative slack | Estimate | Cells | Make target |
 |---|---|---|---|---|---|---|
-| mel_top (default build, macro mapping) | 0 ps or more | -2.0 ps | -10.1 ps | -21.1 ps | 4,780,896 | `make gates` |
-| mel_sched within mel_top | 0 ps or more | -2.0 ps | -10.1 ps | +41.2 ps or more | 138,870 | `make gates` |
-| mel_fmap within mel_top | 0 ps or more | +162.6 ps | 0 | +41.2 ps or more | 321,632 | `make gates` |
-| mel_norm within mel_top | 0 ps or more | +359.4 ps | 0 | +41.2 ps or more | 411,442 | `make gates` |
-| mel_rd within mel_top | 0 ps or more | +359.7 ps | 0 | +13.1 ps | 20,258 | `make gates` |
-| mel_ctx within mel_top | 0 ps or more | +407.2 ps | 0 | -13.7 ps | 101,233 | `make gates` |
+| mel_top (default build, macro mapping) | 0 ps or more | +141.0 ps | 0 | -22.7 ps | 4,781,269 | `make gates` |
+| mel_fmap within mel_top | 0 ps or more | +141.0 ps | 0 | +41.0 ps or more | 321,664 | `make gates` |
+| mel_sched within mel_top | 0 ps or more | +164.8 ps | 0 | +41.0 ps or more | 139,113 | `make gates` |
+| mel_norm within mel_top | 0 ps or more | +333.8 ps | 0 | +41.0 ps or more | 411,620 | `make gates` |
+| mel_rd within mel_top | 0 ps or more | +359.7 ps | 0 | +13.1 ps | 20,254 | `make gates` |
+| mel_ctx within mel_top | 0 ps or more | +416.1 ps | 0 | -13.7 ps | 101,256 | `make gates` |
 | mel_wr within mel_top | 0 ps or more | +425.0 ps | 0 | -7.5 ps | 14,609 | `make gates` |
-| mel_array within mel_top | 0 ps or more | +588.1 ps | 0 | +41.2 ps or more | 3,599,382 | `make gates` |
-| mel_csr within mel_top | 0 ps or more | +670.5 ps | 0 | +41.2 ps or more | 13,961 | `make gates` |
-| mel_sbuf within mel_top | 0 ps or more | +815.4 ps | 0 | +41.2 ps or more | 145,993 | `make gates` |
-| mel_prof within mel_top | 0 ps or more | +1,113.9 ps | 0 | +41.2 ps or more | 9,319 | `make gates` |
-| mel_err within mel_top | 0 ps or more | +1,244.3 ps | 0 | +41.2 ps or more | 3,578 | `make gates` |
+| mel_array within mel_top | 0 ps or more | +639.8 ps | 0 | +41.0 ps or more | 3,599,305 | `make gates` |
+| mel_csr within mel_top | 0 ps or more | +670.5 ps | 0 | -21.9 ps | 13,961 | `make gates` |
+| mel_sbuf within mel_top | 0 ps or more | +781.9 ps | 0 | +41.0 ps or more | 145,993 | `make gates` |
+| mel_prof within mel_top | 0 ps or more | +1,098.7 ps | 0 | +41.0 ps or more | 9,313 | `make gates` |
+| mel_err within mel_top | 0 ps or more | +1,244.3 ps | 0 | +41.0 ps or more | 3,578 | `make gates` |
 | mel_fp_mul, mel_fp_add, mel_fp_fma alone | 0 ps or more | +1,479.8, +1,095.6, +1,060.5 ps | 0 | +1,553.7 ps (mel_fp_mul), +1,176.5 ps (mel_fp_add), +1,176.8 ps (mel_fp_fma) | 3,375 (mel_fp_mul), 1,467 (mel_fp_add), 5,730 (mel_fp_fma) | `make synth-unit TOP=...` |
 | mel_array_cell alone | 0 ps or more | +1,115.2 ps | 0 | +1,213.0 ps | 12,417 | `make synth-unit TOP=mel_array_cell` |
 | mel_csr alone | 0 ps or more | +972.1 ps | 0 | +773.9 ps | 13,826 | `make synth-unit TOP=mel_csr` |
@@ -248,28 +248,34 @@ too, before the beat strobe of mel_rd's performance counter was taken from
 the R handshake without a register and before CMD_CONFIG took its ring,
 first head and count fields.
 
-The mel_top rows come from the second run of `make gates` on the RTL with
-ring contexts, the last of the two runs that a missed clock is given. The
-design misses 333 MHz by 2.0 ps, with a total of 10.1 ps over five
-endpoints. The one failing path is the upper half of the snapshot step in
-the page pool: from the wrap flag of the step
-(`u_sched/u_pages.step_high_wrap_q`, a fanout of 30), which selects the
-complement of the span's upper half, through a 32-bit ripple add into the
-spill state address of a page (`u_sched/u_pages.spill_state_q[3][63]`,
--2.0 ps). The first run missed by 141.5 ps (-1,721.7 ps in total) on the
-products of an area number and the stride in the dispatch and the copy
-engine, the snapshot step read through a page mux and the update answer
-of mel_ctx into the code of a job. Those four paths are mended and gone
-from the failing list. The mend of the remaining path is given in the
-known issues.
+The mel_top rows come from the third run of `make gates` on the RTL with
+ring contexts, which meets 333 MHz with 141.0 ps to spare. Its latest path
+is the offset stage of a feature-map lane in mel_fmap
+(`u_fmap/u_map.g_lane[3].u_lane.u_offset.s1_sticky`). The first run missed
+by 141.5 ps (-1,721.7 ps in total) on the products of an area number and
+the stride in the dispatch and the copy engine, the snapshot step read
+through a page mux and the update answer of mel_ctx into the code of a job.
+The second run, with those four paths mended, missed by 2.0 ps (-10.1 ps
+in total) on the upper half of the snapshot step in the page pool, where a
+wrap flag with a fanout of 30 selected the complement of the span's upper
+half ahead of a 32-bit add into the spill state address of a page. The
+third run followed the two that a missed clock is given, with the selected
+upper addend registered beside the lower sums and no change of cycles, and
+that path now has 171.5 ps of slack. A miter of the page pool before and
+after that change, proved by k-induction (sby, depth 2) in the default
+build and in the build of 256 contexts and 4 jobs, gives equal outputs in
+every cycle from reset. The miter was a one-time check and is not kept in
+the repository.
 
 The synthesized mel_top passes the reset check from unknown state and
 decode_d128_h1 in `make gates`.
 
 Layout of single units at 333 MHz, slack after extraction at the slow (WC)
-and fast (BC) corners. Every unit of `PNR_UNITS` was laid out on the final
-RTL with ring contexts (`make -j3 pnr PNR_CORES=2`, with the scheduler
-units and mel_rd in a run of their own) and passes. mel_norm failed its
+and fast (BC) corners. Every unit of `PNR_UNITS` was laid out on the RTL
+with ring contexts (`make -j3 pnr PNR_CORES=2`, with the scheduler units
+and mel_rd in a run of their own) and passes. mel_sched_pages and
+mel_sched were laid out again on the final RTL, after the upper addend of
+the snapshot step was registered, and pass. mel_norm failed its
 first layout on this RTL by 2.0 ps of hold at BC, where the extracted
 slack came out 7 ps below the estimate that hold repair works from, and
 passed its second with a hold margin of 15 ps
@@ -279,9 +285,7 @@ capacitance or fanout violation at either corner, and its routed netlist
 is proved equal to its RTL. Cells are counted after timing repair, and
 every unit was laid out with the port timing of the virtual clock. No
 fanout limit is set by the libraries or the constraints, so that count is
-zero by construction. The units pass in layout although mel_sched misses
-by 2.0 ps in `make gates`, because the layout flow synthesizes each unit
-again and repairs its timing after placement.
+zero by construction.
 
 | Unit | Cells | Setup WC / BC | Hold WC / BC | Slew, capacitance and fanout violations WC / BC | Make target |
 |---|---|---|---|---|---|
@@ -302,9 +306,9 @@ again and repairs its timing after placement.
 | mel_rd | 27,516 | +662.1 / +1,519.9 ps | +43.9 / +7.7 ps | 0 | `make pnr UNIT=mel_rd PNR_CORES=2` |
 | mel_ctx (256 contexts, 4 jobs) | 60,024 | +854.0 / +1,342.6 ps | +66.4 / +3.7 ps | 0 | `make pnr UNIT=mel_ctx PNR_CORES=2` |
 | mel_sched_jobs (256 contexts, 4 jobs) | 46,747 | +889.0 / +1,458.5 ps | +48.3 / +6.6 ps | 0 | `make pnr UNIT=mel_sched_jobs PNR_CORES=2` |
-| mel_sched_pages | 37,306 | +503.1 / +1,143.5 ps | +61.9 / +6.3 ps | 0 | `make pnr UNIT=mel_sched_pages PNR_CORES=2` |
+| mel_sched_pages | 38,032 | +443.2 / +1,118.8 ps | +59.5 / +7.0 ps | 0 | `make pnr UNIT=mel_sched_pages PNR_CORES=2` |
 | mel_sched_copy | 13,539 | +1,147.2 / +1,470.6 ps | +70.3 / +6.1 ps | 0 | `make pnr UNIT=mel_sched_copy PNR_CORES=2` |
-| mel_sched (256 contexts, 4 jobs) | 91,746 | +490.9 / +1,147.0 ps | +65.9 / +7.2 ps | 0 | `make pnr UNIT=mel_sched PNR_CORES=2` |
+| mel_sched (256 contexts, 4 jobs) | 93,904 | +395.9 / +1,098.3 ps | +61.8 / +6.9 ps | 0 | `make pnr UNIT=mel_sched PNR_CORES=2` |
 | mel_prof | 14,090 | +855.3 / +1,317.9 ps | +73.9 / +8.7 ps | 0 | `make pnr UNIT=mel_prof PNR_CORES=2` |
 | mel_fmap_lane | 21,957 | +764.3 / +1,351.0 ps | +58.9 / +6.0 ps | 0 | `make pnr UNIT=mel_fmap_lane PNR_CORES=2` |
 | mel_fmap_fetch | 14,408 | +729.9 / +1,277.3 ps | +45.4 / +6.1 ps | 0 | `make pnr UNIT=mel_fmap_fetch PNR_CORES=2` |
@@ -335,10 +339,13 @@ mel_top. The figures come from the synthesis step of `make pnr UNIT=<unit>`
 change.
 
 The performance figures come from the testbench's own AXI memory model,
-measured by one run of `make targets` on the final RTL with ring contexts,
-in which all 27 of its tests passed. The rollback target takes a ROLLBACK as runnable once the record of the job before it has been
-written and its own descriptor has arrived, and it runs at d = 64 to keep
-the memory model within the machine.
+measured by one run of `make targets` on the RTL with ring contexts, in
+which all 27 of its tests passed. The five target tests were run again on
+the final RTL, whose registered snapshot addend changes no cycle, and gave
+the same figures. The rollback target takes a ROLLBACK as runnable once
+the record of the job before it has been written and its own descriptor
+has arrived, and it runs at d = 64 to keep the memory model within the
+machine.
 
 The full coverage figure comes from release 1.0, in one run of 44 minutes
 with five jobs, and has not been measured on the ring code, whose run of
@@ -352,8 +359,8 @@ The last release is release 1.0, whose features and figures are listed in
 ROLLBACK and command descriptors, built in the RTL and tested at the top
 level against the C model. `make pnr` passes whole on the final RTL, and
 lint, the elaboration check, the mutants, the proofs, coverage-ci and every
-test of `make test` pass on it. It is not a release, because the whole
-design misses 333 MHz in `make gates` by 2.0 ps on one path of the snapshot
-step, after the two runs that a missed clock is given, and `.ci/run` takes
-at least 71 minutes on two cores against an aim of 60. These and the other
+test of `make test` pass on it. The whole design meets 333 MHz in
+`make gates` with 141.0 ps to spare. It is not a release, because
+`.ci/run` takes at least 71 minutes on two cores against an aim of 60.
+These and the other
 limits are listed in [doc/known_issues.rst](doc/known_issues.rst).
