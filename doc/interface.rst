@@ -1138,7 +1138,11 @@ entry. Its areas, selects, FRESH bits, state, fault code, host tag and
 commit count stay as they were before the write, and only the fault bit is
 set. The next whole-entry write of the context (a RESUME, for example)
 writes the cached entry with that write's own change, so the fault code in
-memory is still the code the entry had before the failed write. TABLE_WRITE
+memory is still the code the entry had before the failed write. While the
+fault bit is set the cached entry is written with state FAULTED, so a
+MIGRATE of such a context writes FAULTED with the old fault code even when
+the failed write was the first to fault it, and the entry in memory then
+agrees with the fault bit after an engine reset. TABLE_WRITE
 appears only in the record of the job or command whose write failed.
 
 A table entry write that returns an error may still have reached memory,

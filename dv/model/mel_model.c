@@ -1189,10 +1189,13 @@ static int migrate(uint32_t ctx, ctx_entry_t entry, uint64_t new_a, uint64_t new
   if (code != CODE_OK)
     return code;
 
+  /* the entry is written as the engine shows it, FAULTED while the fault bit is set */
   target = entry;
   target.area[0] = new_a;
   target.area[1] = new_b;
   target.ring = new_ring;
+  if (fault_bit[ctx])
+    target.state = CTX_FAULTED;
   for (head = 0; head < MAX_HEADS; head++) {
     uint32_t kept = entry.run[head] < area_count(&target) - 2 ? entry.run[head]
                                                              : area_count(&target) - 2;

@@ -128,7 +128,7 @@ The tests below are run only by the make target named:
 | stress_long_1, stress_long_2, stress_long_3 | `make targets` | long stress runs of nine epochs of 40 draws with up to 4,096 tokens, beside the three-epoch runs in `make test` |
 | ring_rb1_t512 | `make targets` | the RB1 case of the design review at its full size, a 512-token job on a ring of 10 with run 8, beside the 64-token ring_rb1 in `make test` |
 | stress_2, stress_3, random_traffic_2 | `make targets` | further seeds of stress_1 and random_traffic_1, which make the same checks in `make test` |
-| ring_random_2, ring_random_3, ring_random_4 | `make targets` | further seeds of ring_random_1, which makes the same checks in `make test`. ring_random_4 is a known failure |
+| ring_random_2, ring_random_3, ring_random_4 | `make targets` | further seeds of ring_random_1, which makes the same checks in `make test` |
 | decode, cmd_sequence and reset_traffic of the test builds (p4_decode, p16_cmd_sequence, ...) | `make targets` | the test of the same name on the shipped build makes the same checks in `make test`, and each test build keeps its stress, prefill and state_write_error tests there |
 | decode_d128_h1 and the reset check on the synthesized netlist | `make gates` | whole-design synthesis must run alone on the machine |
 
