@@ -4,7 +4,8 @@ Known issues
 Every item below is open. A release needs all features, every target met,
 ``make pnr`` passing and no known data corruption or hang. Release 1.0 met
 all of these. The code after it, with ring contexts and ROLLBACK, is not a
-release, because ``.ci/run`` misses its aim of 60 minutes on two cores.
+release, because ``.ci/run`` misses its aim of 60 minutes on two cores
+after the two attempts that a missed target is given.
 No test is listed as a known failure.
 
 .. list-table::
@@ -149,15 +150,19 @@ No test is listed as a known failure.
        from a random state are left out of the record and run in the
        simulator in CI as well.
    * - CI over 60 minutes on two cores
-     - ``.ci/run`` held to two cores takes at least 71 minutes on the code
-       with ring contexts, against an aim of 60 and a limit of 120. Its side
-       lane alone took 4,282 s, of which ``make formal`` took 3,121 s with
-       one job beside the two of the main lane (1,732 s of CPU time). The
-       main lane was not timed to its end (see the test plan, CI). The cuts
-       made for this code, listed in the test plan, were the first attempt.
-       Further steps are to give the proofs both cores once the main lane
-       ends or to split them between the lanes, and to build mel_top once
-       for the top-level tests instead of once for every run.
+     - ``.ci/run`` on a clean clone of the final code, held to two cores,
+       passed in 3,995 s (66.6 minutes) against an aim of 60 and a limit of
+       120. Its side lane was the longer (``make formal`` 2,306 s,
+       ``make lint`` 1,061 s, ``make mutants`` 598 s, ``make elab`` 29 s),
+       and the main lane took 3,754 s. The best two-core run of the ring
+       code took 3,678 s (61.3 minutes), on an earlier commit whose side
+       lane ran at half the job count and whose simulator runs were not
+       held to one core. The two attempts were the cuts listed in the test
+       plan and then the one-core simulator runs with the full job count
+       in both lanes, which did not lower the CPU time of ``make test`` on
+       the shared cores (3,847 s against 3,699 s). Further steps are to
+       build mel_top once for the top-level tests instead of once for every
+       run and to move proofs out of the side lane.
    * - Tests and builds outside CI
      - To keep ``.ci/run`` within 60 minutes on two cores, 18 top-level
        tests run only in ``make targets``: stress_2, stress_3 and

@@ -109,8 +109,9 @@ after M35 to M46 were added and on the same machine without the two-core
 hold, took 708 s of wall time and 864 s of CPU time. In that run the six
 proofs took 792 s of wall time between them. Run one after another, the
 builds, tests and proofs of M35 to M46 take 375 s of wall time, 359 s of it
-in the proofs of M36, M43 and M46, so the one-job run of the CI side lane
-(see the test plan, CI) is expected to take about 770 s instead of 395 s.
+in the proofs of M36, M43 and M46. In the two-core run of ``.ci/run`` on
+the final code, with two jobs beside the main lane, ``make mutants`` took
+598 s of wall time and 792 s of CPU time.
 
 Before M35 to M46, the last full run was the one in a clean-clone CI run on
 two cores, with ``JOBS`` = 1 beside the other CI lane. It took 395 s of wall

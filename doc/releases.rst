@@ -60,6 +60,6 @@ decoding, context commands as descriptors in submission rings, registered
 readies in the write engine and the fill and spill addresses of the
 dispatch summed in two halves. ``make pnr`` passes whole on its RTL, and
 the whole design meets 333 MHz in ``make gates`` with 141.0 ps to spare. It
-is not a release, because ``.ci/run`` takes at least 71 minutes on two cores
-against an aim of 60. The README gives its figures and the known issues list what
+is not a release, because ``.ci/run`` took 66.6 minutes on two cores
+against an aim of 60, after the two attempts that a missed target is given. The README gives its figures and the known issues list what
 remains.

@@ -1521,7 +1521,8 @@ main lane runs ``make coverage-ci`` and then ``make test`` with
 ``COVERED=build/coverage/tests.tsv``, so a unit test that passed under
 coverage is taken from the coverage record and not run again (see
 Coverage). The side lane runs ``make formal``, ``make lint``, ``make
-mutants`` and ``make elab`` with half the job count. Each lane takes its
+mutants`` and ``make elab``, each lane with the full job count, and each
+simulator run is held to one core of its runner's set. Each lane takes its
 longest step first, and the CPU limits of the tests (see Time limits) keep
 a test that shares its cores with the other lane from timing out. The logs
 are printed at the end in the order lint, elaboration, mutants, proofs,
@@ -1639,14 +1640,17 @@ on each of the four builds and two or three of its tests (2.7, 2.1, 1.5 and
 1.1 times the compile time, 3.5, 15, 5 and 1.8 times the test speed for the
 scheduler, sbuf, fp and array builds). Together the changes remove about
 2,450 s of CPU time in the terms of that run, about 1,900 s on a quiet
-machine. A clean clone of the code with ring contexts, on its final RTL, with an
-empty home folder, was run in ``.ci/run`` held to two cores (``taskset``) while other
-work ran on the remaining six. Its side lane took 4,282 s, so the run takes
-at least 4,283 s (71 minutes) and misses the aim of 60 (see the known
-issues). The ``make test`` step was ended after 2,399 s by a kill from
-outside the run, when 66 of its 131 tests had passed. The other 65 passed
-in a separate run of ``dv/run_tests.py`` on four other cores, so every test
-passed, but the main lane was not timed to its end.
+machine.
+
+An earlier clean clone of the ring code, with the side lane at half the job
+count and the simulator runs not held to one core, passed ``.ci/run`` in
+3,678 s (61.3 minutes) on two cores of an otherwise quiet machine. A clean
+clone of the final code, with an empty home folder, passed ``.ci/run`` in
+3,995 s (66.6 minutes), held to two cores (``taskset``) of an eight-core
+machine on which nothing else ran. Both miss the aim of 60 minutes (see the
+known issues). The side lane was the longer, and ``make test`` used 3,847 s
+of CPU time against 3,699 s in the earlier run, so holding each simulator
+run to one core did not lower its CPU time when both lanes share the cores.
 
 .. list-table::
    :header-rows: 1
@@ -1658,29 +1662,25 @@ passed, but the main lane was not timed to its end.
      - CPU
    * - main
      - ``make coverage-ci`` (138 tests)
-     - 865 s
-     - 1,224 s
+     - 797 s
+     - 936 s
    * - main
-     - ``make test`` (ended with 66 of 131 tests passed, 138 taken from
-       the record)
-     - 2,399 s
-     - 3,378 s
+     - ``make test`` (131 tests run, 138 taken from the record)
+     - 2,957 s
+     - 3,847 s
    * - side
      - ``make formal``
-     - 3,121 s
-     - 1,732 s
+     - 2,306 s
+     - 1,639 s
    * - side
      - ``make lint``
-     - 620 s
-     - 532 s
+     - 1,061 s
+     - 692 s
    * - side
-     - ``make mutants`` (36 killed, 6 equivalent, the 2 waivers)
-     - 485 s
-     - 804 s
+     - ``make mutants`` (38 killed, 6 equivalent, the 2 waivers)
+     - 598 s
+     - 792 s
    * - side
      - ``make elab``
-     - 56 s
-     - 56 s
-
-``make formal`` runs one job beside the two of the main lane, so it took
-nearly twice its CPU time, and the mel_ctx proof alone took 1,070 s of it.
+     - 29 s
+     - 54 s

@@ -31,8 +31,7 @@ TICKS = os.sysconf("SC_CLK_TCK")
 LIVE = set()
 
 # Beside its simulating thread the simulator keeps a second thread busy whenever it has a core
-# to spare, which on a machine whose cores are all taken (as in CI) costs CPU time and gains
-# nothing. Each simulator run holds one core of the runner's CPU set for its time, taken from
+# to spare. Each simulator run holds one core of the runner's CPU set for its time, taken from
 # this pool, so that the runs of one runner share the cores evenly.
 CORES = queue.SimpleQueue()
 

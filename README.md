@@ -112,12 +112,12 @@ each target, and their versions, are listed in
 `.ci/run` passed on a clean clone of release 1.0 with an empty home folder
 in 2,374 s (39.6 minutes) held to two cores with `taskset`, against an aim of
 60 minutes, and in 783 s (13.1 minutes) on eight cores, against an aim of 30.
-The steps' figures are in the test plan (section CI). On the code with ring
-contexts, held to two cores, `.ci/run` takes at least 71 minutes, the time
-of its side lane alone (4,282 s), which misses the aim of 60 minutes. Every
-step passed, with the tests of `make test` split over that run and a
-second run, as the test plan describes, and the known issues list the
-miss.
+The steps' figures are in the test plan (section CI). The final code, with
+ring contexts, passed `.ci/run` on a clean clone with an empty home folder
+in 3,995 s (66.6 minutes) held to two cores, which misses the aim of 60
+minutes. The best two-core run of the ring code took 3,678 s (61.3
+minutes), on an earlier commit with the side lane at half the job count.
+The known issues list the miss.
 
 CI runs every test of `make test`, either in `make test` or under coverage.
 The tests below are run only by the make target named:
@@ -362,6 +362,7 @@ level against the C model. `make pnr` passes whole on the final RTL, and
 lint, the elaboration check, the mutants, the proofs, coverage-ci and every
 test of `make test` pass on it. The whole design meets 333 MHz in
 `make gates` with 141.0 ps to spare. It is not a release, because
-`.ci/run` takes at least 71 minutes on two cores against an aim of 60.
+`.ci/run` took 66.6 minutes on two cores against an aim of 60, after the
+two attempts that a missed target is given.
 These and the other
 limits are listed in [doc/known_issues.rst](doc/known_issues.rst).
