@@ -546,10 +546,15 @@ static void store_entry(uint32_t ctx, const ctx_entry_t *entry)
     mel_model_mem_write32(addr + 4ull * (uint64_t)i, words[i]);
 }
 
-/* the entry the engine acts on */
+/* the entry the engine acts on, shown FAULTED while the fault bit is set, as every entry it
+   writes then is */
 static ctx_entry_t engine_entry(uint32_t ctx)
 {
-  return held[ctx] ? held_entry[ctx] : read_entry(ctx);
+  ctx_entry_t entry = held[ctx] ? held_entry[ctx] : read_entry(ctx);
+
+  if (fault_bit[ctx])
+    entry.state = CTX_FAULTED;
+  return entry;
 }
 
 /* A failed table write leaves the engine's entry as it was and sets the fault bit, which only
@@ -1189,13 +1194,10 @@ static int migrate(uint32_t ctx, ctx_entry_t entry, uint64_t new_a, uint64_t new
   if (code != CODE_OK)
     return code;
 
-  /* the entry is written as the engine shows it, FAULTED while the fault bit is set */
   target = entry;
   target.area[0] = new_a;
   target.area[1] = new_b;
   target.ring = new_ring;
-  if (fault_bit[ctx])
-    target.state = CTX_FAULTED;
   for (head = 0; head < MAX_HEADS; head++) {
     uint32_t kept = entry.run[head] < area_count(&target) - 2 ? entry.run[head]
                                                              : area_count(&target) - 2;
