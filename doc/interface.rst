@@ -22,6 +22,12 @@ the states after its last tokens to the areas after the current one, and a
 ROLLBACK command moves the current area back by up to 8 token positions
 without moving data, which serves speculative decoding.
 
+The q, k and v inputs can arrive in FP8 E4M3 with one FP32 scale per row,
+and the output can leave in E4M3 with a power-of-two scale per row, so the
+engine can sit between FP8 projection GEMMs without a conversion pass. The
+state, ``z``, the log-decay g and every operation inside the engine are the
+same in every mode.
+
 This document specifies everything that can be seen at the ports, in the
 registers and in device memory. The units behind it are described in the
 design notes and are not needed to verify the block.
@@ -105,7 +111,8 @@ apart as section Overlapping areas requires. Completion records of ring n
 are written with AXI ID n, so their responses return in order. Every other
 transaction uses IDs 4 to 15, and the host must not assume any order among
 them. Write strobes are all ones except for completion records, which
-enable exactly the 16 bytes of the record.
+enable exactly the 16 bytes of the record, and for output scale beats,
+which enable exactly the scale words written (section Tensors).
 
 Migration copies have the lowest rank on both channels, with a floor. At
 most eight state fill and copy read bursts are outstanding at once. A copy
@@ -403,7 +410,8 @@ Profiles
      - PROF_PARAM0
      - RW
      - [0] DIM128. [3:2] feature map. [5:4] gating. [6] NORMALIZE. [7]
-       ROUND_TZ, round outputs toward zero instead of to nearest even
+       ROUND_TZ, round outputs toward zero instead of to nearest even.
+       [8] FP8_IN, q, k and v in E4M3. [9] FP8_OUT, o in E4M3
    * - 0x408
      - PROF_EPS
      - RW
@@ -472,7 +480,10 @@ little-endian.
      - [3:0]
      - opcode, 0 for a job
    * - 0x0C
-     - [31:4]
+     - [4]
+     - EXT, the next slot of the ring is the job's extension slot
+   * - 0x0C
+     - [31:5]
      - reserved, must be 0
    * - 0x10
      - [63:0]
@@ -539,7 +550,98 @@ has no part in it.
        and bits [11:0] of 0x10 and 0x18
 
 A command descriptor with a reserved bit set completes with BAD_DESC, and
-one whose opcode is above 7 with BAD_CMD. Either changes nothing.
+one whose opcode is 8 to 14 with BAD_CMD. Either changes nothing. Bit 4 of
+byte 0x0C (EXT) is a reserved bit of a command descriptor. Opcode 15 marks
+an extension slot. A slot with opcode 15 that is fetched as a descriptor of
+its own completes with BAD_DESC and changes nothing.
+
+Extension slot
+~~~~~~~~~~~~~~
+
+A job whose profile holds a tensor in E4M3 needs the scale bases and the
+strides of its E4M3 tensors, which do not fit in the descriptor. It sets
+EXT and places an extension slot in the next slot of the same ring, index
+i + 1 modulo the ring size, so the slot after the last one is slot 0. The
+two slots are one job. They take one job-table entry and one completion
+credit, yield one record with the ring index of the first slot, and
+SQ_HEAD moves past both.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 78
+
+   * - Byte
+     - Bits
+     - Field
+   * - 0x00 to 0x0B
+     -
+     - reserved, must be 0
+   * - 0x0C
+     - [3:0]
+     - opcode, must be 15
+   * - 0x0C
+     - [31:4]
+     - reserved, must be 0
+   * - 0x10
+     - [63:0]
+     - q scale base
+   * - 0x18
+     - [63:0]
+     - k scale base
+   * - 0x20
+     - [63:0]
+     - v scale base
+   * - 0x28
+     - [63:0]
+     - o scale base
+   * - 0x30
+     - [31:0]
+     - E4M3 head stride in bytes
+   * - 0x34
+     - [31:0]
+     - E4M3 token stride in bytes
+   * - 0x38
+     - [63:0]
+     - reserved, must be 0
+
+The four scale bases must be 64-byte aligned and the two strides multiples
+of 64. This holds also for the scale base of a tensor that the profile
+keeps in BF16, which is otherwise not used.
+
+The host publishes both slots with one SQ_TAIL write, so a ring that
+carries pairs has at least 4 slots. The engine fetches the first slot like
+any descriptor. When it admits that slot (section Admission and order) and
+finds opcode 0 with EXT set, it takes the extension in one of three ways:
+
+#. Slot i + 1 has already been fetched as a descriptor of its own. That
+   fetch becomes the extension, its job-table entry and completion credit
+   are returned, and it yields no record.
+#. SQ_TAIL covers slot i + 1. The engine reads the slot as the extension
+   and SQ_HEAD moves past it. This read takes no arbitration turn, no
+   completion credit and no job-table entry, and it is issued whatever
+   CTRL, SQ_CTRL.ENABLE or the state of the completion ring say, so a
+   quiesce still reaches IDLE. It is not a descriptor fetch and does not
+   move the round of section Admission and order.
+#. SQ_TAIL does not cover slot i + 1, so the pair was published half. The
+   first slot completes alone with BAD_DESC and SQ_HEAD stays past it
+   alone. The second slot, once published, is fetched as a descriptor and
+   completes with BAD_DESC, as every slot with opcode 15 does.
+
+A job descriptor with EXT takes its extension whatever its other fields
+hold, so SQ_HEAD stays in step with the host's pairs, and the checks of
+section Validation then apply to both slots. A ring of 2 slots holds at
+most one published slot, so every pair on it completes with BAD_DESC.
+
+When the read of the extension fails, in either of the first two ways, the
+pair completes with one DESC_READ record that carries the ring index of
+the first slot and zeros in the fields of a failed descriptor read, and
+the ring halts as for any failed descriptor read (section Errors), with
+SQ_HEAD past both slots. When the read of the first slot fails, the engine
+cannot see EXT. That slot gives its own DESC_READ record and halts the
+ring, and the extension slot, if it was already fetched, completes with
+SQ_HALTED. If it was not, a host that restarts the ring without moving
+SQ_HEAD gets one BAD_DESC record for it, and its bytes are never run as a
+command.
 
 Tensors
 -------
@@ -552,6 +654,24 @@ gating g holds one BF16 value per head and token, packed at
 writes o, a whole number of 64-byte beats per token row (2d bytes). The
 host should keep the output rows of different heads and tokens apart
 because the order of overlapping writes is not defined.
+
+With FP8_IN set in the profile, q, k and v are E4M3 tensors, and with
+FP8_OUT, o is. Element i of head h and token t of an E4M3 tensor is the
+byte at ``base + (h - h0) * e4m3_head_stride + t * e4m3_token_stride + i``,
+with the two strides of the extension slot, so a row of d bytes is one
+beat at d = 64 and two at d = 128. g and every tensor that the profile
+keeps in BF16 use the strides of the descriptor. A host that packs an
+E4M3 tensor and a BF16 tensor densely as ``[T][H][d]`` therefore gives
+each its own pair of strides.
+
+Every row of an E4M3 tensor has a scale, the FP32 word at
+``scale_base + ((h - h0) * T + t) * 4`` of that tensor, which is the layout
+of scalar g. A scale per token over all heads is the case where the host
+writes the same value for every head. The engine reads scales in whole
+64-byte beats and may read bytes of a beat that lie outside the job's
+scale words. It writes every output scale word of a job once, in beats
+whose strobes enable exactly the words of the rows written, so words of
+other heads or jobs in the same beat keep their values.
 
 Completion records
 ------------------
@@ -804,8 +924,8 @@ Profiles
 --------
 
 A profile holds the head dimension, the feature map, the gating mode, the
-normalizer setting with its epsilon, the output rounding and, for the
-quadratic map, a table of 64 segments of three FP32 coefficients. Each of
+normalizer setting with its epsilon, the output rounding, the E4M3
+settings of the inputs and the output and, for the quadratic map, a table of 64 segments of three FP32 coefficients. Each of
 the 8 slots has four buffers. The host writes the slot's staging buffer
 through PROF_PARAM0, PROF_EPS and the table registers, then writes the slot
 number to PROF_COMMIT.
@@ -881,7 +1001,13 @@ context, when a check fails. The first check that fails gives the code.
    * - Check, at admission
      - Code
      - Note
-   * - a reserved descriptor field is not 0
+   * - the extension slot of a pair was not published (section Extension
+       slot)
+     - BAD_DESC (0x01)
+     - the first slot completes alone
+   * - a reserved descriptor field is not 0, in either slot of a pair, or
+       the extension slot's opcode is not 15, or a slot with opcode 15 was
+       fetched as a descriptor
      - BAD_DESC (0x01)
      -
    * - context not below the number of contexts
@@ -895,10 +1021,15 @@ context, when a check fails. The first check that fails gives the code.
      -
    * - a base not 64-byte aligned, or a stride not a multiple of 64
      - BAD_ALIGN (0x05)
-     -
+     - includes the scale bases and strides of an extension slot
    * - profile slot never committed
      - BAD_PROFILE (0x06)
      -
+   * - EXT set while the profile buffer that the job takes has neither
+       FP8_IN nor FP8_OUT, or EXT clear while it has either
+     - BAD_DESC (0x01)
+     - the check uses the buffer current at admission; the record has
+       version 0
    * - **at start**, context state INVALID
      - CTX_INVALID (0x08)
      -
@@ -1091,7 +1222,7 @@ Completion codes:
      - STATE_READ (0x12)
      - nothing is written to the table, and the context keeps its areas,
        selects, state and fault code without being FAULTED
-   * - token input read error
+   * - token input or row scale read error
      - INPUT_READ (0x13)
      - job fails, no select changes, context FAULTED
    * - state or normalizer write error
@@ -1100,7 +1231,7 @@ Completion codes:
    * - copy write error of a MIGRATE
      - STATE_WRITE (0x14)
      - as for a copy read error
-   * - output write error
+   * - output row or output scale write error
      - OUTPUT_WRITE (0x15)
      - job fails, no select changes, context FAULTED
    * - table entry write error
@@ -1160,8 +1291,9 @@ code, and leaves the selects unchanged. Its output tensor, the areas it
 wrote and its NONFINITE flag are undefined. When a job meets several
 errors, its record carries the first that the engine observed. A read or
 write error counts for a job only when it hits bytes that the job uses:
-4d^2 bytes of state and 4d bytes of ``z`` per head, 2d bytes per token row,
-and the beat that holds a scalar g. No g is read when gating is none, and
+4d^2 bytes of state and 4d bytes of ``z`` per head, 2d bytes per BF16
+token row, d bytes per E4M3 row, the beat that holds a scalar g and the
+beat that holds a row scale. No g is read when gating is none, and
 the areas of a FRESH head are never read. FAULTED clears with RESUME or RESET. A job completes only after every
 read and write it issued has returned, so no late write of a failed job can
 land in an area that a later job uses.
@@ -1211,6 +1343,29 @@ Where requests meet
      - aborts it unless its entry write has been issued
    * - Output rows of different heads or jobs at one address
      - free order
+   * - Output scale words of two heads or two jobs in one 64-byte beat
+     - written as separate writes whose strobes do not overlap, in free
+       order, so every word ends with its own value
+   * - The first slot of a pair and the SQ_TAIL write that publishes its
+       extension
+     - the pair runs when the write has taken effect by the time the
+       engine admits the first slot, and otherwise both slots complete
+       with BAD_DESC; the host publishes both slots with one write
+   * - A pair whose extension slot is slot 0 after the wrap
+     - one job, as any pair
+   * - A quiesce, or SQ_CTRL.ENABLE cleared, between the two slots of a
+       pair
+     - the extension is still read, and the pair runs and completes
+       before STATUS.IDLE is set
+   * - An SQ_HEAD write while the first slot of a pair is in the job
+       table
+     - not allowed, because the extension read may move SQ_HEAD after the
+       write; the host writes SQ_HEAD only while SQ_STATUS shows no entry
+       of the ring
+   * - A profile commit that changes FP8_IN or FP8_OUT while jobs hold
+       the old buffer
+     - those jobs run with the old setting and report the old version; a
+       job admitted after the commit is checked against the new setting
    * - Areas shared by two contexts
      - not allowed; the result is undefined
    * - Overlapping A and B areas of a context, or a MIGRATE's new area A
@@ -1278,6 +1433,46 @@ An FP32 output is narrowed to BF16 under the profile's rounding mode:
      - the upper 16 bits
 
 A NaN always gives ``0x7FC0``. Infinities and zeros keep their sign.
+
+E4M3 conversion
+---------------
+
+E4M3 is the OCP 8-bit format E4M3FN: a sign bit, four exponent bits with
+bias 7 and three fraction bits. Exponent field 0 holds the subnormals,
+multiples of 2^-9 below 2^-6. The largest finite magnitude is 448
+(``0x7E``), there are no infinities, and the two patterns with every
+exponent and fraction bit set (``0x7F`` and ``0xFF``) are NaN.
+
+An E4M3 input element ``b`` of a row whose scale is ``c`` becomes
+``x = mul(widen8(b), c)``. ``widen8`` gives the FP32 pattern of the exact
+value of ``b``, which is always a normal FP32 value or a zero of the same
+sign, and the canonical NaN for a NaN pattern. The FP32 rules then apply
+as everywhere, so a zero or subnormal scale gives zeros, a NaN scale gives
+NaNs and an infinite scale gives infinities, or NaN for a zero element. For
+q and k the feature map takes ``x`` as it takes a widened BF16 value, and v
+is ``x``.
+
+With FP8_OUT the output row ``o_0 .. o_(d-1)`` of section Output is
+converted as a whole:
+
+#. ``m`` is the largest magnitude among the finite ``o_j``, and 0 when no
+   ``o_j`` is finite and nonzero.
+#. The row exponent ``s`` is the smallest integer for which
+   ``m * 2^-s <= 448``, clamped to -126..127, and 0 when ``m`` is 0. With
+   ``m = 1.f * 2^e`` this is ``e - 8`` when ``1.f <= 1.75`` and ``e - 7``
+   otherwise.
+#. Every finite ``o_j`` gives ``o_j * 2^-s``, which is exact, rounded to
+   E4M3 in the profile's rounding mode, to nearest with ties to even or
+   toward zero. Below 2^-6 the result is a subnormal, a magnitude that
+   rounds below 2^-9 gives a zero with the sign of ``o_j``, and zeros keep
+   their sign. No finite result exceeds 448.
+#. A NaN ``o_j`` gives ``0x7F`` and an infinite one ``0x7F`` with its sign
+   (``0xFF`` for -inf), and the record's NONFINITE flag is set as in BF16
+   mode.
+#. The scale word of the row is the FP32 value ``2^s``, the pattern
+   ``(s + 127) << 23``.
+
+The host reads element j of the row as the E4M3 value times the scale.
 
 Feature maps
 ------------
@@ -1431,6 +1626,7 @@ Output
 ------
 
 With normalization on, ``o_j = mul(R_j, r)``, otherwise ``o_j = R_j``. The
-output element is ``o_j`` narrowed to BF16 in the profile's rounding mode.
+output element is ``o_j`` narrowed to BF16 in the profile's rounding mode,
+or, with FP8_OUT, the E4M3 element of section E4M3 conversion.
 A completion record's non-finite flag is set when any output element of
 the job, before narrowing, is an infinity or a NaN.

@@ -132,7 +132,8 @@ package mel_pkg;
     logic [63:0] v_addr;
     logic [63:0] k_addr;
     logic [63:0] q_addr;
-    logic [27:0] rsvd3;
+    logic [26:0] rsvd3;
+    logic        ext;
     logic [3:0]  opcode;
     logic [31:0] host_tag;
     logic [2:0]  rsvd1c;
@@ -145,6 +146,22 @@ package mel_pkg;
     logic [2:0]  slot;
     logic [15:0] ctx;
   } mel_desc_t;
+
+  // extension slot of a job with E4M3 tensors, the slot after its descriptor
+  localparam logic [3:0] MEL_OPCODE_EXT = 4'hF;
+
+  typedef struct packed {
+    logic [63:0] rsvd7;
+    logic [31:0] fp8_token_stride;
+    logic [31:0] fp8_head_stride;
+    logic [63:0] o_scale;
+    logic [63:0] v_scale;
+    logic [63:0] k_scale;
+    logic [63:0] q_scale;
+    logic [27:0] rsvd3;
+    logic [3:0]  opcode;
+    logic [95:0] rsvd0;
+  } mel_ext_desc_t;
 
   // context table entry, 64 bytes
   typedef enum logic [1:0] {
@@ -231,6 +248,8 @@ package mel_pkg;
   } mel_gate_e;
 
   typedef struct packed {
+    logic      fp8_out;
+    logic      fp8_in;
     fp32_t     eps;
     logic      round_tz;
     logic      norm_en;
@@ -470,6 +489,11 @@ package mel_pkg;
     logic [MEL_ADDR_W-1:0] v_addr;
     logic [MEL_ADDR_W-1:0] g_addr;
     logic [31:0]           token_stride;
+    // E4M3 inputs: q, k and v rows use fp8 strides, g keeps the descriptor's
+    logic [31:0]           g_token_stride;
+    logic [MEL_ADDR_W-1:0] q_scale;
+    logic [MEL_ADDR_W-1:0] k_scale;
+    logic [MEL_ADDR_W-1:0] v_scale;
   } mel_task_t;
 
   typedef struct packed {
@@ -478,6 +502,7 @@ package mel_pkg;
     logic [MEL_JOB_W-1:0]  job;
     logic [MEL_BUF_W-1:0]  buf_idx;
     logic [MEL_ADDR_W-1:0] out_addr;
+    logic [MEL_ADDR_W-1:0] scale_addr;
     logic                  last;
   } mel_pass_t;
 

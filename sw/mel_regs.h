@@ -122,6 +122,17 @@
 /* descriptor word 3 (byte 0x0C), 0 for a job; a command descriptor carries CMD_CONFIG in word 1 */
 #define MEL_DESC_OPCODE_MASK       0x0000000Fu
 #define MEL_DESC_ALL               (1u << 8)
+#define MEL_DESC_EXT               (1u << 4)
+
+/* extension slot of a job with E4M3 tensors, the ring slot after its descriptor */
+#define MEL_DESC_OPCODE_EXT        15u
+#define MEL_EXT_Q_SCALE            0x10u
+#define MEL_EXT_K_SCALE            0x18u
+#define MEL_EXT_V_SCALE            0x20u
+#define MEL_EXT_O_SCALE            0x28u
+#define MEL_EXT_FP8_HEAD_STRIDE    0x30u
+#define MEL_EXT_FP8_TOKEN_STRIDE   0x34u
+#define MEL_SQ_PAIR_MIN_SLOTS      4u
 
 /* completion code of a refused ROLLBACK */
 #define MEL_CODE_ROLLBACK_RANGE    0x0Du
@@ -144,6 +155,12 @@
 #define MEL_PROF_PARAM0_GATE_SHIFT 4
 #define MEL_PROF_PARAM0_NORMALIZE  (1u << 6)
 #define MEL_PROF_PARAM0_ROUND_TZ   (1u << 7)
+#define MEL_PROF_PARAM0_FP8_IN     (1u << 8)
+#define MEL_PROF_PARAM0_FP8_OUT    (1u << 9)
+
+/* E4M3 (E4M3FN) */
+#define MEL_E4M3_MAX_FINITE        0x7Eu
+#define MEL_E4M3_NAN               0x7Fu
 #define MEL_PROF_TABLE_INDEX_MASK  0x000000FFu
 #define MEL_PROF_TABLE_WORDS       192u
 
