@@ -553,7 +553,8 @@ A command descriptor with a reserved bit set completes with BAD_DESC, and
 one whose opcode is 8 to 14 with BAD_CMD. Either changes nothing. Bit 4 of
 byte 0x0C (EXT) is a reserved bit of a command descriptor. Opcode 15 marks
 an extension slot. A slot with opcode 15 that is fetched as a descriptor of
-its own completes with BAD_DESC and changes nothing.
+its own completes with BAD_DESC in a command record (kind 1) and changes
+nothing.
 
 Extension slot
 ~~~~~~~~~~~~~~
