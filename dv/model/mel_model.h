@@ -67,6 +67,15 @@ uint32_t mel_model_exp(uint32_t g);
 uint32_t mel_model_fmap(uint32_t x, int kind, int slot, int version);
 uint32_t mel_model_recip(uint32_t d);
 
+/* e4m3 */
+uint32_t mel_model_fp8_widen(uint32_t b);
+uint32_t mel_model_fp8_input(uint32_t b, uint32_t scale);
+void mel_model_fp8_row_begin(void);
+void mel_model_fp8_row_add(uint32_t o);
+int mel_model_fp8_row_exp(void);
+uint32_t mel_model_fp8_narrow(uint32_t o, int s, int round_tz);
+uint32_t mel_model_fp8_scale_word(int s);
+
 #ifdef __cplusplus
 }
 #endif

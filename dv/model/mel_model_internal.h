@@ -33,6 +33,8 @@ int mel_fp_less(uint32_t a, uint32_t b);
 uint32_t mel_fmap_with_table(uint32_t x, int kind, const uint32_t *table);
 uint32_t mel_tree16(const uint32_t x[16]);
 uint32_t mel_denominator(const uint32_t *q, const uint32_t *z, int dim, uint32_t eps);
+uint32_t mel_fp8_peak_add(uint32_t peak, uint32_t o);
+int mel_fp8_peak_exponent(uint32_t peak);
 
 #ifdef __cplusplus
 }

@@ -50,6 +50,20 @@ def load_library():
     lib.mel_model_fp32_to_bf16.restype = u32
     lib.mel_model_fmap.argtypes = [u32, ctypes.c_int, ctypes.c_int, ctypes.c_int]
     lib.mel_model_fmap.restype = u32
+    lib.mel_model_fp8_widen.argtypes = [u32]
+    lib.mel_model_fp8_widen.restype = u32
+    lib.mel_model_fp8_input.argtypes = [u32, u32]
+    lib.mel_model_fp8_input.restype = u32
+    lib.mel_model_fp8_row_begin.argtypes = []
+    lib.mel_model_fp8_row_begin.restype = None
+    lib.mel_model_fp8_row_add.argtypes = [u32]
+    lib.mel_model_fp8_row_add.restype = None
+    lib.mel_model_fp8_row_exp.argtypes = []
+    lib.mel_model_fp8_row_exp.restype = ctypes.c_int
+    lib.mel_model_fp8_narrow.argtypes = [u32, ctypes.c_int, ctypes.c_int]
+    lib.mel_model_fp8_narrow.restype = u32
+    lib.mel_model_fp8_scale_word.argtypes = [ctypes.c_int]
+    lib.mel_model_fp8_scale_word.restype = u32
 
     u64 = ctypes.c_uint64
     lib.mel_model_reset.argtypes = []

@@ -58,6 +58,20 @@ module tb_model_dpi;
     expect_equal("narrow toward zero", mel_model_fp32_to_bf16(32'h3F81_8000, 1), 32'h3F81);
     expect_equal("widen nan", mel_model_bf16_to_fp32(32'hFF81), 32'h7FC0_0000);
 
+    // e4m3 conversions
+    expect_equal("e4m3 widen max", mel_model_fp8_widen(32'h7E), 32'h43E0_0000);
+    expect_equal("e4m3 widen subnormal", mel_model_fp8_widen(32'h81), 32'hBB00_0000);
+    expect_equal("e4m3 input", mel_model_fp8_input(32'h38, 32'h4040_0000), 32'h4040_0000);
+    mel_model_fp8_row_begin();
+    mel_model_fp8_row_add(32'hC3E0_0001);
+    mel_model_fp8_row_add(32'h7FC0_0000);
+    expect_equal("e4m3 row exponent", 32'(mel_model_fp8_row_exp()), 32'd1);
+    expect_equal("e4m3 narrow", mel_model_fp8_narrow(32'h43E0_0000, 1, 0), 32'h76);
+    expect_equal("e4m3 narrow tie", mel_model_fp8_narrow(32'h4198_0000, 0, 0), 32'h5A);
+    expect_equal("e4m3 narrow toward zero", mel_model_fp8_narrow(32'h4198_0000, 0, 1), 32'h59);
+    expect_equal("e4m3 narrow -inf", mel_model_fp8_narrow(32'hFF80_0000, 0, 0), 32'hFF);
+    expect_equal("e4m3 scale word", mel_model_fp8_scale_word(-126), 32'h0080_0000);
+
     // one context of two heads, dimension 64
     mel_model_reset();
     mel_model_set_ctx_table_base(CtxBase);

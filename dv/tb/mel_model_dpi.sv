@@ -116,4 +116,20 @@ package mel_model_dpi;
   );
   import "DPI-C" function int unsigned mel_model_recip(input int unsigned d);
 
+  // e4m3
+  import "DPI-C" function int unsigned mel_model_fp8_widen(input int unsigned b);
+  import "DPI-C" function int unsigned mel_model_fp8_input(
+    input int unsigned b,
+    input int unsigned scale
+  );
+  import "DPI-C" function void mel_model_fp8_row_begin();
+  import "DPI-C" function void mel_model_fp8_row_add(input int unsigned o);
+  import "DPI-C" function int mel_model_fp8_row_exp();
+  import "DPI-C" function int unsigned mel_model_fp8_narrow(
+    input int unsigned o,
+    input int s,
+    input int round_tz
+  );
+  import "DPI-C" function int unsigned mel_model_fp8_scale_word(input int s);
+
 endpackage
