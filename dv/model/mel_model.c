@@ -101,6 +101,15 @@ typedef struct {
   uint64_t o;
   uint64_t head_stride;
   uint64_t token_stride;
+  int ext;
+  int fp8_in;
+  int fp8_out;
+  uint64_t q_scale;
+  uint64_t k_scale;
+  uint64_t v_scale;
+  uint64_t o_scale;
+  uint64_t e4m3_head_stride;
+  uint64_t e4m3_token_stride;
 } job_t;
 
 static memory_page_t *pages;
@@ -719,6 +728,7 @@ static job_t parse_descriptor(const uint32_t desc[16])
 {
   job_t job;
 
+  memset(&job, 0, sizeof job);
   job.ctx = desc[0] & 0xFFFFu;
   job.slot = (desc[0] >> 16) & 7u;
   job.head0 = desc[1] & 0x1Fu;
@@ -735,9 +745,26 @@ static job_t parse_descriptor(const uint32_t desc[16])
   return job;
 }
 
-static int admission_check(const uint32_t desc[16], const job_t *job)
+static void parse_extension(job_t *job, const uint32_t ext[16])
 {
-  if ((desc[0] & 0xFFF80000u) || (desc[1] & 0xE000C0E0u) || desc[3])
+  job->ext = 1;
+  job->q_scale = ext[4] | ((uint64_t)ext[5] << 32);
+  job->k_scale = ext[6] | ((uint64_t)ext[7] << 32);
+  job->v_scale = ext[8] | ((uint64_t)ext[9] << 32);
+  job->o_scale = ext[10] | ((uint64_t)ext[11] << 32);
+  job->e4m3_head_stride = ext[12];
+  job->e4m3_token_stride = ext[13];
+}
+
+/* Without its extension a job with EXT is the first slot of a half published pair, and its
+   reserved bits then fail it. */
+static int admission_check(const uint32_t desc[16], const uint32_t *ext, const job_t *job)
+{
+  uint32_t opcode_word = ext ? desc[3] & ~0x10u : desc[3];
+
+  if ((desc[0] & 0xFFF80000u) || (desc[1] & 0xE000C0E0u) || opcode_word)
+    return CODE_BAD_DESC;
+  if (ext && (ext[0] || ext[1] || ext[2] || ext[3] != 15u || ext[14] || ext[15]))
     return CODE_BAD_DESC;
   if (job->ctx >= num_contexts)
     return CODE_BAD_CTX;
@@ -747,6 +774,9 @@ static int admission_check(const uint32_t desc[16], const job_t *job)
     return CODE_BAD_TOKENS;
   if (((job->q | job->k | job->v | job->g | job->o) & 63u) || (job->head_stride & 63u) ||
       (job->token_stride & 63u))
+    return CODE_BAD_ALIGN;
+  if (((job->q_scale | job->k_scale | job->v_scale | job->o_scale) & 63u) ||
+      (job->e4m3_head_stride & 63u) || (job->e4m3_token_stride & 63u))
     return CODE_BAD_ALIGN;
   return CODE_OK;
 }
@@ -778,15 +808,37 @@ static uint64_t scalar_g_addr(const job_t *job, uint32_t head, uint32_t token)
   return job->g + ((uint64_t)(head - job->head0) * job->tokens + token) * 2;
 }
 
+static uint64_t e4m3_row_addr(const job_t *job, uint64_t base, uint32_t head, uint32_t token)
+{
+  return base + (head - job->head0) * job->e4m3_head_stride + token * job->e4m3_token_stride;
+}
+
+static uint64_t scale_addr(const job_t *job, uint64_t base, uint32_t head, uint32_t token)
+{
+  return base + ((uint64_t)(head - job->head0) * job->tokens + token) * 4;
+}
+
+static int input_tensor_error(const job_t *job, uint64_t base, uint64_t scale_base, uint32_t head,
+                              uint32_t token, uint64_t row_bytes)
+{
+  if (!job->fp8_in)
+    return touches_error(read_errors, read_error_count, row_addr(job, base, head, token),
+                         row_bytes);
+  return touches_error(read_errors, read_error_count, e4m3_row_addr(job, base, head, token),
+                       row_bytes / 2) ||
+         touches_error(read_errors, read_error_count,
+                       scale_addr(job, scale_base, head, token) & ~63ull, 64);
+}
+
 static int input_read_error(const job_t *job, uint32_t head, uint32_t gating, uint64_t row_bytes)
 {
   const error_range_t *list = read_errors;
   uint32_t t;
 
   for (t = 0; t < job->tokens; t++) {
-    if (touches_error(list, read_error_count, row_addr(job, job->q, head, t), row_bytes) ||
-        touches_error(list, read_error_count, row_addr(job, job->k, head, t), row_bytes) ||
-        touches_error(list, read_error_count, row_addr(job, job->v, head, t), row_bytes))
+    if (input_tensor_error(job, job->q, job->q_scale, head, t, row_bytes) ||
+        input_tensor_error(job, job->k, job->k_scale, head, t, row_bytes) ||
+        input_tensor_error(job, job->v, job->v_scale, head, t, row_bytes))
       return 1;
     if (gating == 2 && touches_error(list, read_error_count, row_addr(job, job->g, head, t), row_bytes))
       return 1;
@@ -801,9 +853,17 @@ static int output_write_error(const job_t *job, uint32_t head, uint64_t row_byte
 {
   uint32_t t;
 
-  for (t = 0; t < job->tokens; t++)
-    if (touches_error(write_errors, write_error_count, row_addr(job, job->o, head, t), row_bytes))
+  for (t = 0; t < job->tokens; t++) {
+    if (!job->fp8_out &&
+        touches_error(write_errors, write_error_count, row_addr(job, job->o, head, t), row_bytes))
       return 1;
+    if (job->fp8_out &&
+        (touches_error(write_errors, write_error_count, e4m3_row_addr(job, job->o, head, t),
+                       row_bytes / 2) ||
+         touches_error(write_errors, write_error_count,
+                       scale_addr(job, job->o_scale, head, t) & ~63ull, 64)))
+      return 1;
+  }
   return 0;
 }
 
@@ -864,6 +924,7 @@ static int run_head(const job_t *job, const mel_profile_t *profile, uint32_t hea
   uint32_t tiles = dim / 16;
   uint32_t q[MAX_DIM], k[MAX_DIM], v[MAX_DIM], a[MAX_DIM];
   uint32_t readout[MAX_DIM];
+  uint32_t output[MAX_DIM];
   uint32_t column[16];
   int nonfinite = 0;
   uint32_t t, i, j, r;
@@ -874,15 +935,35 @@ static int run_head(const job_t *job, const mel_profile_t *profile, uint32_t hea
     uint64_t v_row = row_addr(job, job->v, head, t);
     uint64_t g_row = row_addr(job, job->g, head, t);
     uint32_t scalar_decay = MEL_FP_ONE;
+    uint32_t q_scale = 0;
+    uint32_t k_scale = 0;
+    uint32_t v_scale = 0;
+    uint32_t peak = 0;
     uint32_t reciprocal;
 
     /* operands */
     if (gating == 1)
       scalar_decay = mel_model_exp(mel_model_bf16_to_fp32(read16(scalar_g_addr(job, head, t))));
+    if (job->fp8_in) {
+      q_row = e4m3_row_addr(job, job->q, head, t);
+      k_row = e4m3_row_addr(job, job->k, head, t);
+      v_row = e4m3_row_addr(job, job->v, head, t);
+      q_scale = mel_model_mem_read32(scale_addr(job, job->q_scale, head, t));
+      k_scale = mel_model_mem_read32(scale_addr(job, job->k_scale, head, t));
+      v_scale = mel_model_mem_read32(scale_addr(job, job->v_scale, head, t));
+    }
     for (i = 0; i < dim; i++) {
-      q[i] = mel_fmap_with_table(mel_model_bf16_to_fp32(read16(q_row + 2 * i)), (int)fmap, profile->table);
-      k[i] = mel_fmap_with_table(mel_model_bf16_to_fp32(read16(k_row + 2 * i)), (int)fmap, profile->table);
-      v[i] = mel_model_bf16_to_fp32(read16(v_row + 2 * i));
+      if (job->fp8_in) {
+        q[i] = mel_model_fp8_input(mel_model_mem_read8(q_row + i), q_scale);
+        k[i] = mel_model_fp8_input(mel_model_mem_read8(k_row + i), k_scale);
+        v[i] = mel_model_fp8_input(mel_model_mem_read8(v_row + i), v_scale);
+      } else {
+        q[i] = mel_model_bf16_to_fp32(read16(q_row + 2 * i));
+        k[i] = mel_model_bf16_to_fp32(read16(k_row + 2 * i));
+        v[i] = mel_model_bf16_to_fp32(read16(v_row + 2 * i));
+      }
+      q[i] = mel_fmap_with_table(q[i], (int)fmap, profile->table);
+      k[i] = mel_fmap_with_table(k[i], (int)fmap, profile->table);
       if (gating == 2)
         a[i] = mel_model_exp(mel_model_bf16_to_fp32(read16(g_row + 2 * i)));
       else
@@ -916,7 +997,22 @@ static int run_head(const job_t *job, const mel_profile_t *profile, uint32_t hea
 
       if ((out & 0x7F800000u) == 0x7F800000u)
         nonfinite = 1;
-      write16(row_addr(job, job->o, head, t) + 2 * j, mel_model_fp32_to_bf16(out, round_mode));
+      output[j] = out;
+      peak = mel_fp8_peak_add(peak, out);
+    }
+    if (job->fp8_out) {
+      uint64_t o_row = e4m3_row_addr(job, job->o, head, t);
+      int exponent = mel_fp8_peak_exponent(peak);
+
+      for (j = 0; j < dim; j++)
+        mel_model_mem_write8(o_row + j,
+                             (uint8_t)mel_model_fp8_narrow(output[j], exponent, round_mode));
+      mel_model_mem_write32(scale_addr(job, job->o_scale, head, t),
+                            mel_model_fp8_scale_word(exponent));
+    } else {
+      for (j = 0; j < dim; j++)
+        write16(row_addr(job, job->o, head, t) + 2 * j,
+                mel_model_fp32_to_bf16(output[j], round_mode));
     }
     if (t + 1 + writes > job->tokens)
       store_head(area_of(entry, slot_step(entry->cur[head], (int)(t + 1 + writes - job->tokens),
@@ -1025,7 +1121,7 @@ static uint32_t run_after(const ctx_entry_t *entry, uint32_t head, uint32_t toke
   return longest;
 }
 
-static int run_job(const uint32_t desc[16], int version, uint32_t record[4])
+static int run_job(const uint32_t desc[16], const uint32_t *ext, int version, uint32_t record[4])
 {
   job_t job = parse_descriptor(desc);
   const mel_profile_t *profile;
@@ -1039,7 +1135,9 @@ static int run_job(const uint32_t desc[16], int version, uint32_t record[4])
   int code;
 
   /* admission */
-  code = admission_check(desc, &job);
+  if (ext)
+    parse_extension(&job, ext);
+  code = admission_check(desc, ext, &job);
   if (code != CODE_OK) {
     fill_record(record, &job, code, 0, 0);
     return code;
@@ -1048,6 +1146,12 @@ static int run_job(const uint32_t desc[16], int version, uint32_t record[4])
   if (!profile) {
     fill_record(record, &job, CODE_BAD_PROFILE, 0, 0);
     return CODE_BAD_PROFILE;
+  }
+  job.fp8_in = (int)MEL_PROF_FP8_IN(profile->param0);
+  job.fp8_out = (int)MEL_PROF_FP8_OUT(profile->param0);
+  if (job.ext != (job.fp8_in || job.fp8_out)) {
+    fill_record(record, &job, CODE_BAD_DESC, 0, 0);
+    return CODE_BAD_DESC;
   }
 
   /* start */
@@ -1102,7 +1206,19 @@ int mel_model_run_job(const uint32_t desc[16], int version, uint32_t record[4])
   int code;
 
   step_written = 0;
-  code = run_job(desc, version, record);
+  code = run_job(desc, NULL, version, record);
+  take_image(desc[2], code);
+  return code;
+}
+
+/* A descriptor without EXT runs as a job of its own and the extension is not looked at. */
+int mel_model_run_job_ext(const uint32_t desc[16], const uint32_t ext[16], int version,
+                          uint32_t record[4])
+{
+  int code;
+
+  step_written = 0;
+  code = run_job(desc, (desc[3] & 0x10u) ? ext : NULL, version, record);
   take_image(desc[2], code);
   return code;
 }
@@ -1394,6 +1510,8 @@ static int run_cmd_desc(const uint32_t desc[16], int ring, int index, uint32_t r
   for (i = 0; i < 16; i++)
     if (desc[i] & cmd_desc_reserved[i])
       code = CODE_BAD_DESC;
+  if (opcode == 15u)
+    code = CODE_BAD_DESC;
   if (code == CODE_OK && opcode > CMD_ROLLBACK)
     code = CODE_BAD_CMD;
   if (code != CODE_OK) {

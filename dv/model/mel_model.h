@@ -33,6 +33,9 @@ void mel_model_clear_errors(void);
 
 /* jobs and context commands */
 int mel_model_run_job(const uint32_t desc[16], int version, uint32_t record[4]);
+/* a job with EXT and its extension slot */
+int mel_model_run_job_ext(const uint32_t desc[16], const uint32_t ext[16], int version,
+                          uint32_t record[4]);
 int mel_model_run_cmd(const uint32_t cmd[8], uint32_t record[4]);
 int mel_model_run_cmd_desc(const uint32_t desc[16], int ring, int index, uint32_t record[4]);
 int mel_model_abort_cmd(const uint32_t cmd[8], uint32_t record[4]);

@@ -17,6 +17,8 @@ extern "C" {
 #define MEL_PROF_GATING(p) (((p) >> 4) & 3u)
 #define MEL_PROF_NORMALIZE(p) (((p) >> 6) & 1u)
 #define MEL_PROF_ROUND_TZ(p) (((p) >> 7) & 1u)
+#define MEL_PROF_FP8_IN(p) (((p) >> 8) & 1u)
+#define MEL_PROF_FP8_OUT(p) (((p) >> 9) & 1u)
 
 typedef struct {
   int slot;

@@ -86,6 +86,9 @@ def load_library():
     lib.mel_model_clear_errors.argtypes = []
     lib.mel_model_run_job.argtypes = [ctypes.POINTER(u32), ctypes.c_int, ctypes.POINTER(u32)]
     lib.mel_model_run_job.restype = ctypes.c_int
+    lib.mel_model_run_job_ext.argtypes = [ctypes.POINTER(u32), ctypes.POINTER(u32), ctypes.c_int,
+                                          ctypes.POINTER(u32)]
+    lib.mel_model_run_job_ext.restype = ctypes.c_int
     lib.mel_model_run_cmd.argtypes = [ctypes.POINTER(u32), ctypes.POINTER(u32)]
     lib.mel_model_run_cmd.restype = ctypes.c_int
     lib.mel_model_abort_cmd.argtypes = [ctypes.POINTER(u32), ctypes.POINTER(u32)]
@@ -109,6 +112,14 @@ def run_job(lib, desc, version):
     desc_words = (ctypes.c_uint32 * 16)(*desc)
     record = (ctypes.c_uint32 * 4)()
     code = lib.mel_model_run_job(desc_words, version, record)
+    return code, list(record)
+
+
+def run_job_ext(lib, desc, ext, version):
+    desc_words = (ctypes.c_uint32 * 16)(*desc)
+    ext_words = (ctypes.c_uint32 * 16)(*ext)
+    record = (ctypes.c_uint32 * 4)()
+    code = lib.mel_model_run_job_ext(desc_words, ext_words, version, record)
     return code, list(record)
 
 

@@ -90,7 +90,7 @@ def descriptor(ctx, slot, head0, heads, tokens, tag, q, k, v, g, o, head_stride,
             g & 0xFFFFFFFF, g >> 32, o & 0xFFFFFFFF, o >> 32, head_stride, token_stride]
 
 
-def reference_head(bench, desc, profile, version, head, state, norm):
+def reference_head(bench, desc, profile, version, head, state, norm, inputs=None, emit=None):
     lib = bench.lib
     param, eps, table = profile
     dim = 128 if param & 1 else 64
@@ -104,8 +104,7 @@ def reference_head(bench, desc, profile, version, head, state, norm):
     outputs = []
     nonfinite = False
 
-    def mapped(x):
-        widened = lib.mel_model_bf16_to_fp32(x)
+    def mapped(widened):
         if fmap == 3:
             return lib.mel_model_fmap(widened, 3, desc[0] >> 16 & 7, version)
         return lib.mel_model_fmap(widened, fmap, 0, 0)
@@ -117,9 +116,13 @@ def reference_head(bench, desc, profile, version, head, state, norm):
 
     for t in range(tokens):
         row = [base + (head - head0) * head_stride + t * token_stride for base in bases]
-        q = [mapped(bench.read16(row[0] + 2 * i)) for i in range(dim)]
-        k = [mapped(bench.read16(row[1] + 2 * i)) for i in range(dim)]
-        v = [lib.mel_model_bf16_to_fp32(bench.read16(row[2] + 2 * i)) for i in range(dim)]
+        if inputs:
+            q, k, v = inputs(head, t)
+        else:
+            q, k, v = ([lib.mel_model_bf16_to_fp32(bench.read16(row[n] + 2 * i)) for i in range(dim)]
+                       for n in range(3))
+        q = [mapped(x) for x in q]
+        k = [mapped(x) for x in k]
         if gating == 0:
             a = [ONE] * dim
         elif gating == 1:
@@ -154,8 +157,11 @@ def reference_head(bench, desc, profile, version, head, state, norm):
         for j in range(dim):
             out = lib.mel_model_fp_mul(readout[j], reciprocal) if normalize else readout[j]
             nonfinite |= (out & 0x7F800000) == 0x7F800000
-            out_row.append(lib.mel_model_fp32_to_bf16(out, round_mode))
-        outputs.append((row[4], out_row))
+            out_row.append(out)
+        if emit:
+            outputs.append(emit(head, t, out_row))
+        else:
+            outputs.append((row[4], [lib.mel_model_fp32_to_bf16(out, round_mode) for out in out_row]))
     return outputs, nonfinite
 
 

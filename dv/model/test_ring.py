@@ -520,7 +520,9 @@ def test_descriptors(bench):
         desc = list(good)
         desc[3] = opcode
         code, record = model_build.run_cmd_desc(lib, desc, 1, 7)
-        check.equal(f"descriptor opcode {opcode}", (code, record[1]), (BAD_CMD, BAD_CMD | 1 << 12 | 1 << 10 | 7 << 16))
+        expected = BAD_DESC if opcode == 15 else BAD_CMD
+        check.equal(f"descriptor opcode {opcode}", (code, record[1]),
+                    (expected, expected | 1 << 12 | 1 << 10 | 7 << 16))
     check.equal("refused descriptors change nothing", read_entry(bench, 40)["state"], 1)
 
     # a RESET descriptor with a ring and an INVALIDATE with ALL

@@ -62,6 +62,12 @@ package mel_model_dpi;
     input int version,
     output int unsigned record[4]
   );
+  import "DPI-C" function int mel_model_run_job_ext(
+    input int unsigned desc[16],
+    input int unsigned ext[16],
+    input int version,
+    output int unsigned record[4]
+  );
   import "DPI-C" function int mel_model_run_cmd(
     input int unsigned cmd[8],
     output int unsigned record[4]
