@@ -1025,6 +1025,98 @@ address carries, the response watchdog and the macro RAMs.
        against the reference model, so ``z`` must come through a snapshot
        unchanged.
 
+E4M3 reference model
+--------------------
+
+The E4M3 functions of the reference model are checked against ml_dtypes
+(its ``float8_e4m3fn`` type), an implementation of the OCP formats that
+shares no code with the model, and against exact rational arithmetic in
+Python. The tests install ml_dtypes with pip when it is missing, so the CI
+machine needs it beside NumPy. Jobs are checked against a recomputation in
+Python that takes the FP32 operations from the model, which model_fp_ops
+checks on their own, and the E4M3 conversions from ml_dtypes and the exact
+arithmetic.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Test
+     - Stimulus
+     - Checked against
+   * - model_fp8
+     - Every widened pattern. 40,000 random values narrowed at random row
+       exponents, and every midpoint between E4M3 neighbours with the
+       values just above and below it, 2^-6, 2^-10, 448 and signed zeros.
+       Rows of up to 128 values with NaNs, infinities and zeros.
+     - ml_dtypes for widening and for narrowing to nearest, a search over
+       every finite E4M3 value for both rounding modes, the smallest row
+       exponent found by exact search, 2^s for the scale word, and the
+       exact FP32 product for the input scaling
+   * - model_job_fp8
+     - Jobs with FP8_IN, FP8_OUT or both, at d = 64 and 128, with dense
+       ``[T][H][d]`` E4M3 tensors beside BF16 tensors. Scales of zero,
+       subnormals, NaN and infinity. Rows whose outputs equal v, so ties,
+       the subnormal range, a peak of 448 and just above it, and the
+       clamp of s at -126 are reached. Every admission rule of a pair and
+       errors on E4M3 rows and scale beats.
+     - The recomputation, for states, ``z``, output bytes, scale words,
+       records and the words past the last output scale, which must keep
+       their values
+   * - model_numpy
+     - The six configurations below, each one 2,048-token job on a fresh
+       context of one head.
+     - A float64 recurrence on the widened BF16 inputs, or on the
+       dequantized E4M3 inputs (the pattern's value times its row scale)
+
+An E4M3 output is measured in E4M3 ulps at the row scale the model wrote:
+the ulp of ``|r| / 2^s`` in E4M3 (at least 2^-9) times ``2^s``, for the
+float64 value ``r``. The targets are 99.9 percent of outputs within 1 ulp,
+in BF16 or in E4M3. Seed 1 gives these figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 12 20
+
+   * - Configuration
+     - Within 1 ulp
+     - Misses
+     - Largest error
+   * - d = 64, vector gating, normalized
+     - 100.000%
+     - 0
+     - 0.796 BF16 ulp
+   * - d = 64, scalar gating, unnormalized
+     - 99.998%
+     - 2
+     - 1.131 BF16 ulp
+   * - d = 128, vector gating, normalized, toward zero
+     - 99.995%
+     - 12
+     - 2.791 BF16 ulp
+   * - d = 64, vector gating, normalized, FP8_IN
+     - 100.000%
+     - 0
+     - 0.524 BF16 ulp
+   * - d = 64, scalar gating, unnormalized, FP8_OUT
+     - 100.000%
+     - 0
+     - 0.500 E4M3 ulp
+   * - d = 128, vector gating, normalized, toward zero, FP8_IN and FP8_OUT
+     - 100.000%
+     - 1
+     - 1.000 E4M3 ulp
+
+Every configuration uses ELU+1 and epsilon 1e-3 (``0x3A83126F``). Elements
+of q and k are drawn from U(-2, 2) and of v from U(-1, 1), and decays from
+[0.9, 1) as in the BF16 configurations. With FP8_IN each row is quantized
+to E4M3 to nearest with the FP32 scale ``max|x| / 448``, written 4 bytes
+per token from each scale base. The E4M3 rows are d bytes apart (E4M3
+token stride d) and the BF16 rows 2d bytes apart. A top-level test that
+runs the three E4M3 configurations in this way and matches the model bit
+for bit gives the block the same figures, as top_long_2048 does for the
+BF16 ones.
+
 Target runs
 -----------
 
