@@ -6,6 +6,7 @@ module tb_model_dpi;
   localparam longint unsigned AreaB = 64'h2040_0000;
   localparam longint unsigned TensorBase = 64'h4000_0000;
   localparam longint unsigned OutputBase = TensorBase + 64'h40_0000;
+  localparam longint unsigned PairBase = TensorBase + 64'h100_0000;
   localparam int unsigned WatchdogCycles = 10000;
 
   logic clk;
@@ -43,6 +44,8 @@ module tb_model_dpi;
   initial begin
     int unsigned cmd[8];
     int unsigned desc[16];
+    int unsigned pair_desc[16];
+    int unsigned ext[16];
     int unsigned record[4];
     int code;
 
@@ -109,6 +112,46 @@ module tb_model_dpi;
                  32'h1500_0003);
     expect_equal("error select", mel_model_mem_read32(CtxBase + 4 * 64 + 16), 32'h1);
     mel_model_clear_errors();
+
+    // an e4m3 pair on fresh head 1 of context 5, with q = k = e0 and v = (2, 3, 0, ...)
+    cmd = '{
+        32'd5,
+        32'(AreaA + 64'h100_0000),
+        0,
+        32'(AreaB + 64'h100_0000),
+        0,
+        32'h0000_0202,
+        32'h56,
+        32'h1
+    };
+    code = mel_model_run_cmd(cmd, record);
+    expect_equal("pair context reset", 32'(code), 0);
+    mel_model_profile_set(1, 1, 32'h0000_0300, 32'h3A83_126F);
+    fill_descriptor(pair_desc, 32'hBEEF);
+    pair_desc[0] = 32'h0001_0005;
+    pair_desc[1] = 32'h0001_0101;
+    pair_desc[3] = 32'h10;
+    for (int tensor = 0; tensor < 5; tensor++) begin
+      pair_desc[4+2*tensor] = 32'(PairBase + 64'h10_0000 * longint'(tensor));
+    end
+    ext = '{default: 0};
+    ext[3] = 15;
+    for (int tensor = 0; tensor < 4; tensor++) begin
+      ext[4+2*tensor] = 32'(PairBase + 64'h80_0000 + 64'h1000 * longint'(tensor));
+      mel_model_mem_write32(PairBase + 64'h80_0000 + 64'h1000 * longint'(tensor), 32'h3F80_0000);
+    end
+    ext[12] = 64;
+    ext[13] = 64;
+    mel_model_mem_write8(PairBase, 8'h38);
+    mel_model_mem_write8(PairBase + 64'h10_0000, 8'h38);
+    mel_model_mem_write32(PairBase + 64'h20_0000, 32'h0000_4440);
+    code = mel_model_run_job_ext(pair_desc, ext, 1, record);
+    expect_equal("pair code", 32'(code), 0);
+    expect_equal("pair record status", record[1], 0);
+    expect_equal("pair output", mel_model_mem_read32(PairBase + 64'h40_0000), 32'h0000_7C78);
+    expect_equal("pair output scale", mel_model_mem_read32(PairBase + 64'h80_3000), 32'h3C00_0000);
+    code = mel_model_run_job(pair_desc, 1, record);
+    expect_equal("first slot alone", 32'(code), 32'h01);
 
     if (errors == 0) $display("TEST PASSED");
     else begin
