@@ -33,6 +33,9 @@ void mel_model_clear_errors(void);
 
 /* jobs and context commands */
 int mel_model_run_job(const uint32_t desc[16], int version, uint32_t record[4]);
+/* a job with EXT and its extension slot */
+int mel_model_run_job_ext(const uint32_t desc[16], const uint32_t ext[16], int version,
+                          uint32_t record[4]);
 int mel_model_run_cmd(const uint32_t cmd[8], uint32_t record[4]);
 int mel_model_run_cmd_desc(const uint32_t desc[16], int ring, int index, uint32_t record[4]);
 int mel_model_abort_cmd(const uint32_t cmd[8], uint32_t record[4]);
@@ -66,6 +69,15 @@ uint32_t mel_model_fp32_to_bf16(uint32_t f, int mode);
 uint32_t mel_model_exp(uint32_t g);
 uint32_t mel_model_fmap(uint32_t x, int kind, int slot, int version);
 uint32_t mel_model_recip(uint32_t d);
+
+/* e4m3 */
+uint32_t mel_model_fp8_widen(uint32_t b);
+uint32_t mel_model_fp8_input(uint32_t b, uint32_t scale);
+void mel_model_fp8_row_begin(void);
+void mel_model_fp8_row_add(uint32_t o);
+int mel_model_fp8_row_exp(void);
+uint32_t mel_model_fp8_narrow(uint32_t o, int s, int round_tz);
+uint32_t mel_model_fp8_scale_word(int s);
 
 #ifdef __cplusplus
 }

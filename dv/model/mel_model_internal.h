@@ -17,6 +17,8 @@ extern "C" {
 #define MEL_PROF_GATING(p) (((p) >> 4) & 3u)
 #define MEL_PROF_NORMALIZE(p) (((p) >> 6) & 1u)
 #define MEL_PROF_ROUND_TZ(p) (((p) >> 7) & 1u)
+#define MEL_PROF_FP8_IN(p) (((p) >> 8) & 1u)
+#define MEL_PROF_FP8_OUT(p) (((p) >> 9) & 1u)
 
 typedef struct {
   int slot;
@@ -33,6 +35,8 @@ int mel_fp_less(uint32_t a, uint32_t b);
 uint32_t mel_fmap_with_table(uint32_t x, int kind, const uint32_t *table);
 uint32_t mel_tree16(const uint32_t x[16]);
 uint32_t mel_denominator(const uint32_t *q, const uint32_t *z, int dim, uint32_t eps);
+uint32_t mel_fp8_peak_add(uint32_t peak, uint32_t o);
+int mel_fp8_peak_exponent(uint32_t peak);
 
 #ifdef __cplusplus
 }

@@ -50,6 +50,20 @@ def load_library():
     lib.mel_model_fp32_to_bf16.restype = u32
     lib.mel_model_fmap.argtypes = [u32, ctypes.c_int, ctypes.c_int, ctypes.c_int]
     lib.mel_model_fmap.restype = u32
+    lib.mel_model_fp8_widen.argtypes = [u32]
+    lib.mel_model_fp8_widen.restype = u32
+    lib.mel_model_fp8_input.argtypes = [u32, u32]
+    lib.mel_model_fp8_input.restype = u32
+    lib.mel_model_fp8_row_begin.argtypes = []
+    lib.mel_model_fp8_row_begin.restype = None
+    lib.mel_model_fp8_row_add.argtypes = [u32]
+    lib.mel_model_fp8_row_add.restype = None
+    lib.mel_model_fp8_row_exp.argtypes = []
+    lib.mel_model_fp8_row_exp.restype = ctypes.c_int
+    lib.mel_model_fp8_narrow.argtypes = [u32, ctypes.c_int, ctypes.c_int]
+    lib.mel_model_fp8_narrow.restype = u32
+    lib.mel_model_fp8_scale_word.argtypes = [ctypes.c_int]
+    lib.mel_model_fp8_scale_word.restype = u32
 
     u64 = ctypes.c_uint64
     lib.mel_model_reset.argtypes = []
@@ -72,6 +86,9 @@ def load_library():
     lib.mel_model_clear_errors.argtypes = []
     lib.mel_model_run_job.argtypes = [ctypes.POINTER(u32), ctypes.c_int, ctypes.POINTER(u32)]
     lib.mel_model_run_job.restype = ctypes.c_int
+    lib.mel_model_run_job_ext.argtypes = [ctypes.POINTER(u32), ctypes.POINTER(u32), ctypes.c_int,
+                                          ctypes.POINTER(u32)]
+    lib.mel_model_run_job_ext.restype = ctypes.c_int
     lib.mel_model_run_cmd.argtypes = [ctypes.POINTER(u32), ctypes.POINTER(u32)]
     lib.mel_model_run_cmd.restype = ctypes.c_int
     lib.mel_model_abort_cmd.argtypes = [ctypes.POINTER(u32), ctypes.POINTER(u32)]
@@ -95,6 +112,14 @@ def run_job(lib, desc, version):
     desc_words = (ctypes.c_uint32 * 16)(*desc)
     record = (ctypes.c_uint32 * 4)()
     code = lib.mel_model_run_job(desc_words, version, record)
+    return code, list(record)
+
+
+def run_job_ext(lib, desc, ext, version):
+    desc_words = (ctypes.c_uint32 * 16)(*desc)
+    ext_words = (ctypes.c_uint32 * 16)(*ext)
+    record = (ctypes.c_uint32 * 4)()
+    code = lib.mel_model_run_job_ext(desc_words, ext_words, version, record)
     return code, list(record)
 
 
