@@ -40,14 +40,16 @@ module mel_fmap
 
   localparam int unsigned NumPages = CFG.num_pages;
   localparam int unsigned PageW = $clog2(NumPages);
-  localparam int unsigned Lanes = MEL_TILE;
   localparam int unsigned RegionBeats = 32;
   localparam int unsigned RawDepth = NumPages * RegionBeats;
   localparam int unsigned RawAddrW = $clog2(RawDepth);
   localparam int unsigned GRing = 4;
-  localparam int unsigned LaneLat = 17;
+  localparam int unsigned ScaleRing = 2;
+  localparam int unsigned ScaleBeatW = 9;
+  localparam int unsigned InputLat = MEL_FP_MUL_LAT + 1;
+  localparam int unsigned LaneLat = InputLat + 17;
   localparam int unsigned PrepLat = LaneLat + 2;
-  localparam int unsigned TableLoadAt = 5;
+  localparam int unsigned TableLoadAt = InputLat + 5;
   localparam int unsigned TaskCountW = MEL_TOK_W + 1;
 
   typedef logic [PageW-1:0] page_t;
@@ -71,6 +73,10 @@ module mel_fmap
     REGION_G = 2'd3
   } region_e;
 
+  localparam int unsigned TensorQ = 0;
+  localparam int unsigned TensorK = 1;
+  localparam int unsigned TensorV = 2;
+
   typedef enum logic [1:0] {
     DEST_Q,
     DEST_K,
@@ -92,23 +98,21 @@ module mel_fmap
     logic       last;
   } prep_ctrl_t;
 
-  function automatic fp32_t widen(input bf16_t h);
-    if (h[14:7] == 8'hFF && h[6:0] != 7'd0) return 32'h7FC0_0000;
-    return {h, 16'd0};
-  endfunction
-
   // per-page task state
   logic [NumPages-1:0] active;
   task_t task_info[NumPages];
   mel_fmap_e page_fmap[NumPages];
   mel_gate_e page_gating[NumPages];
   logic [NumPages-1:0] page_dim128;
+  logic [NumPages-1:0] page_fp8;
   count_t tok_issue[NumPages];
   count_t tok_prep[NumPages];
   count_t tok_done[NumPages];
   count_t tok_passed[NumPages];
   logic [7:0] g_issue[NumPages];
   logic [GRing-1:0] g_valid[NumPages];
+  logic [ScaleBeatW-1:0] scale_issue[NumPages][3];
+  logic [ScaleRing-1:0] scale_valid[NumPages][3];
   logic [4:0] beat_count[NumPages][16];
   logic [1:0] slots_used[NumPages];
   logic [1:0] slots_ready[NumPages];
@@ -125,10 +129,15 @@ module mel_fmap
   logic [4:0] expected_beats[NumPages];
 
   for (genvar p = 0; p < NumPages; p++) begin : g_derive
+    logic [4:0] g_beats;
+    logic [4:0] fp8_beats;
+
     assign slot_count[p] = page_dim128[p] ? 5'd8 : 5'd16;
     assign slot_mask[p] = page_dim128[p] ? count_t'(7) : count_t'(15);
     assign row_beats[p] = page_dim128[p] ? 3'd4 : 3'd2;
-    assign expected_beats[p] = 5'(row_beats[p]) * ((page_gating[p] == MEL_GATE_VECTOR) ? 5'd4 : 5'd3);
+    assign g_beats = (page_gating[p] == MEL_GATE_VECTOR) ? 5'(row_beats[p]) : 5'd0;
+    assign fp8_beats = page_dim128[p] ? 5'd6 : 5'd3;
+    assign expected_beats[p] = (page_fp8[p] ? fp8_beats : 5'(row_beats[p]) * 5'd3) + g_beats;
   end
 
   function automatic logic [7:0] g_beat_of(input logic [4:0] g_half_offset, input count_t token);
@@ -163,6 +172,10 @@ module mel_fmap
   logic g_claim_valid;
   page_t g_claim_page;
   logic [1:0] g_claim_entry;
+  logic scale_claim_valid;
+  page_t scale_claim_page;
+  logic [1:0] scale_claim_tensor;
+  logic scale_claim_entry;
 
   mel_fmap_fetch #(
       .NumPages(NumPages),
@@ -178,6 +191,7 @@ module mel_fmap
       .abort(abort),
       .task_info(task_info),
       .page_dim128(page_dim128),
+      .page_fp8(page_fp8),
       .page_gating(page_gating),
       .tok_done(tok_done),
       .rd_req_valid(rd_req_valid),
@@ -187,9 +201,14 @@ module mel_fmap
       .rd_done(rd_done),
       .tok_issue(tok_issue),
       .g_issue(g_issue),
+      .scale_issue(scale_issue),
       .g_claim_valid(g_claim_valid),
       .g_claim_page(g_claim_page),
       .g_claim_entry(g_claim_entry),
+      .scale_claim_valid(scale_claim_valid),
+      .scale_claim_page(scale_claim_page),
+      .scale_claim_tensor(scale_claim_tensor),
+      .scale_claim_entry(scale_claim_entry),
       .busy(fetch_busy)
   );
 
@@ -254,6 +273,8 @@ module mel_fmap
 
   // raw input buffer
   logic beat_take;
+  logic scale_take;
+  logic beat_live;
   page_t beat_page;
   region_e beat_region;
   logic [4:0] beat_offset;
@@ -262,9 +283,18 @@ module mel_fmap
   assign beat_page = page_t'(rd_beat.dst_idx);
   assign beat_region = region_e'(rd_beat.dst_off[6:5]);
   assign beat_offset = rd_beat.dst_off[4:0];
-  assign beat_take = rd_beat_valid && (rd_beat.dst == MEL_RD_TOKEN) && active[beat_page] &&
+  assign beat_live = rd_beat_valid && (rd_beat.dst == MEL_RD_TOKEN) && active[beat_page] &&
       !abort[beat_page];
-  assign beat_slot = page_dim128[beat_page] ? {1'b0, beat_offset[4:2]} : beat_offset[4:1];
+  assign beat_take = beat_live && !rd_beat.dst_off[7];
+  assign scale_take = beat_live && rd_beat.dst_off[7];
+
+  always_comb begin
+    if (page_fp8[beat_page] && beat_region != REGION_G) begin
+      beat_slot = page_dim128[beat_page] ? {1'b0, beat_offset[3:1]} : beat_offset[3:0];
+    end else begin
+      beat_slot = page_dim128[beat_page] ? {1'b0, beat_offset[4:2]} : beat_offset[4:1];
+    end
+  end
 
   logic [3:0] raw_rd_en;
   logic [RawAddrW-1:0] raw_rd_addr[4];
@@ -298,6 +328,9 @@ module mel_fmap
   mel_gate_e prep_gating;
   mel_fmap_e prep_fmap;
   logic prep_dim128;
+  logic prep_fp8;
+  logic prep_scale_entry[3];
+  logic [3:0] prep_scale_word[3];
   logic [1:0] prep_g_entry;
   logic [4:0] prep_g_element;
   logic prep_last_step;
@@ -308,17 +341,32 @@ module mel_fmap
   logic [PageW-1:0] prep_rr;
   logic select_fire;
 
+  count_t scale_position[NumPages][3];
+
   for (genvar p = 0; p < NumPages; p++) begin : g_eligible
     logic [3:0] tslot;
     logic g_ready;
     logic [7:0] g_beat;
+    logic [2:0] scale_ready;
 
     assign tslot = 4'(tok_prep[p] & slot_mask[p]);
     assign g_beat = g_beat_of(task_info[p].g_addr[5:1], tok_prep[p]);
     assign g_ready = (page_gating[p] != MEL_GATE_SCALAR) ||
         ((g_beat < g_issue[p]) && g_valid[p][g_beat[1:0]]);
+
+    // word of the token in the scale beats of each tensor
+    assign scale_position[p][TensorQ] = count_t'(task_info[p].q_scale[5:2]) + tok_prep[p];
+    assign scale_position[p][TensorK] = count_t'(task_info[p].k_scale[5:2]) + tok_prep[p];
+    assign scale_position[p][TensorV] = count_t'(task_info[p].v_scale[5:2]) + tok_prep[p];
+
+    for (genvar tensor = 0; tensor < 3; tensor++) begin : g_scale
+      assign scale_ready[tensor] = !page_fp8[p] ||
+          ((scale_position[p][tensor] >> 4) < count_t'(scale_issue[p][tensor]) &&
+           scale_valid[p][tensor][scale_position[p][tensor][4]]);
+    end
+
     assign prep_eligible[p] = active[p] && !abort[p] && (tok_prep[p] < tok_issue[p]) &&
-        (beat_count[p][tslot] == expected_beats[p]) && g_ready &&
+        (beat_count[p][tslot] == expected_beats[p]) && g_ready && (scale_ready == 3'b111) &&
         (slots_used[p] != 2'd2) && ((page_fmap[p] != MEL_FMAP_QUAD) || table_loaded[p]);
   end
 
@@ -356,6 +404,11 @@ module mel_fmap
       prep_gating <= MEL_GATE_NONE;
       prep_fmap <= MEL_FMAP_IDENTITY;
       prep_dim128 <= 1'b0;
+      prep_fp8 <= 1'b0;
+      for (int tensor = 0; tensor < 3; tensor++) begin
+        prep_scale_entry[tensor] <= 1'b0;
+        prep_scale_word[tensor]  <= '0;
+      end
       prep_g_entry <= '0;
       prep_g_element <= '0;
       prep_rr <= '0;
@@ -387,6 +440,11 @@ module mel_fmap
         prep_gating <= page_gating[select_page];
         prep_fmap <= page_fmap[select_page];
         prep_dim128 <= page_dim128[select_page];
+        prep_fp8 <= page_fp8[select_page];
+        for (int tensor = 0; tensor < 3; tensor++) begin
+          prep_scale_entry[tensor] <= scale_position[select_page][tensor][4];
+          prep_scale_word[tensor]  <= scale_position[select_page][tensor][3:0];
+        end
         prep_g_entry <= g_beat_of(task_info[select_page].g_addr[5:1], tok_prep[select_page]) [1:0];
         prep_g_element <= 5'(count_t'(task_info[select_page].g_addr[5:1]) + tok_prep[select_page]);
       end
@@ -395,13 +453,25 @@ module mel_fmap
 
   // raw reads for the lanes and the v path
   logic [4:0] prep_row_base;
-  logic [4:0] prep_v_row_base;
+  logic [4:0] prep_fp8_base;
+  logic [4:0] prep_beat;
+  logic [4:0] prep_v_beat;
   logic [1:0] prep_region;
+  logic [1:0] prep_tensor;
+  logic prep_fp8_step;
 
   assign prep_region = (prep_phase == PHASE_Q) ? REGION_Q : (prep_phase == PHASE_K) ? REGION_K :
       REGION_G;
+  assign prep_tensor = (prep_phase == PHASE_K) ? 2'(TensorK) : 2'(TensorQ);
+  assign prep_fp8_step = prep_fp8 && (prep_phase == PHASE_Q || prep_phase == PHASE_K);
 
+  // e4m3 rows take one beat a slot at d = 64 and two at d = 128, with four tiles a beat
   assign prep_row_base = prep_dim128 ? {prep_tslot[2:0], 2'd0} : {prep_tslot, 1'b0};
+  assign prep_fp8_base = prep_dim128 ? {1'b0, prep_tslot[2:0], 1'b0} : {1'b0, prep_tslot};
+  assign prep_beat = prep_fp8_step ? prep_fp8_base + 5'(prep_tile[2]) :
+      prep_row_base + 5'(prep_tile >> 1);
+  assign prep_v_beat = prep_fp8 ? prep_fp8_base + 5'(prep_v_tile[2]) :
+      prep_row_base + 5'(prep_v_tile >> 1);
 
   always_comb begin
     raw_rd_en = '0;
@@ -409,20 +479,52 @@ module mel_fmap
     if (prep_busy) begin
       raw_rd_en[prep_region] = 1'b1;
       raw_rd_addr[prep_region] = (prep_phase == PHASE_SCALAR) ? {prep_page, 3'd0, prep_g_entry} :
-          {prep_page, prep_row_base + 5'(prep_tile >> 1)};
+          {prep_page, prep_beat};
     end
     if (prep_v_busy) begin
       raw_rd_en[REGION_V]   = 1'b1;
-      raw_rd_addr[REGION_V] = {prep_page, prep_v_row_base + 5'(prep_v_tile >> 1)};
+      raw_rd_addr[REGION_V] = {prep_page, prep_v_beat};
     end
   end
 
-  assign prep_v_row_base = prep_row_base;
+  // row scales, read beside the rows
+  logic  scale_lane_rd;
+  logic  scale_v_rd;
+  fp32_t lane_scale;
+  fp32_t v_scale;
+
+  assign scale_lane_rd = prep_busy && prep_fp8_step;
+  assign scale_v_rd = prep_v_busy && prep_fp8;
+
+  mel_fmap_scale #(
+      .PAGES(NumPages),
+      .RING (ScaleRing)
+  ) u_scale (
+      .clk(clk),
+      .wr_en(scale_take),
+      .wr_tensor(beat_region),
+      .wr_page(beat_page),
+      .wr_entry(beat_offset[0]),
+      .wr_data(rd_beat.data),
+      .lane_rd_en(scale_lane_rd),
+      .lane_rd_k(prep_phase == PHASE_K),
+      .lane_rd_page(prep_page),
+      .lane_rd_entry(prep_scale_entry[prep_tensor]),
+      .lane_rd_word(prep_scale_word[prep_tensor]),
+      .v_rd_en(scale_v_rd),
+      .v_rd_page(prep_page),
+      .v_rd_entry(prep_scale_entry[TensorV]),
+      .v_rd_word(prep_scale_word[TensorV]),
+      .lane_scale(lane_scale),
+      .v_scale(v_scale)
+  );
 
   // step pipeline
   prep_ctrl_t ctrl_pipe[PrepLat];
   logic [1:0] step_region;
   logic step_half;
+  logic step_fp8;
+  logic [1:0] step_quarter;
   logic step_scalar;
   logic [4:0] step_element;
   mel_fmap_e step_fmap;
@@ -430,6 +532,7 @@ module mel_fmap
   page_t v_step_page;
   logic v_step_oslot;
   logic [2:0] v_step_tile;
+  logic v_step_fp8;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -450,12 +553,15 @@ module mel_fmap
   always_ff @(posedge clk) begin
     step_region <= prep_region;
     step_half <= prep_tile[0];
+    step_fp8 <= prep_fp8_step;
+    step_quarter <= prep_tile[1:0];
     step_scalar <= (prep_phase == PHASE_SCALAR);
     step_element <= prep_g_element;
     step_fmap <= prep_fmap;
     v_step_page <= prep_page;
     v_step_oslot <= prep_oslot;
     v_step_tile <= prep_v_tile;
+    v_step_fp8 <= prep_fp8;
   end
 
   // feature maps
@@ -467,6 +573,9 @@ module mel_fmap
       .clk(clk),
       .step_beat(raw_rd_data[step_region]),
       .step_half(step_half),
+      .step_fp8(step_fp8),
+      .step_quarter(step_quarter),
+      .step_scale(lane_scale),
       .step_scalar(step_scalar),
       .step_element(step_element),
       .step_exp(step_region == REGION_G),
@@ -482,6 +591,8 @@ module mel_fmap
 
   // operand slots and stream
   prep_ctrl_t done_ctrl;
+  logic v_wr_valid;
+  logic [PageW+3:0] v_wr_addr;
   mel_beat_t v_word;
   logic done_live;
   page_t start_page;
@@ -490,11 +601,20 @@ module mel_fmap
   assign done_live  = done_ctrl.valid && active[done_ctrl.page];
   assign start_page = page_t'(pass.page);
 
-  always_comb begin
-    for (int element = 0; element < Lanes; element++) begin
-      v_word[32*element+:32] = widen(raw_rd_data[REGION_V][256*v_step_tile[0]+16*element+:16]);
-    end
-  end
+  mel_fmap_v #(
+      .PAGES(NumPages)
+  ) u_v (
+      .clk(clk),
+      .rst_n(rst_n),
+      .step_valid(v_step_valid),
+      .step_addr({v_step_page, v_step_oslot, v_step_tile}),
+      .step_fp8(v_step_fp8),
+      .step_beat(raw_rd_data[REGION_V]),
+      .step_scale(v_scale),
+      .wr_valid(v_wr_valid),
+      .wr_addr(v_wr_addr),
+      .wr_data(v_word)
+  );
 
   mel_fmap_stream #(
       .PAGES (NumPages),
@@ -506,8 +626,8 @@ module mel_fmap
       .lane_wr_bank(done_ctrl.dest),
       .lane_wr_addr({done_ctrl.page, done_ctrl.oslot, done_ctrl.tile}),
       .lane_wr_data(lane_word),
-      .v_wr_valid(v_step_valid),
-      .v_wr_addr({v_step_page, v_step_oslot, v_step_tile}),
+      .v_wr_valid(v_wr_valid),
+      .v_wr_addr(v_wr_addr),
       .v_wr_data(v_word),
       .pass_start(pass_start),
       .start_page(start_page),
@@ -527,6 +647,7 @@ module mel_fmap
     if (!rst_n) begin
       active <= '0;
       page_dim128 <= '0;
+      page_fp8 <= '0;
       slot_wr_ptr <= '0;
       slot_rd_ptr <= '0;
       table_loaded <= '0;
@@ -538,6 +659,7 @@ module mel_fmap
         tok_done[p] <= '0;
         tok_passed[p] <= '0;
         g_valid[p] <= '0;
+        for (int tensor = 0; tensor < 3; tensor++) scale_valid[p][tensor] <= '0;
         slots_used[p] <= '0;
         slots_ready[p] <= '0;
         prep_inflight[p] <= '0;
@@ -559,7 +681,15 @@ module mel_fmap
           g_valid[p][g_claim_entry] <= 1'b0;
         end
 
+        // scale entry claimed by a read
+        if (scale_claim_valid && scale_claim_page == page_t'(p)) begin
+          scale_valid[p][scale_claim_tensor][scale_claim_entry] <= 1'b0;
+        end
+
         // beats landed
+        if (scale_take && beat_page == page_t'(p)) begin
+          scale_valid[p][beat_region][beat_offset[0]] <= 1'b1;
+        end
         if (beat_take && beat_page == page_t'(p)) begin
           if (beat_region == REGION_G && page_gating[p] == MEL_GATE_SCALAR) begin
             g_valid[p][beat_offset[1:0]] <= 1'b1;
@@ -607,12 +737,14 @@ module mel_fmap
           page_fmap[p] <= task_params.fmap;
           page_gating[p] <= task_params.gating;
           page_dim128[p] <= task_params.dim128;
+          page_fp8[p] <= task_params.fp8_in;
           table_loaded[p] <= (task_params.fmap != MEL_FMAP_QUAD);
           tok_prep[p] <= '0;
           tok_done[p] <= '0;
           tok_passed[p] <= '0;
           g_valid[p] <= '0;
-          slots_used[p] <= '0;
+          for (int tensor = 0; tensor < 3; tensor++) scale_valid[p][tensor] <= '0;
+          slots_used[p]  <= '0;
           slots_ready[p] <= '0;
           slot_wr_ptr[p] <= 1'b0;
           slot_rd_ptr[p] <= 1'b0;
@@ -680,12 +812,61 @@ module mel_fmap
                      beat_count[p][beat_slot] < expected_beats[p])
     else $error("mel_fmap: page %0d token slot got too many beats", p);
 
+    a_scale_land :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     scale_take && beat_page == page_t'(p) |->
+                     page_fp8[p] && beat_region != REGION_G &&
+                     !scale_valid[p][beat_region][beat_offset[0]])
+    else $error("mel_fmap: page %0d scale beat over a held entry", p);
+
     a_raw_in_order :
     assert property (@(posedge clk) disable iff (!rst_n)
                      tok_done[p] <= tok_prep[p] && tok_prep[p] <= tok_issue[p] &&
                      tok_issue[p] - tok_done[p] <= count_t'(slot_count[p]))
     else $error("mel_fmap: page %0d token counters out of order", p);
   end
+
+  // beat held by each scale entry, as the read that filled it was claimed
+  logic [ScaleBeatW-1:0] scale_tag[NumPages][3][ScaleRing];
+  logic [ScaleBeatW-1:0] prep_scale_beat[3];
+
+  always_ff @(posedge clk) begin
+    if (scale_claim_valid) begin
+      scale_tag[scale_claim_page][scale_claim_tensor][scale_claim_entry] <=
+          scale_issue[scale_claim_page][scale_claim_tensor];
+    end
+    if (select_fire) begin
+      for (int tensor = 0; tensor < 3; tensor++) begin
+        prep_scale_beat[tensor] <= ScaleBeatW'(scale_position[select_page][tensor] >> 4);
+      end
+    end
+  end
+
+  for (genvar tensor = 0; tensor < 3; tensor++) begin : g_scale_checks
+    a_scale_first :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     select_fire && page_fp8[select_page] |->
+                     scale_valid[select_page][tensor][scale_position[select_page][tensor][4]] &&
+                     scale_tag[select_page][tensor][scale_position[select_page][tensor][4]] ==
+                     ScaleBeatW'(scale_position[select_page][tensor] >> 4))
+    else $error("mel_fmap: e4m3 token on page %0d taken before its scale", select_page);
+  end
+
+  a_scale_lane_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   scale_lane_rd |->
+                   scale_valid[prep_page][prep_tensor][prep_scale_entry[prep_tensor]] &&
+                   scale_tag[prep_page][prep_tensor][prep_scale_entry[prep_tensor]] ==
+                   prep_scale_beat[prep_tensor])
+  else $error("mel_fmap: q or k scale of page %0d read from an entry not held", prep_page);
+
+  a_scale_v_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   scale_v_rd |->
+                   scale_valid[prep_page][TensorV][prep_scale_entry[TensorV]] &&
+                   scale_tag[prep_page][TensorV][prep_scale_entry[TensorV]] ==
+                   prep_scale_beat[TensorV])
+  else $error("mel_fmap: v scale of page %0d read from an entry not held", prep_page);
 `endif
 
 endmodule

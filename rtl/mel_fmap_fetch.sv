@@ -8,38 +8,47 @@ module mel_fmap_fetch
     localparam int unsigned PageW = $clog2(NumPages),
     localparam int unsigned CountW = MEL_TOK_W + 1,
     localparam int unsigned OffsetW = MEL_TOK_W + 32,
-    localparam int unsigned LowW = 32
+    localparam int unsigned LowW = 32,
+    localparam int unsigned ScaleBeatW = 9
 ) (
-    input  logic                     clk,
-    input  logic                     rst_n,
+    input  logic                       clk,
+    input  logic                       rst_n,
     // page state owned by mel_fmap
-    input  logic                     task_fire,
-    input  logic      [   PageW-1:0] task_page,
-    input  logic      [NumPages-1:0] active,
-    input  logic      [NumPages-1:0] abort,
-    input  task_t                    task_info    [NumPages],
-    input  logic      [NumPages-1:0] page_dim128,
-    input  mel_gate_e                page_gating  [NumPages],
-    input  logic      [  CountW-1:0] tok_done     [NumPages],
+    input  logic                       task_fire,
+    input  logic      [     PageW-1:0] task_page,
+    input  logic      [  NumPages-1:0] active,
+    input  logic      [  NumPages-1:0] abort,
+    input  task_t                      task_info         [NumPages],
+    input  logic      [  NumPages-1:0] page_dim128,
+    input  logic      [  NumPages-1:0] page_fp8,
+    input  mel_gate_e                  page_gating       [NumPages],
+    input  logic      [    CountW-1:0] tok_done          [NumPages],
     // token-input reads
-    output logic                     rd_req_valid,
-    input  logic                     rd_req_ready,
-    output rd_req_t                  rd_req,
-    input  logic                     rd_done_valid,
+    output logic                       rd_req_valid,
+    input  logic                       rd_req_ready,
+    output rd_req_t                    rd_req,
+    input  logic                       rd_done_valid,
     /* verilator lint_off UNUSEDSIGNAL */  // done fields other than the destination belong to mel_err
-    input  rd_done_t                 rd_done,
+    input  rd_done_t                   rd_done,
     /* verilator lint_on UNUSEDSIGNAL */
     // issue progress
-    output logic      [  CountW-1:0] tok_issue    [NumPages],
-    output logic      [         7:0] g_issue      [NumPages],
-    output logic                     g_claim_valid,
-    output logic      [   PageW-1:0] g_claim_page,
-    output logic      [         1:0] g_claim_entry,
-    output logic      [NumPages-1:0] busy
+    output logic      [    CountW-1:0] tok_issue         [NumPages],
+    output logic      [           7:0] g_issue           [NumPages],
+    output logic      [ScaleBeatW-1:0] scale_issue       [NumPages][3],
+    output logic                       g_claim_valid,
+    output logic      [     PageW-1:0] g_claim_page,
+    output logic      [           1:0] g_claim_entry,
+    output logic                       scale_claim_valid,
+    output logic      [     PageW-1:0] scale_claim_page,
+    output logic      [           1:0] scale_claim_tensor,
+    output logic                       scale_claim_entry,
+    output logic      [  NumPages-1:0] busy
 );
 
   localparam int unsigned GRing = 4;
-  // 16 strided tokens at d = 64 with vector gates are 64 reads of one page
+  localparam int unsigned ScaleRing = 2;
+  // 16 strided tokens at d = 64 with vector gates are 64 reads of one page, besides gate and
+  // scale beats
   localparam int unsigned OutstandingW = 7;
 
   typedef logic [PageW-1:0] page_t;
@@ -57,17 +66,41 @@ module mel_fmap_fetch
     return 8'((count_t'(g_half_offset) + token) >> 5);
   endfunction
 
+  function automatic logic [ScaleBeatW-1:0] scale_beat_of(input logic [3:0] word_offset,
+                                                          input count_t token);
+    return ScaleBeatW'((count_t'(word_offset) + token) >> 4);
+  endfunction
+
+  // beats of a row slot, as a shift of the token count
+  function automatic logic [1:0] row_shift(input logic fp8, input logic dim128,
+                                           input logic [1:0] region);
+    if (fp8 && region != REGION_G) return dim128 ? 2'd1 : 2'd0;
+    return dim128 ? 2'd2 : 2'd1;
+  endfunction
+
   // per-page fetch geometry
   logic [NumPages-1:0] contiguous;
+  logic [NumPages-1:0] rows_contiguous;
+  logic [NumPages-1:0] g_contiguous;
   logic [4:0] slot_count[NumPages];
   count_t slot_mask[NumPages];
   logic [OffsetW-1:0] token_offset[NumPages];
+  logic [OffsetW-1:0] gate_offset[NumPages];
   logic [OutstandingW-1:0] outstanding[NumPages];
+  logic [MEL_ADDR_W-1:0] scale_base[NumPages][3];
 
   for (genvar p = 0; p < NumPages; p++) begin : g_geometry
     assign slot_count[p] = page_dim128[p] ? 5'd8 : 5'd16;
-    assign slot_mask[p]  = page_dim128[p] ? count_t'(7) : count_t'(15);
-    assign contiguous[p] = (task_info[p].token_stride == (page_dim128[p] ? 32'd256 : 32'd128));
+    assign slot_mask[p] = page_dim128[p] ? count_t'(7) : count_t'(15);
+    assign rows_contiguous[p] = (task_info[p].token_stride == (32'd64 << row_shift(
+        page_fp8[p], page_dim128[p], REGION_Q
+    )));
+    assign g_contiguous[p] = (task_info[p].g_token_stride == (page_dim128[p] ? 32'd256 : 32'd128));
+    assign contiguous[p] = rows_contiguous[p] &&
+        (page_gating[p] != MEL_GATE_VECTOR || g_contiguous[p]);
+    assign scale_base[p][0] = task_info[p].q_scale;
+    assign scale_base[p][1] = task_info[p].k_scale;
+    assign scale_base[p][2] = task_info[p].v_scale;
   end
 
   // request choice
@@ -79,11 +112,13 @@ module mel_fmap_fetch
   logic [4:0] group_slot;
   logic [OffsetW-1:0] group_offset;
   logic [NumPages-1:0] want_tokens_next;
-  logic [NumPages-1:0] want_g_next;
+  logic [NumPages-1:0] want_beat_next;
+  logic [1:0] beat_kind_next[NumPages];
   logic [4:0] take_next[NumPages];
   logic [4:0] need_next[NumPages];
   logic [NumPages-1:0] want_tokens;
-  logic [NumPages-1:0] want_g;
+  logic [NumPages-1:0] want_beat;
+  logic [1:0] beat_kind[NumPages];
   logic [4:0] take_tokens[NumPages];
   logic [NumPages-1:0] stale_pages;
   logic [NumPages-1:0] pick_mask;
@@ -91,7 +126,8 @@ module mel_fmap_fetch
   logic [NumPages-1:0] page_fire;
   logic [PageW-1:0] issue_rr;
   page_t pick_page;
-  logic pick_g;
+  logic pick_beat;
+  logic [1:0] pick_kind;
   logic req_load;
   logic req_fire;
   logic pick_fire;
@@ -104,6 +140,8 @@ module mel_fmap_fetch
     count_t group_max;
     count_t take;
     count_t need;
+    logic want_g_next;
+    logic [2:0] want_scale_next;
 
     assign in_buffer = tok_issue[p] - tok_done[p];
     assign remaining = count_t'(task_info[p].tokens) - tok_issue[p];
@@ -122,21 +160,47 @@ module mel_fmap_fetch
     assign take_next[p] = 5'(take);
     assign need_next[p] = 5'(need);
     assign want_tokens_next[p] = active[p] && (remaining != '0) && (take == need) && !abort[p];
-    assign want_g_next[p] = active[p] && (page_gating[p] == MEL_GATE_SCALAR) && !abort[p] &&
+    assign want_g_next = active[p] && (page_gating[p] == MEL_GATE_SCALAR) && !abort[p] &&
         (g_issue[p] <= g_beat_of(
         task_info[p].g_addr[5:1], count_t'(task_info[p].tokens) - 1'b1
     )) && (g_issue[p] < g_beat_of(
         task_info[p].g_addr[5:1], tok_done[p]
     ) + 8'(GRing));
+
+    for (genvar tensor = 0; tensor < 3; tensor++) begin : g_scale
+      assign want_scale_next[tensor] = active[p] && page_fp8[p] && !abort[p] &&
+          (scale_issue[p][tensor] <= scale_beat_of(
+          scale_base[p][tensor][5:2], count_t'(task_info[p].tokens) - 1'b1
+      )) && (scale_issue[p][tensor] < scale_beat_of(
+          scale_base[p][tensor][5:2], tok_done[p]
+      ) + ScaleBeatW'(ScaleRing));
+    end
+
+    // gate beats first, then the scales of q, k and v
+    assign want_beat_next[p] = want_g_next || (want_scale_next != '0);
+    assign beat_kind_next[p] = want_g_next ? REGION_G : want_scale_next[0] ? REGION_Q :
+        want_scale_next[1] ? REGION_K : REGION_V;
   end
 
-  // gate beat addresses, registered beside the wants
-  logic [MEL_ADDR_W-1:0] g_req_addr [NumPages];
-  logic [MEL_ADDR_W-1:0] g_next_addr[NumPages];
+  // gate and scale beat addresses, registered beside the wants
+  logic [MEL_ADDR_W-1:0] beat_addr[NumPages];
+  logic [MEL_ADDR_W-1:0] beat_next_addr[NumPages];
 
-  for (genvar p = 0; p < NumPages; p++) begin : g_gate_addr
-    assign g_next_addr[p] = {task_info[p].g_addr[MEL_ADDR_W-1:6], 6'd0} +
-        MEL_ADDR_W'({g_issue[p], 6'd0});
+  for (genvar p = 0; p < NumPages; p++) begin : g_beat_addr
+    logic [MEL_ADDR_W-1:6] beat_base;
+    logic [ScaleBeatW-1:0] beat_index;
+
+    always_comb begin
+      if (beat_kind_next[p] == REGION_G) begin
+        beat_base  = task_info[p].g_addr[MEL_ADDR_W-1:6];
+        beat_index = ScaleBeatW'(g_issue[p]);
+      end else begin
+        beat_base  = scale_base[p][beat_kind_next[p]][MEL_ADDR_W-1:6];
+        beat_index = scale_issue[p][beat_kind_next[p]];
+      end
+    end
+
+    assign beat_next_addr[p] = {beat_base, 6'd0} + MEL_ADDR_W'({beat_index, 6'd0});
   end
 
   // The wants are registered to keep the counter compares out of the pick. A page picked or
@@ -146,17 +210,19 @@ module mel_fmap_fetch
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       want_tokens <= '0;
-      want_g <= '0;
+      want_beat   <= '0;
       stale_pages <= '0;
       for (int p = 0; p < NumPages; p++) begin
         take_tokens[p] <= '0;
-        g_req_addr[p]  <= '0;
+        beat_kind[p]   <= '0;
+        beat_addr[p]   <= '0;
       end
     end else begin
       want_tokens <= want_tokens_next;
-      want_g <= want_g_next;
+      want_beat   <= want_beat_next;
+      beat_kind   <= beat_kind_next;
       take_tokens <= take_next;
-      g_req_addr <= g_next_addr;
+      beat_addr   <= beat_next_addr;
       stale_pages <= page_fire;
       if (task_fire) stale_pages[task_page] <= 1'b1;
     end
@@ -165,23 +231,24 @@ module mel_fmap_fetch
   assign pick_mask = active & ~stale_pages;
 
   always_comb begin
-    pick_page = '0;
-    pick_g = 1'b0;
+    pick_page   = '0;
+    pick_beat   = 1'b0;
     pick_onehot = '0;
     for (int step = NumPages; step >= 1; step--) begin
       page_t candidate;
       int    position;
       position  = int'(issue_rr) + step;
       candidate = page_t'(position >= NumPages ? position - NumPages : position);
-      if (pick_mask[candidate] && (want_g[candidate] || want_tokens[candidate])) begin
+      if (pick_mask[candidate] && (want_beat[candidate] || want_tokens[candidate])) begin
         pick_page = candidate;
-        pick_g = want_g[candidate];
+        pick_beat = want_beat[candidate];
         pick_onehot = '0;
         pick_onehot[candidate] = 1'b1;
       end
     end
   end
 
+  assign pick_kind = beat_kind[pick_page];
   assign req_load  = !rd_req_valid || rd_req_ready;
   assign req_fire  = rd_req_valid && rd_req_ready;
 
@@ -197,22 +264,33 @@ module mel_fmap_fetch
   logic [OffsetW-1:0] offset_packed[NumPages];
   logic [OffsetW-1:0] offset_strided[NumPages];
   logic [OffsetW-1:0] offset_strided_q[NumPages];
+  logic [OffsetW-1:0] gate_offset_packed[NumPages];
+  logic [OffsetW-1:0] gate_offset_strided[NumPages];
+  logic [OffsetW-1:0] gate_offset_strided_q[NumPages];
 
   for (genvar p = 0; p < NumPages; p++) begin : g_offset
-    assign offset_packed[p]  = OffsetW'(tok_issue[p]) << (page_dim128[p] ? 8 : 7);
+    assign offset_packed[p] = OffsetW'(tok_issue[p]) << (4'd6 + 4'(row_shift(
+        page_fp8[p], page_dim128[p], REGION_Q
+    )));
     assign offset_strided[p] = token_offset[p] + OffsetW'(task_info[p].token_stride);
+    assign gate_offset_packed[p] = OffsetW'(tok_issue[p]) << (page_dim128[p] ? 8 : 7);
+    assign gate_offset_strided[p] = gate_offset[p] + OffsetW'(task_info[p].g_token_stride);
   end
 
   // Region addresses run two steps ahead of the requests, the base select in one cycle and the
   // lower half of the offset sum in the next, with its carry registered. The upper half is added
   // as the request is loaded. A group spends two cycles filling this pipe before its q request,
-  // which the read latency hides.
+  // which the read latency hides. g rows take an offset of their own, which travels with the
+  // base.
   logic [1:0] group_fill;
   logic group_ready;
   logic group_advance;
   logic [1:0] base_region;
   logic [MEL_ADDR_W-1:0] group_base;
   logic [MEL_ADDR_W-1:0] group_base_q;
+  logic [OffsetW-1:0] group_gate_offset;
+  logic [OffsetW-1:0] group_offset_q;
+  logic [OffsetW-1:LowW] group_offset_qq;
   logic [LowW:0] group_low;
   logic [LowW:0] group_low_q;
   addr_high_t group_high_q;
@@ -231,8 +309,8 @@ module mel_fmap_fetch
     endcase
   end
 
-  assign group_low = {1'b0, group_base_q[LowW-1:0]} + {1'b0, group_offset[LowW-1:0]};
-  assign group_high = group_high_q + addr_high_t'(group_offset[OffsetW-1:LowW]) +
+  assign group_low = {1'b0, group_base_q[LowW-1:0]} + {1'b0, group_offset_q[LowW-1:0]};
+  assign group_high = group_high_q + addr_high_t'(group_offset_qq) +
       addr_high_t'(group_low_q[LowW]);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -246,6 +324,9 @@ module mel_fmap_fetch
       group_tokens <= '0;
       group_slot <= '0;
       group_offset <= '0;
+      group_gate_offset <= '0;
+      group_offset_q <= '0;
+      group_offset_qq <= '0;
       group_fill <= '0;
       group_base_q <= '0;
       group_low_q <= '0;
@@ -255,8 +336,10 @@ module mel_fmap_fetch
       if (req_fire) rd_req_valid <= 1'b0;
       if (group_advance) begin
         group_base_q <= group_base;
-        group_low_q  <= group_low;
+        group_offset_q <= (base_region == REGION_G) ? group_gate_offset : group_offset;
+        group_low_q <= group_low;
         group_high_q <= group_base_q[MEL_ADDR_W-1:LowW];
+        group_offset_qq <= group_offset_q[OffsetW-1:LowW];
         if (!group_ready) group_fill <= group_fill + 2'd1;
       end
       if (group_valid && abort[group_page]) begin
@@ -266,9 +349,12 @@ module mel_fmap_fetch
         rd_req.dst <= MEL_RD_TOKEN;
         rd_req.dst_idx <= MEL_DSTIDX_W'(group_page);
         rd_req.job <= task_info[group_page].job;
-        rd_req.beats <= MEL_BEATS_W'(group_tokens) << (page_dim128[group_page] ? 2 : 1);
+        rd_req.beats <= MEL_BEATS_W'(group_tokens) << row_shift(
+            page_fp8[group_page], page_dim128[group_page], group_region
+        );
         rd_req.dst_off <= MEL_DSTOFF_W'({
-          group_region, 5'(group_slot << (page_dim128[group_page] ? 2 : 1))
+          group_region,
+          5'(group_slot << row_shift(page_fp8[group_page], page_dim128[group_page], group_region))
         });
         rd_req.addr <= {group_high, group_low_q[LowW-1:0]};
         if (group_region == REGION_V && !group_vector_g || group_region == REGION_G) begin
@@ -277,14 +363,21 @@ module mel_fmap_fetch
         group_region <= group_region + 2'd1;
       end else if (pick_fire) begin
         issue_rr <= pick_page;
-        if (pick_g) begin
+        if (pick_beat) begin
           rd_req_valid <= 1'b1;
           rd_req.dst <= MEL_RD_TOKEN;
           rd_req.dst_idx <= MEL_DSTIDX_W'(pick_page);
           rd_req.job <= task_info[pick_page].job;
           rd_req.beats <= MEL_BEATS_W'(1);
-          rd_req.dst_off <= MEL_DSTOFF_W'({REGION_G, 3'd0, g_issue[pick_page][1:0]});
-          rd_req.addr <= g_req_addr[pick_page];
+          // bit 7 of the offset sends a scale beat to the scale store of the tensor
+          if (pick_kind == REGION_G) begin
+            rd_req.dst_off <= MEL_DSTOFF_W'({REGION_G, 3'd0, g_issue[pick_page][1:0]});
+          end else begin
+            rd_req.dst_off <= MEL_DSTOFF_W'({
+              1'b1, pick_kind, 4'd0, scale_issue[pick_page][pick_kind][0]
+            });
+          end
+          rd_req.addr <= beat_addr[pick_page];
         end else begin
           group_valid <= 1'b1;
           group_fill <= '0;
@@ -295,14 +388,20 @@ module mel_fmap_fetch
           group_slot <= 5'(tok_issue[pick_page] & slot_mask[pick_page]);
           group_offset <= contiguous[pick_page] ? offset_packed[pick_page] :
               token_offset[pick_page];
+          group_gate_offset <= contiguous[pick_page] ? gate_offset_packed[pick_page] :
+              gate_offset[pick_page];
         end
       end
     end
   end
 
-  assign g_claim_valid = pick_fire && pick_g;
-  assign g_claim_page  = pick_page;
+  assign g_claim_valid = pick_fire && pick_beat && pick_kind == REGION_G;
+  assign g_claim_page = pick_page;
   assign g_claim_entry = g_issue[pick_page][1:0];
+  assign scale_claim_valid = pick_fire && pick_beat && pick_kind != REGION_G;
+  assign scale_claim_page = pick_page;
+  assign scale_claim_tensor = pick_kind;
+  assign scale_claim_entry = scale_issue[pick_page][pick_kind][0];
 
   // issue counters
   always_ff @(posedge clk or negedge rst_n) begin
@@ -311,28 +410,37 @@ module mel_fmap_fetch
         tok_issue[p] <= '0;
         token_offset[p] <= '0;
         offset_strided_q[p] <= '0;
+        gate_offset[p] <= '0;
+        gate_offset_strided_q[p] <= '0;
         g_issue[p] <= '0;
+        for (int tensor = 0; tensor < 3; tensor++) scale_issue[p][tensor] <= '0;
         outstanding[p] <= '0;
       end
     end else begin
       offset_strided_q <= offset_strided;
+      gate_offset_strided_q <= gate_offset_strided;
       for (int p = 0; p < NumPages; p++) begin
         outstanding[p] <= outstanding[p] +
             OutstandingW'(req_fire && page_t'(rd_req.dst_idx) == page_t'(p)) -
             OutstandingW'(rd_done_valid && rd_done.dst == MEL_RD_TOKEN &&
                           page_t'(rd_done.dst_idx) == page_t'(p));
         if (page_fire[p]) begin
-          if (pick_g) begin
+          if (pick_beat && pick_kind == REGION_G) begin
             g_issue[p] <= g_issue[p] + 8'd1;
+          end else if (pick_beat) begin
+            scale_issue[p][pick_kind] <= scale_issue[p][pick_kind] + 1'b1;
           end else begin
             tok_issue[p] <= tok_issue[p] + count_t'(take_tokens[p]);
             token_offset[p] <= offset_strided_q[p];
+            gate_offset[p] <= gate_offset_strided_q[p];
           end
         end
         if (task_fire && task_page == page_t'(p)) begin
           tok_issue[p] <= '0;
           token_offset[p] <= '0;
+          gate_offset[p] <= '0;
           g_issue[p] <= '0;
+          for (int tensor = 0; tensor < 3; tensor++) scale_issue[p][tensor] <= '0;
         end
       end
     end
@@ -360,13 +468,14 @@ module mel_fmap_fetch
 
   a_pick_fresh :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   pick_fire && !pick_g |-> take_tokens[pick_page] == need_next[pick_page])
+                   pick_fire && !pick_beat |-> take_tokens[pick_page] == need_next[pick_page])
   else $error("mel_fmap_fetch: token group on page %0d picked from a stale count", pick_page);
 
   a_offset_fresh :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   pick_fire && !pick_g |->
-                   offset_strided_q[pick_page] == offset_strided[pick_page])
+                   pick_fire && !pick_beat |->
+                   offset_strided_q[pick_page] == offset_strided[pick_page] &&
+                   gate_offset_strided_q[pick_page] == gate_offset_strided[pick_page])
   else $error("mel_fmap_fetch: token group on page %0d picked with a stale offset", pick_page);
 
   logic [MEL_ADDR_W-1:0] issue_base;
@@ -381,7 +490,8 @@ module mel_fmap_fetch
     endcase
   end
 
-  assign issue_sum = issue_base + MEL_ADDR_W'(group_offset);
+  assign issue_sum = issue_base +
+      MEL_ADDR_W'((group_region == REGION_G) ? group_gate_offset : group_offset);
 
   a_group_sum :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -391,10 +501,32 @@ module mel_fmap_fetch
   ))
   else $error("mel_fmap_fetch: token request address is not the region base plus the offset");
 
-  a_gate_fresh :
+  logic [MEL_ADDR_W-1:6] pick_base;
+  logic [ScaleBeatW-1:0] pick_index;
+
+  always_comb begin
+    if (pick_kind == REGION_G) begin
+      pick_base  = task_info[pick_page].g_addr[MEL_ADDR_W-1:6];
+      pick_index = ScaleBeatW'(g_issue[pick_page]);
+    end else begin
+      pick_base  = scale_base[pick_page][pick_kind][MEL_ADDR_W-1:6];
+      pick_index = scale_issue[pick_page][pick_kind];
+    end
+  end
+
+  a_beat_fresh :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   pick_fire && pick_g |-> g_req_addr[pick_page] == g_next_addr[pick_page])
-  else $error("mel_fmap_fetch: gate beat on page %0d picked from a stale address", pick_page);
+                   pick_fire && pick_beat |->
+                   beat_addr[pick_page] == {pick_base, 6'd0} + MEL_ADDR_W'({
+      pick_index, 6'd0
+  }))
+  else
+    $error("mel_fmap_fetch: gate or scale beat on page %0d picked from a stale address", pick_page);
+
+  a_scale_beat_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rd_req_valid && rd_req.dst_off[7] |-> rd_req.beats == MEL_BEATS_W'(1))
+  else $error("mel_fmap_fetch: scale request of more than one beat");
 
   a_task_idle :
   assert property (@(posedge clk) disable iff (!rst_n) task_fire |-> !busy[task_page])

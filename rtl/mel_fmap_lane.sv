@@ -2,16 +2,19 @@ module mel_fmap_lane
   import mel_pkg::*;
 (
     input  logic             clk,
-    input  fp32_t            x,
-    input  logic             exp_op,
-    input  mel_fmap_e        fmap,
+    input  fp32_t            in_x,
+    input  logic             in_scale_en,
+    input  fp32_t            in_scale,
+    input  logic             in_exp_op,
+    input  mel_fmap_e        in_fmap,
     output logic             table_rd,
     output logic      [ 5:0] table_segment,
     input  logic      [95:0] quad_row,
     output fp32_t            y
 );
 
-  localparam int unsigned Latency = 17;
+  localparam int unsigned InputLat = MEL_FP_MUL_LAT + 1;
+  localparam int unsigned Latency = InputLat + 17;
   localparam int unsigned FixedWidth = 38;
   localparam int unsigned FracBits = 30;
   localparam fp32_t Log2E = 32'h3FB8_AA3B;
@@ -25,6 +28,40 @@ module mel_fmap_lane
     SPECIAL_INF,
     SPECIAL_ZERO
   } special_e;
+
+  // row scale of an e4m3 input
+  fp32_t input_product;
+  fp32_t input_raw[MEL_FP_MUL_LAT];
+  logic [MEL_FP_MUL_LAT-1:0] input_scaled;
+  logic [MEL_FP_MUL_LAT-1:0] input_exp_op;
+  mel_fmap_e input_fmap[MEL_FP_MUL_LAT];
+  fp32_t x;
+  logic exp_op;
+  mel_fmap_e fmap;
+
+  mel_fp_mul u_input (
+      .clk(clk),
+      .a  (in_x),
+      .b  (in_scale),
+      .y  (input_product)
+  );
+
+  always_ff @(posedge clk) begin
+    input_raw[0]  <= in_x;
+    input_fmap[0] <= in_fmap;
+    input_scaled  <= {input_scaled[MEL_FP_MUL_LAT-2:0], in_scale_en};
+    input_exp_op  <= {input_exp_op[MEL_FP_MUL_LAT-2:0], in_exp_op};
+    for (int stage = 1; stage < MEL_FP_MUL_LAT; stage++) begin
+      input_raw[stage]  <= input_raw[stage-1];
+      input_fmap[stage] <= input_fmap[stage-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    x <= input_scaled[MEL_FP_MUL_LAT-1] ? input_product : input_raw[MEL_FP_MUL_LAT-1];
+    exp_op <= input_exp_op[MEL_FP_MUL_LAT-1];
+    fmap <= input_fmap[MEL_FP_MUL_LAT-1];
+  end
 
   // input decode
   logic x_nan;
@@ -405,8 +442,8 @@ module mel_fmap_lane
   end
 
 `ifndef SYNTHESIS
-  if (Latency != MEL_FP_ADD_LAT + 3 + PolyLat + 1) begin : g_latency_check
-    $error("mel_fmap_lane latency is %0d", MEL_FP_ADD_LAT + 3 + PolyLat + 1);
+  if (Latency != InputLat + MEL_FP_ADD_LAT + 3 + PolyLat + 1) begin : g_latency_check
+    $error("mel_fmap_lane latency is %0d", InputLat + MEL_FP_ADD_LAT + 3 + PolyLat + 1);
   end
 
   if (MEL_FP_ADD_LAT != MEL_FP_MUL_LAT) begin : g_align_check

@@ -8,6 +8,9 @@ module mel_fmap_map
     // step in
     input mel_beat_t step_beat,
     input logic step_half,
+    input logic step_fp8,
+    input logic [1:0] step_quarter,
+    input fp32_t step_scale,
     input logic step_scalar,
     input logic [4:0] step_element,
     input logic step_exp,
@@ -30,9 +33,21 @@ module mel_fmap_map
     return {h, 16'd0};
   endfunction
 
+  function automatic fp32_t widen8(input logic [7:0] b);
+    logic [1:0] top;
+    if (b[6:0] == 7'h7F) return 32'h7FC0_0000;
+    if (b[6:3] != 4'd0) return {b[7], 8'(b[6:3]) + 8'd120, b[2:0], 20'd0};
+    if (b[2:0] == 3'd0) return {b[7], 31'd0};
+    top = b[2] ? 2'd2 : b[1] ? 2'd1 : 2'd0;
+    return {b[7], 8'd118 + 8'(top), 23'({b[1:0], 21'd0} << (2'd2 - top))};
+  endfunction
+
   // lane inputs
   logic [255:0] step_slice;
+  logic [127:0] step_bytes;
   fp32_t lane_x[Lanes];
+  logic lane_fp8;
+  fp32_t lane_scale;
   logic lane_exp_op;
   mel_fmap_e lane_fmap;
   fp32_t lane_y[Lanes];
@@ -41,12 +56,15 @@ module mel_fmap_map
   logic [95:0] quad_row[Lanes];
 
   assign step_slice = step_half ? step_beat[511:256] : step_beat[255:0];
+  assign step_bytes = step_beat[128*step_quarter+:128];
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < Lanes; lane++) begin
-      lane_x[lane] <= widen(step_slice[16*lane+:16]);
+      lane_x[lane] <= step_fp8 ? widen8(step_bytes[8*lane+:8]) : widen(step_slice[16*lane+:16]);
     end
     if (step_scalar) lane_x[0] <= widen(step_beat[16*step_element+:16]);
+    lane_fp8    <= step_fp8;
+    lane_scale  <= step_scale;
     lane_exp_op <= step_exp;
     lane_fmap   <= step_fmap;
   end
@@ -71,9 +89,11 @@ module mel_fmap_map
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
     mel_fmap_lane u_lane (
         .clk(clk),
-        .x(lane_x[lane]),
-        .exp_op(lane_exp_op),
-        .fmap(lane_fmap),
+        .in_x(lane_x[lane]),
+        .in_scale_en(lane_fp8),
+        .in_scale(lane_scale),
+        .in_exp_op(lane_exp_op),
+        .in_fmap(lane_fmap),
         .table_rd(table_rd[lane]),
         .table_segment(table_segment[lane]),
         .quad_row(quad_row[lane]),

@@ -14,6 +14,8 @@ rtl/mel_fmap_lane.sv
 rtl/mel_fmap_fetch.sv
 rtl/mel_fmap_map.sv
 rtl/mel_fmap_stream.sv
+rtl/mel_fmap_scale.sv
+rtl/mel_fmap_v.sv
 rtl/mel_fmap.sv
 dv/tb/mel_model_dpi.sv
 dv/unit/fmap/tb_fmap.sv

@@ -160,6 +160,7 @@ module tb_fmap;
     cmd.v_addr = head.v_addr;
     cmd.g_addr = head.g_addr;
     cmd.token_stride = head.stride;
+    cmd.g_token_stride = head.stride;
     return cmd;
   endfunction
 
