@@ -18,6 +18,9 @@ module tb_fmap;
     longint unsigned v_addr;
     longint unsigned g_addr;
     int unsigned stride;
+    int unsigned g_stride;
+    bit fp8;
+    longint unsigned scale_addr[3];
     logic abort_after;
     int unsigned abort_pass;
   } head_t;
@@ -118,6 +121,19 @@ module tb_fmap;
     memory[addr+1] = value[15:8];
   endfunction
 
+  function automatic logic [7:0] read8(longint unsigned addr);
+    return memory.exists(addr) ? memory[addr] : 8'h00;
+  endfunction
+
+  function automatic logic [31:0] read32(longint unsigned addr);
+    return {read16(addr + 2), read16(addr)};
+  endfunction
+
+  function automatic void write32(longint unsigned addr, logic [31:0] value);
+    write16(addr, value[15:0]);
+    write16(addr + 2, value[31:16]);
+  endfunction
+
   function automatic bf16_t random_bf16(bit tame);
     int unsigned pick;
     bf16_t value;
@@ -133,6 +149,37 @@ module tb_fmap;
     value[14:7] = 8'($urandom_range(118, 131));
     value[6:0]  = 7'($urandom_range(0, 127));
     return value;
+  endfunction
+
+  // e4m3 elements, with the edge patterns often when not tame
+  function automatic logic [7:0] random_e4m3(bit tame);
+    int unsigned pick;
+    pick = $urandom_range(0, 99);
+    if (!tame && pick < 4) return 8'h7F;
+    if (!tame && pick < 8) return 8'hFF;
+    if (!tame && pick < 12) return 8'h7E;
+    if (!tame && pick < 16) return 8'hFE;
+    if (pick < 20) return 8'h00;
+    if (pick < 24) return 8'h80;
+    if (pick < 30) return {1'($urandom_range(0, 1)), 4'd0, 3'($urandom_range(1, 7))};
+    if (pick < 33) return {1'($urandom_range(0, 1)), 7'h08};
+    return {1'($urandom_range(0, 1)), 4'($urandom_range(1, 14)), 3'($urandom)};
+  endfunction
+
+  // row scales: zeros, subnormals, negatives, infinities and NaNs when not tame
+  function automatic logic [31:0] random_scale(bit tame);
+    int unsigned pick;
+    pick = $urandom_range(0, 99);
+    if (!tame && pick < 4) return 32'h0000_0000;
+    if (!tame && pick < 6) return 32'h8000_0000;
+    if (!tame && pick < 10) return {1'($urandom_range(0, 1)), 8'd0, 23'($urandom_range(1, 32'h7F_FFFF))};
+    if (!tame && pick < 13) return 32'h7F80_0000;
+    if (!tame && pick < 16) return 32'hFF80_0000;
+    if (!tame && pick < 18) return 32'h7FC0_0000;
+    if (!tame && pick < 20) return 32'hFFA0_0001;
+    if (!tame && pick < 23) return {1'($urandom_range(0, 1)), 8'($urandom_range(247, 254)), 23'($urandom)};
+    if (!tame && pick < 26) return {1'($urandom_range(0, 1)), 8'($urandom_range(1, 6)), 23'($urandom)};
+    return {1'($urandom_range(0, 1)), 8'($urandom_range(120, 129)), 23'($urandom)};
   endfunction
 
   function automatic bf16_t random_gate();
@@ -160,7 +207,10 @@ module tb_fmap;
     cmd.v_addr = head.v_addr;
     cmd.g_addr = head.g_addr;
     cmd.token_stride = head.stride;
-    cmd.g_token_stride = head.stride;
+    cmd.g_token_stride = head.g_stride;
+    cmd.q_scale = head.scale_addr[0];
+    cmd.k_scale = head.scale_addr[1];
+    cmd.v_scale = head.scale_addr[2];
     return cmd;
   endfunction
 
@@ -177,46 +227,107 @@ module tb_fmap;
     return base;
   endfunction
 
+  // one profile buffer for each setting a test uses
+  int unsigned buffer_of_setting[int unsigned];
+
+  function automatic int unsigned profile_buffer(bit fp8, logic dim128, mel_fmap_e fmap,
+                                                 mel_gate_e gating);
+    int unsigned setting;
+    int unsigned index;
+    setting = {fp8, dim128, 2'(fmap), 2'(gating)};
+    if (buffer_of_setting.exists(setting)) return buffer_of_setting[setting];
+    index = buffer_of_setting.size();
+    if (index >= MEL_NUM_BUFS) $fatal(1, "more profile settings than buffers");
+    buffer_of_setting[setting] = index;
+    prof_params[index].dim128 = dim128;
+    prof_params[index].fmap = fmap;
+    prof_params[index].gating = gating;
+    prof_params[index].fp8_in = fp8;
+    return index;
+  endfunction
+
+  // Scale words of a head start at a random word of a beat, and the words around them hold
+  // other values, so that a wrong word or beat shows.
+  function automatic longint unsigned add_scales(int unsigned tokens, bit tame);
+    longint unsigned area;
+    longint unsigned base;
+    area = take_area(4 * tokens + 128);
+    for (longint unsigned offset = 0; offset < 4 * tokens + 128; offset += 4) begin
+      write32(area + offset, random_scale(1'b1));
+    end
+    base = area + 64 + 4 * $urandom_range(0, 15);
+    for (int unsigned t = 0; t < tokens; t++) write32(base + 4 * t, random_scale(tame));
+    return base;
+  endfunction
+
   function automatic void add_head(int unsigned page, logic dim128, mel_fmap_e fmap,
                                    mel_gate_e gating, int unsigned tokens, bit contiguous,
-                                   bit tame, int unsigned stride = 0);
+                                   bit tame, int unsigned stride = 0, bit fp8 = 1'b0);
     head_t head;
     int unsigned dim;
     int unsigned row_bytes;
     dim = dim128 ? 128 : 64;
-    row_bytes = 2 * dim;
+    row_bytes = fp8 ? dim : 2 * dim;
     head.page = page;
     head.dim128 = dim128;
     head.fmap = fmap;
     head.gating = gating;
-    head.buf_idx = 12 * int'(dim128) + 3 * int'(fmap) + int'(gating);
+    head.fp8 = fp8;
+    head.buf_idx = profile_buffer(fp8, dim128, fmap, gating);
     head.tokens = tokens;
     head.stride = contiguous ? row_bytes : row_bytes + 64 * $urandom_range(1, 3);
     if (stride != 0) head.stride = stride;
+    head.g_stride = head.stride;
+    if (fp8) head.g_stride = contiguous ? 2 * dim : 2 * dim + 64 * $urandom_range(0, 2);
     head.q_addr = take_area(tokens * head.stride);
     head.k_addr = take_area(tokens * head.stride);
     head.v_addr = take_area(tokens * head.stride);
     if (gating == MEL_GATE_SCALAR) begin
       head.g_addr = take_area(2 * tokens + 64) + 2 * $urandom_range(0, 31);
     end else begin
-      head.g_addr = take_area(tokens * head.stride);
+      head.g_addr = take_area(tokens * head.g_stride);
+    end
+    for (int tensor = 0; tensor < 3; tensor++) begin
+      head.scale_addr[tensor] = fp8 ? add_scales(tokens, tame) : 64'h0;
     end
     head.abort_after = 1'b0;
     head.abort_pass  = 0;
     for (int unsigned t = 0; t < tokens; t++) begin
       for (int unsigned i = 0; i < dim; i++) begin
-        write16(head.q_addr + t * head.stride + 2 * i, random_bf16(tame));
-        write16(head.k_addr + t * head.stride + 2 * i, random_bf16(tame));
-        write16(head.v_addr + t * head.stride + 2 * i, random_bf16(tame));
+        if (fp8) begin
+          memory[head.q_addr+t*head.stride+i] = random_e4m3(tame);
+          memory[head.k_addr+t*head.stride+i] = random_e4m3(tame);
+          memory[head.v_addr+t*head.stride+i] = random_e4m3(tame);
+        end else begin
+          write16(head.q_addr + t * head.stride + 2 * i, random_bf16(tame));
+          write16(head.k_addr + t * head.stride + 2 * i, random_bf16(tame));
+          write16(head.v_addr + t * head.stride + 2 * i, random_bf16(tame));
+        end
         if (gating == MEL_GATE_VECTOR)
-          write16(head.g_addr + t * head.stride + 2 * i, random_gate());
+          write16(head.g_addr + t * head.g_stride + 2 * i, random_gate());
       end
       if (gating == MEL_GATE_SCALAR) write16(head.g_addr + 2 * t, random_gate());
     end
-    prof_params[head.buf_idx].dim128 = dim128;
-    prof_params[head.buf_idx].fmap   = fmap;
-    prof_params[head.buf_idx].gating = gating;
     heads.push_back(head);
+  endfunction
+
+  // Rows that walk through every e4m3 pattern, each tensor from its own start, under scales of 1.0.
+  function automatic void add_every_pattern_head(int unsigned page, logic dim128);
+    head_t head;
+    int unsigned dim;
+    dim = dim128 ? 128 : 64;
+    add_head(page, dim128, MEL_FMAP_IDENTITY, MEL_GATE_NONE, 256 / dim, 1'b1, 1'b1, 0, 1'b1);
+    head = heads[heads.size()-1];
+    for (int unsigned b = 0; b < 256; b++) begin
+      memory[head.q_addr+b] = 8'(b);
+      memory[head.k_addr+b] = 8'(b + 85);
+      memory[head.v_addr+b] = 8'(b + 170);
+    end
+    for (int tensor = 0; tensor < 3; tensor++) begin
+      for (int unsigned t = 0; t < head.tokens; t++) begin
+        write32(head.scale_addr[tensor] + 4 * t, 32'h3F80_0000);
+      end
+    end
   endfunction
 
   // random heads, of which those with n % period == phase abort after a random pass
@@ -246,11 +357,27 @@ module tb_fmap;
   endfunction
 
   // expected operands
-  function automatic fp32_t expect_map(int unsigned head_index, bf16_t h);
+  // element i of token t of tensor 0 (q), 1 (k) or 2 (v), before the feature map
+  function automatic fp32_t expect_input(int unsigned head_index, int unsigned tensor,
+                                         int unsigned token, int unsigned i);
+    head_t head;
+    longint unsigned base;
+    head = heads[head_index];
+    base = (tensor == 0) ? head.q_addr : (tensor == 1) ? head.k_addr : head.v_addr;
+    if (head.fp8) begin
+      return mel_model_fp8_input(read8(base + token * head.stride + i),
+                                 read32(head.scale_addr[tensor] + 4 * token));
+    end
+    return mel_model_bf16_to_fp32(read16(base + token * head.stride + 2 * i));
+  endfunction
+
+  function automatic fp32_t expect_feature(int unsigned head_index, int unsigned tensor,
+                                           int unsigned token, int unsigned i);
     head_t head;
     head = heads[head_index];
     return mel_model_fmap(
-        mel_model_bf16_to_fp32(h), int'(head.fmap), int'(head.buf_idx), ProfileVersion
+        expect_input(head_index, tensor, token, i), int'(head.fmap), int'(head.buf_idx),
+        ProfileVersion
     );
   endfunction
 
@@ -263,7 +390,7 @@ module tb_fmap;
       return mel_model_exp(mel_model_bf16_to_fp32(read16(head.g_addr + 2 * token)));
       MEL_GATE_VECTOR:
       return mel_model_exp(
-          mel_model_bf16_to_fp32(read16(head.g_addr + token * head.stride + 2 * i))
+          mel_model_bf16_to_fp32(read16(head.g_addr + token * head.g_stride + 2 * i))
       );
       default: return 32'h3F80_0000;
     endcase
@@ -299,18 +426,23 @@ module tb_fmap;
         for (int unsigned m = 0; m < 16; m++) begin
           int unsigned row;
           int unsigned col;
-          longint unsigned token_offset;
           fp32_t want_k;
           fp32_t want_q;
           fp32_t want_v;
           fp32_t want_a;
           row = 16 * row_tile + m;
           col = 16 * col_tile + m;
-          token_offset = current.token * head.stride;
-          want_k = expect_map(current.head_index, read16(head.k_addr + token_offset + 2 * row));
-          want_q = expect_map(current.head_index, read16(head.q_addr + token_offset + 2 * row));
-          want_v = mel_model_bf16_to_fp32(read16(head.v_addr + token_offset + 2 * col));
+          want_q = expect_feature(current.head_index, 0, current.token, row);
+          want_k = expect_feature(current.head_index, 1, current.token, row);
+          want_v = expect_input(current.head_index, 2, current.token, col);
           want_a = expect_decay(current.head_index, current.token, row);
+          if (mode == "fp8_widen") begin
+            int unsigned first;
+            first = current.token * (head.dim128 ? 128 : 64);
+            want_q = mel_model_fp8_widen(8'(first + row));
+            want_k = mel_model_fp8_widen(8'(first + row + 85));
+            want_v = mel_model_fp8_widen(8'(first + col + 170));
+          end
           if (opnd.k[m] !== want_k || opnd.q[m] !== want_q || opnd.v[m] !== want_v ||
               opnd.a[m] !== want_a) begin
             errors++;
@@ -354,6 +486,7 @@ module tb_fmap;
   int unsigned beat_percent = 80;
   int unsigned requests_seen = 0;
   int unsigned multi_token_requests = 0;
+  int unsigned scale_requests = 0;
   int unsigned page_pending[NumPages];
   int unsigned page_pending_peak = 0;
 
@@ -376,6 +509,7 @@ module tb_fmap;
         if (page_pending[rd_req.dst_idx] > page_pending_peak)
           page_pending_peak = page_pending[rd_req.dst_idx];
         if (rd_req.dst_off[6:5] != 2'd3 && rd_req.beats > 4) multi_token_requests++;
+        if (rd_req.dst_off[7]) scale_requests++;
         if (rd_req.addr[5:0] != 6'd0 || rd_req.dst != MEL_RD_TOKEN) begin
           errors++;
           $error("bad token request addr %h dst %0d", rd_req.addr, rd_req.dst);
@@ -429,6 +563,7 @@ module tb_fmap;
   int unsigned start_percent = 100;
   int unsigned passes_started = 0;
   int unsigned passes_wanted = 0;
+  int unsigned starved_cycles = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -454,6 +589,12 @@ module tb_fmap;
       if (hold_cycles > 1) begin
         hold_cycles <= hold_cycles - 1;
       end else if ($urandom_range(0, 99) < start_percent) begin
+        bit any_ready;
+        any_ready = 1'b0;
+        for (int unsigned p = 0; p < NumPages; p++) any_ready |= page_busy[p] && opnd_ready[p];
+        if (!any_ready && passes_started >= 8 && passes_started + 8 < passes_wanted) begin
+          starved_cycles++;
+        end
         for (int unsigned step = 1; step <= NumPages; step++) begin
           int unsigned p;
           p = (start_rr + step) % NumPages;
@@ -482,6 +623,33 @@ module tb_fmap;
       end
     end
   end
+
+  // sequencer cycles of each token, the lane work of its pass
+  int unsigned prep_cycles = 0;
+  int unsigned prep_worst = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.prep_busy) begin
+      prep_cycles++;
+      if (dut.prep_last_step) begin
+        if (prep_cycles > prep_worst) prep_worst = prep_cycles;
+        prep_cycles = 0;
+      end
+    end
+  end
+
+  function automatic int unsigned scale_beats_wanted();
+    int unsigned beats;
+    beats = 0;
+    foreach (heads[n]) begin
+      if (heads[n].fp8) begin
+        for (int tensor = 0; tensor < 3; tensor++) begin
+          beats += (heads[n].scale_addr[tensor][5:2] + heads[n].tokens - 1) / 16 + 1;
+        end
+      end
+    end
+    return beats;
+  endfunction
 
   // stimulus
   initial begin
@@ -565,6 +733,67 @@ module tb_fmap;
         add_head(0, 1'b0, MEL_FMAP_IDENTITY, MEL_GATE_VECTOR, 40, 1'b0, 1'b0);
         add_head(1, 1'b0, MEL_FMAP_IDENTITY, MEL_GATE_VECTOR, 40, 1'b0, 1'b0);
       end
+      "fp8_widen": begin
+        add_every_pattern_head(0, 1'b0);
+        add_every_pattern_head(1, 1'b1);
+        for (int unsigned b = 0; b < 256; b++) begin
+          fp32_t want;
+          want = mel_model_fp8_widen(b);
+          if (dut.u_map.widen8(8'(b)) !== want || dut.u_v.widen8(8'(b)) !== want) begin
+            errors++;
+            $error("widen8 of %h: lanes %h v %h, model %h", b, dut.u_map.widen8(8'(b)),
+                   dut.u_v.widen8(8'(b)), want);
+          end
+        end
+      end
+      "fp8_maps": begin
+        for (int fmap = 0; fmap < 4; fmap++) begin
+          for (int gate = 0; gate < 3; gate++) begin
+            for (int dim = 0; dim < 2; dim++) begin
+              add_head($urandom_range(0, NumPages - 1), dim[0], mel_fmap_e'(fmap),
+                       mel_gate_e'(gate), $urandom_range(1, 40), $urandom_range(0, 1),
+                       $urandom_range(0, 1), 0, 1'b1);
+            end
+          end
+        end
+      end
+      // rows of edge patterns and special scales, long enough to cross scale beats
+      "fp8_edge": begin
+        for (int n = 0; n < 12; n++) begin
+          add_head(n % NumPages, n % 2, mel_fmap_e'(n % 4), mel_gate_e'((n / 4) % 3),
+                   $urandom_range(17, 48), $urandom_range(0, 1), 1'b0, 0, 1'b1);
+        end
+      end
+      // e4m3 and bf16 heads side by side, some aborted
+      "fp8_mixed": begin
+        for (int n = 0; n < 14; n++) begin
+          bit fp8;
+          fp8 = (n % 3 != 2);
+          add_head($urandom_range(0, NumPages - 1), $urandom_range(0, 1),
+                   fp8 ? mel_fmap_e'($urandom_range(0, 3)) : MEL_FMAP_IDENTITY,
+                   mel_gate_e'($urandom_range(0, 2)), $urandom_range(2, 60), $urandom_range(0, 1),
+                   1'b0, 0, fp8);
+          if (n % 4 == 1) begin
+            heads[n].abort_after = 1'b1;
+            heads[n].abort_pass  = $urandom_range(0, heads[n].tokens - 1);
+          end
+        end
+      end
+      "fp8_prefill": begin
+        ready_percent = 100;
+        beat_percent  = 100;
+        for (int p = 0; p < NumPages; p++) begin
+          add_head(p, p[0], mel_fmap_e'(p % 4), mel_gate_e'(p % 3), 40, 1'b1, 1'b0, 0, 1'b1);
+        end
+      end
+      // four pages of d = 64 rows with vector gates, so that passes can follow back to back
+      "fp8_budget": begin
+        ready_percent = 100;
+        beat_percent  = 100;
+        for (int p = 0; p < 4; p++) begin
+          add_head(p, 1'b0, mel_fmap_e'(p), MEL_GATE_VECTOR, 48, 1'b1, 1'b1, 0, 1'b1);
+        end
+      end
       default: begin
         $display("TEST FAILED: unknown mode %s", mode);
         $fatal(1, "mode");
@@ -611,7 +840,20 @@ module tb_fmap;
       errors++;
       $error("at most %0d reads of one page were in flight, not 64", page_pending_peak);
     end
-    if (mode == "prefill" && multi_token_requests == 0) begin
+    if (mode.substr(0, 2) == "fp8" && mode != "fp8_mixed" && scale_requests != scale_beats_wanted())
+    begin
+      errors++;
+      $error("%0d scale beats read, %0d wanted", scale_requests, scale_beats_wanted());
+    end
+    if (mode == "fp8_budget" && prep_worst > 12) begin
+      errors++;
+      $error("a d = 64 token took %0d lane cycles, more than 12", prep_worst);
+    end
+    if (mode == "fp8_budget" && starved_cycles != 0) begin
+      errors++;
+      $error("the array waited %0d cycles for operands", starved_cycles);
+    end
+    if ((mode == "prefill" || mode == "fp8_prefill") && multi_token_requests == 0) begin
       errors++;
       $error("contiguous tokens were never fetched several per request");
     end
@@ -621,6 +863,8 @@ module tb_fmap;
     end
     $display("mode %s: %0d passes, %0d beats checked, %0d requests, %0d cycles", mode,
              checked_passes, checked_beats, requests_seen, cycle);
+    $display("longest token in the lanes %0d cycles, %0d cycles without operands, %0d scale beats",
+             prep_worst, starved_cycles, scale_requests);
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
