@@ -457,12 +457,16 @@ module mel_fmap
   logic [4:0] prep_beat;
   logic [4:0] prep_v_beat;
   logic [1:0] prep_region;
-  logic [1:0] prep_tensor;
+  logic prep_lane_entry;
+  logic [3:0] prep_lane_word;
   logic prep_fp8_step;
 
   assign prep_region = (prep_phase == PHASE_Q) ? REGION_Q : (prep_phase == PHASE_K) ? REGION_K :
       REGION_G;
-  assign prep_tensor = (prep_phase == PHASE_K) ? 2'(TensorK) : 2'(TensorQ);
+  assign prep_lane_entry = (prep_phase == PHASE_K) ? prep_scale_entry[TensorK] :
+      prep_scale_entry[TensorQ];
+  assign prep_lane_word = (prep_phase == PHASE_K) ? prep_scale_word[TensorK] :
+      prep_scale_word[TensorQ];
   assign prep_fp8_step = prep_fp8 && (prep_phase == PHASE_Q || prep_phase == PHASE_K);
 
   // e4m3 rows take one beat a slot at d = 64 and two at d = 128, with four tiles a beat
@@ -509,8 +513,8 @@ module mel_fmap
       .lane_rd_en(scale_lane_rd),
       .lane_rd_k(prep_phase == PHASE_K),
       .lane_rd_page(prep_page),
-      .lane_rd_entry(prep_scale_entry[prep_tensor]),
-      .lane_rd_word(prep_scale_word[prep_tensor]),
+      .lane_rd_entry(prep_lane_entry),
+      .lane_rd_word(prep_lane_word),
       .v_rd_en(scale_v_rd),
       .v_rd_page(prep_page),
       .v_rd_entry(prep_scale_entry[TensorV]),
@@ -829,6 +833,9 @@ module mel_fmap
   // beat held by each scale entry, as the read that filled it was claimed
   logic [ScaleBeatW-1:0] scale_tag[NumPages][3][ScaleRing];
   logic [ScaleBeatW-1:0] prep_scale_beat[3];
+  logic [1:0] prep_tensor;
+
+  assign prep_tensor = (prep_phase == PHASE_K) ? 2'(TensorK) : 2'(TensorQ);
 
   always_ff @(posedge clk) begin
     if (scale_claim_valid) begin
@@ -855,8 +862,8 @@ module mel_fmap
   a_scale_lane_held :
   assert property (@(posedge clk) disable iff (!rst_n)
                    scale_lane_rd |->
-                   scale_valid[prep_page][prep_tensor][prep_scale_entry[prep_tensor]] &&
-                   scale_tag[prep_page][prep_tensor][prep_scale_entry[prep_tensor]] ==
+                   scale_valid[prep_page][prep_tensor][prep_lane_entry] &&
+                   scale_tag[prep_page][prep_tensor][prep_lane_entry] ==
                    prep_scale_beat[prep_tensor])
   else $error("mel_fmap: q or k scale of page %0d read from an entry not held", prep_page);
 

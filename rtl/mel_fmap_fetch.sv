@@ -128,6 +128,7 @@ module mel_fmap_fetch
   page_t pick_page;
   logic pick_beat;
   logic [1:0] pick_kind;
+  logic pick_scale_entry;
   logic req_load;
   logic req_fire;
   logic pick_fire;
@@ -186,21 +187,19 @@ module mel_fmap_fetch
   logic [MEL_ADDR_W-1:0] beat_addr[NumPages];
   logic [MEL_ADDR_W-1:0] beat_next_addr[NumPages];
 
+  // Each kind has its own sum, so that the choice of kind is a select after the adders.
   for (genvar p = 0; p < NumPages; p++) begin : g_beat_addr
-    logic [MEL_ADDR_W-1:6] beat_base;
-    logic [ScaleBeatW-1:0] beat_index;
+    logic [MEL_ADDR_W-1:0] kind_addr[4];
 
-    always_comb begin
-      if (beat_kind_next[p] == REGION_G) begin
-        beat_base  = task_info[p].g_addr[MEL_ADDR_W-1:6];
-        beat_index = ScaleBeatW'(g_issue[p]);
-      end else begin
-        beat_base  = scale_base[p][beat_kind_next[p]][MEL_ADDR_W-1:6];
-        beat_index = scale_issue[p][beat_kind_next[p]];
-      end
+    assign kind_addr[REGION_G] = {task_info[p].g_addr[MEL_ADDR_W-1:6], 6'd0} +
+        MEL_ADDR_W'({g_issue[p], 6'd0});
+
+    for (genvar tensor = 0; tensor < 3; tensor++) begin : g_scale
+      assign kind_addr[tensor] = {scale_base[p][tensor][MEL_ADDR_W-1:6], 6'd0} +
+          MEL_ADDR_W'({scale_issue[p][tensor], 6'd0});
     end
 
-    assign beat_next_addr[p] = {beat_base, 6'd0} + MEL_ADDR_W'({beat_index, 6'd0});
+    assign beat_next_addr[p] = kind_addr[beat_kind_next[p]];
   end
 
   // The wants are registered to keep the counter compares out of the pick. A page picked or
@@ -249,6 +248,14 @@ module mel_fmap_fetch
   end
 
   assign pick_kind = beat_kind[pick_page];
+
+  always_comb begin
+    case (pick_kind)
+      REGION_K: pick_scale_entry = scale_issue[pick_page][1][0];
+      REGION_V: pick_scale_entry = scale_issue[pick_page][2][0];
+      default:  pick_scale_entry = scale_issue[pick_page][0][0];
+    endcase
+  end
   assign req_load  = !rd_req_valid || rd_req_ready;
   assign req_fire  = rd_req_valid && rd_req_ready;
 
@@ -373,9 +380,7 @@ module mel_fmap_fetch
           if (pick_kind == REGION_G) begin
             rd_req.dst_off <= MEL_DSTOFF_W'({REGION_G, 3'd0, g_issue[pick_page][1:0]});
           end else begin
-            rd_req.dst_off <= MEL_DSTOFF_W'({
-              1'b1, pick_kind, 4'd0, scale_issue[pick_page][pick_kind][0]
-            });
+            rd_req.dst_off <= MEL_DSTOFF_W'({1'b1, pick_kind, 4'd0, pick_scale_entry});
           end
           rd_req.addr <= beat_addr[pick_page];
         end else begin
@@ -401,7 +406,7 @@ module mel_fmap_fetch
   assign scale_claim_valid = pick_fire && pick_beat && pick_kind != REGION_G;
   assign scale_claim_page = pick_page;
   assign scale_claim_tensor = pick_kind;
-  assign scale_claim_entry = scale_issue[pick_page][pick_kind][0];
+  assign scale_claim_entry = pick_scale_entry;
 
   // issue counters
   always_ff @(posedge clk or negedge rst_n) begin
@@ -428,7 +433,9 @@ module mel_fmap_fetch
           if (pick_beat && pick_kind == REGION_G) begin
             g_issue[p] <= g_issue[p] + 8'd1;
           end else if (pick_beat) begin
-            scale_issue[p][pick_kind] <= scale_issue[p][pick_kind] + 1'b1;
+            for (int tensor = 0; tensor < 3; tensor++) begin
+              if (pick_kind == 2'(tensor)) scale_issue[p][tensor] <= scale_issue[p][tensor] + 1'b1;
+            end
           end else begin
             tok_issue[p] <= tok_issue[p] + count_t'(take_tokens[p]);
             token_offset[p] <= offset_strided_q[p];
