@@ -4,37 +4,43 @@ module mel_sched_disp
     parameter mel_cfg_t CFG = MEL_CFG_DEFAULT,
     parameter type task_t = mel_task_t
 ) (
-    input  logic                               clk,
-    input  logic                               rst_n,
+    input  logic                                clk,
+    input  logic                                rst_n,
     // running entries
-    input  logic            [CFG.num_jobs-1:0] run,
-    input  logic            [CFG.num_jobs-1:0] run_begin,
-    input  logic            [CFG.num_jobs-1:0] job_stop,
-    input  logic            [CFG.num_jobs-1:0] prof_dim128,
-    input  mel_gate_e                          gating               [CFG.num_jobs],
-    input  logic            [   MEL_BUF_W-1:0] buf_idx              [CFG.num_jobs],
-    /* verilator lint_off UNUSEDSIGNAL */  // descriptor and fields are read in parts
-    input  mel_desc_t                          desc_q               [CFG.num_jobs],
-    input  mel_ctx_fields_t                    fields_q             [CFG.num_jobs],
+    input  logic             [CFG.num_jobs-1:0] run,
+    input  logic             [CFG.num_jobs-1:0] run_begin,
+    input  logic             [CFG.num_jobs-1:0] job_stop,
+    input  logic             [CFG.num_jobs-1:0] prof_dim128,
+    input  mel_gate_e                           gating               [CFG.num_jobs],
+    input  logic             [   MEL_BUF_W-1:0] buf_idx              [CFG.num_jobs],
+    /* verilator lint_off UNUSEDSIGNAL */  // only the E4M3 bits of a profile are read here
+    input  mel_prof_params_t                    prof_params          [MEL_NUM_BUFS],
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic            [CFG.num_jobs-1:0] heads_done,
-    output logic            [CFG.num_jobs-1:0] pending,
+    /* verilator lint_off UNUSEDSIGNAL */  // descriptor and fields are read in parts
+    input  mel_desc_t                           desc_q               [CFG.num_jobs],
+    input  mel_ctx_fields_t                     fields_q             [CFG.num_jobs],
+    input  mel_ext_desc_t                       ext_q                [CFG.num_jobs],
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic             [CFG.num_jobs-1:0] heads_done,
+    output logic             [CFG.num_jobs-1:0] pending,
     // head tasks towards the page pool
-    output logic                               disp_valid,
-    input  logic                               disp_ready,
-    output task_t                              disp_task,
-    output logic                               disp_dim128,
-    output logic                               disp_clear,
-    output logic            [  MEL_ADDR_W-1:0] disp_fill_state_addr,
-    output logic            [  MEL_ADDR_W-1:0] disp_fill_z_addr,
-    output logic            [  MEL_ADDR_W-1:0] disp_spill_state_addr,
-    output logic            [  MEL_ADDR_W-1:0] disp_spill_z_addr,
-    output logic            [  MEL_ADDR_W-1:0] disp_out_addr,
-    output logic            [  MEL_AREA_W-1:0] disp_area,
-    output logic            [  MEL_AREA_W-1:0] disp_areas,
-    output logic            [  MEL_AREA_W-1:0] disp_writes,
-    output logic            [            31:0] disp_stride,
-    output logic            [ MEL_AREA_W+31:0] disp_span
+    output logic                                disp_valid,
+    input  logic                                disp_ready,
+    output task_t                               disp_task,
+    output logic                                disp_dim128,
+    output logic                                disp_clear,
+    output logic             [  MEL_ADDR_W-1:0] disp_fill_state_addr,
+    output logic             [  MEL_ADDR_W-1:0] disp_fill_z_addr,
+    output logic             [  MEL_ADDR_W-1:0] disp_spill_state_addr,
+    output logic             [  MEL_ADDR_W-1:0] disp_spill_z_addr,
+    output logic             [  MEL_ADDR_W-1:0] disp_out_addr,
+    output logic             [            31:0] disp_out_stride,
+    output logic             [  MEL_ADDR_W-1:0] disp_scale_addr,
+    output logic             [  MEL_AREA_W-1:0] disp_area,
+    output logic             [  MEL_AREA_W-1:0] disp_areas,
+    output logic             [  MEL_AREA_W-1:0] disp_writes,
+    output logic             [            31:0] disp_stride,
+    output logic             [ MEL_AREA_W+31:0] disp_span
 );
 
   localparam int unsigned NumJobs = CFG.num_jobs;
@@ -74,6 +80,7 @@ module mel_sched_disp
 
   logic     [MEL_HCNT_W-1:0] sent_q       [NumJobs];
   logic     [   OffsetW-1:0] head_offset_q[NumJobs];
+  logic     [   OffsetW-1:0] fp8_offset_q [NumJobs];
   logic     [          31:0] gate_offset_q[NumJobs];
   job_vec_t                  stop_q;
 
@@ -122,6 +129,7 @@ module mel_sched_disp
   mel_desc_t                        desc;
   mel_ctx_fields_t                  fields;
   mel_desc_t                        op_desc_q;
+  mel_ext_desc_t                    op_ext_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic            [MEL_HEAD_W-1:0] head;
   area_t                            count;
@@ -130,6 +138,7 @@ module mel_sched_disp
   logic            [MEL_HCNT_W-1:0] op_sent_q;
   logic            [MEL_HEAD_W-1:0] op_head_q;
   logic            [   OffsetW-1:0] op_offset_q;
+  logic            [   OffsetW-1:0] op_fp8_offset_q;
   logic            [          31:0] op_gate_q;
   logic            [   OffsetW-1:0] op_gate_step_q;
   logic                             op_clear_q;
@@ -149,6 +158,8 @@ module mel_sched_disp
       op_sent_q <= sent_q[pick_idx];
       op_head_q <= head;
       op_offset_q <= head_offset_q[pick_idx];
+      op_fp8_offset_q <= fp8_offset_q[pick_idx];
+      op_ext_q <= desc.ext ? ext_q[pick_idx] : '0;
       op_gate_q <= gate_offset_q[pick_idx];
       op_gate_step_q  <= gating[pick_idx] == MEL_GATE_SCALAR ?
           OffsetW'(gate_offset_q[pick_idx]) : head_offset_q[pick_idx];
@@ -195,6 +206,28 @@ module mel_sched_disp
     end
   end
 
+  // E4M3 tensors take the strides of the extension slot, chosen in the cycle after the pick
+  logic               in_fp8;
+  logic               out_fp8;
+  logic [OffsetW-1:0] in_offset_q;
+  logic [OffsetW-1:0] out_offset_q;
+  logic [       31:0] in_stride_q;
+  logic [       31:0] out_stride_q;
+  logic [   LowW-1:0] scale_offset;
+
+  assign in_fp8       = prof_params[op_buf_q].fp8_in;
+  assign out_fp8      = prof_params[op_buf_q].fp8_out;
+  assign scale_offset = {op_gate_q[LowW-2:0], 1'b0};
+
+  always_ff @(posedge clk) begin
+    if (picked_q) begin
+      in_offset_q  <= in_fp8 ? op_fp8_offset_q : op_offset_q;
+      out_offset_q <= out_fp8 ? op_fp8_offset_q : op_offset_q;
+      in_stride_q  <= in_fp8 ? op_ext_q.fp8_token_stride : op_desc_q.token_stride;
+      out_stride_q <= out_fp8 ? op_ext_q.fp8_token_stride : op_desc_q.token_stride;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       high_q       <= 1'b0;
@@ -208,6 +241,7 @@ module mel_sched_disp
       for (int j = 0; j < NumJobs; j++) begin
         sent_q[j]        <= '0;
         head_offset_q[j] <= '0;
+        fp8_offset_q[j]  <= '0;
         gate_offset_q[j] <= '0;
       end
     end else begin
@@ -231,10 +265,12 @@ module mel_sched_disp
         if (run_begin[j]) begin
           sent_q[j]        <= '0;
           head_offset_q[j] <= '0;
+          fp8_offset_q[j]  <= '0;
           gate_offset_q[j] <= '0;
         end else if (load && picked_idx_q == job_idx_t'(j)) begin
           sent_q[j]        <= op_sent_q + 1'b1;
           head_offset_q[j] <= op_offset_q + OffsetW'(op_desc_q.head_stride);
+          fp8_offset_q[j]  <= op_fp8_offset_q + OffsetW'(op_ext_q.fp8_head_stride);
           gate_offset_q[j] <= op_gate_q + {18'd0, op_desc_q.tokens, 1'b0};
         end
       end
@@ -249,6 +285,10 @@ module mel_sched_disp
   addr_low_t       v_low;
   addr_low_t       g_low;
   addr_low_t       out_low;
+  addr_low_t       q_scale_low;
+  addr_low_t       k_scale_low;
+  addr_low_t       v_scale_low;
+  addr_low_t       out_scale_low;
   area_low_t       fill_state_low;
   area_low_t       fill_z_low;
   area_low_t       spill_state_low;
@@ -258,16 +298,26 @@ module mel_sched_disp
   logic            v_carry_q;
   logic            g_carry_q;
   logic            out_carry_q;
+  logic            q_scale_carry_q;
+  logic            k_scale_carry_q;
+  logic            v_scale_carry_q;
+  logic            out_scale_carry_q;
   logic      [1:0] fill_state_carry_q;
   logic      [1:0] fill_z_carry_q;
   logic      [1:0] spill_state_carry_q;
   logic      [1:0] spill_z_carry_q;
 
-  assign q_low = add_low(op_desc_q.q_addr[LowW-1:0], op_offset_q[LowW-1:0]);
-  assign k_low = add_low(op_desc_q.k_addr[LowW-1:0], op_offset_q[LowW-1:0]);
-  assign v_low = add_low(op_desc_q.v_addr[LowW-1:0], op_offset_q[LowW-1:0]);
+  assign q_low = add_low(op_desc_q.q_addr[LowW-1:0], in_offset_q[LowW-1:0]);
+  assign k_low = add_low(op_desc_q.k_addr[LowW-1:0], in_offset_q[LowW-1:0]);
+  assign v_low = add_low(op_desc_q.v_addr[LowW-1:0], in_offset_q[LowW-1:0]);
   assign g_low = add_low(op_desc_q.g_addr[LowW-1:0], op_gate_step_q[LowW-1:0]);
-  assign out_low = add_low(op_desc_q.o_addr[LowW-1:0], op_offset_q[LowW-1:0]);
+  assign out_low = add_low(op_desc_q.o_addr[LowW-1:0], out_offset_q[LowW-1:0]);
+
+  // row scales, one word per head and token, so a head starts T words after the one before
+  assign q_scale_low = add_low(op_ext_q.q_scale[LowW-1:0], scale_offset);
+  assign k_scale_low = add_low(op_ext_q.k_scale[LowW-1:0], scale_offset);
+  assign v_scale_low = add_low(op_ext_q.v_scale[LowW-1:0], scale_offset);
+  assign out_scale_low = add_low(op_ext_q.o_scale[LowW-1:0], scale_offset);
 
   // fill and spill records, the area base plus the area step and the head offset
   assign fill_state_low = add_area_low(
@@ -294,7 +344,11 @@ module mel_sched_disp
       disp_task.k_addr[LowW-1:0] <= k_low[LowW-1:0];
       disp_task.v_addr[LowW-1:0] <= v_low[LowW-1:0];
       disp_task.g_addr[LowW-1:0] <= g_low[LowW-1:0];
-      disp_task.token_stride <= op_desc_q.token_stride;
+      disp_task.token_stride <= in_stride_q;
+      disp_task.g_token_stride <= op_desc_q.token_stride;
+      disp_task.q_scale[LowW-1:0] <= q_scale_low[LowW-1:0];
+      disp_task.k_scale[LowW-1:0] <= k_scale_low[LowW-1:0];
+      disp_task.v_scale[LowW-1:0] <= v_scale_low[LowW-1:0];
       disp_dim128 <= op_dim128_q;
       disp_clear <= op_clear_q;
       disp_fill_state_addr[LowW-1:0] <= fill_state_low[LowW-1:0];
@@ -302,11 +356,17 @@ module mel_sched_disp
       disp_spill_state_addr[LowW-1:0] <= spill_state_low[LowW-1:0];
       disp_spill_z_addr[LowW-1:0] <= spill_z_low[LowW-1:0];
       disp_out_addr[LowW-1:0] <= out_low[LowW-1:0];
+      disp_out_stride <= out_stride_q;
+      disp_scale_addr[LowW-1:0] <= out_scale_low[LowW-1:0];
       q_carry_q <= q_low[LowW];
       k_carry_q <= k_low[LowW];
       v_carry_q <= v_low[LowW];
       g_carry_q <= g_low[LowW];
       out_carry_q <= out_low[LowW];
+      q_scale_carry_q <= q_scale_low[LowW];
+      k_scale_carry_q <= k_scale_low[LowW];
+      v_scale_carry_q <= v_scale_low[LowW];
+      out_scale_carry_q <= out_scale_low[LowW];
       fill_state_carry_q <= fill_state_low[LowW+1:LowW];
       fill_z_carry_q <= fill_z_low[LowW+1:LowW];
       spill_state_carry_q <= spill_state_low[LowW+1:LowW];
@@ -320,19 +380,31 @@ module mel_sched_disp
 
     if (high_q) begin
       disp_task.q_addr[MEL_ADDR_W-1:LowW] <= add_high(
-          op_desc_q.q_addr[MEL_ADDR_W-1:LowW], op_offset_q[OffsetW-1:LowW], q_carry_q
+          op_desc_q.q_addr[MEL_ADDR_W-1:LowW], in_offset_q[OffsetW-1:LowW], q_carry_q
       );
       disp_task.k_addr[MEL_ADDR_W-1:LowW] <= add_high(
-          op_desc_q.k_addr[MEL_ADDR_W-1:LowW], op_offset_q[OffsetW-1:LowW], k_carry_q
+          op_desc_q.k_addr[MEL_ADDR_W-1:LowW], in_offset_q[OffsetW-1:LowW], k_carry_q
       );
       disp_task.v_addr[MEL_ADDR_W-1:LowW] <= add_high(
-          op_desc_q.v_addr[MEL_ADDR_W-1:LowW], op_offset_q[OffsetW-1:LowW], v_carry_q
+          op_desc_q.v_addr[MEL_ADDR_W-1:LowW], in_offset_q[OffsetW-1:LowW], v_carry_q
       );
       disp_task.g_addr[MEL_ADDR_W-1:LowW] <= add_high(
           op_desc_q.g_addr[MEL_ADDR_W-1:LowW], op_gate_step_q[OffsetW-1:LowW], g_carry_q
       );
       disp_out_addr[MEL_ADDR_W-1:LowW] <= add_high(
-          op_desc_q.o_addr[MEL_ADDR_W-1:LowW], op_offset_q[OffsetW-1:LowW], out_carry_q
+          op_desc_q.o_addr[MEL_ADDR_W-1:LowW], out_offset_q[OffsetW-1:LowW], out_carry_q
+      );
+      disp_task.q_scale[MEL_ADDR_W-1:LowW] <= add_high(
+          op_ext_q.q_scale[MEL_ADDR_W-1:LowW], '0, q_scale_carry_q
+      );
+      disp_task.k_scale[MEL_ADDR_W-1:LowW] <= add_high(
+          op_ext_q.k_scale[MEL_ADDR_W-1:LowW], '0, k_scale_carry_q
+      );
+      disp_task.v_scale[MEL_ADDR_W-1:LowW] <= add_high(
+          op_ext_q.v_scale[MEL_ADDR_W-1:LowW], '0, v_scale_carry_q
+      );
+      disp_scale_addr[MEL_ADDR_W-1:LowW] <= add_high(
+          op_ext_q.o_scale[MEL_ADDR_W-1:LowW], '0, out_scale_carry_q
       );
       disp_fill_state_addr[MEL_ADDR_W-1:LowW] <= add_area_high(
           fill_base_q[MEL_ADDR_W-1:LowW], fill_step_q[SpanW-1:LowW], fill_state_carry_q
@@ -373,9 +445,31 @@ module mel_sched_disp
 
   a_out_sum :
   assert property (@(posedge clk) disable iff (!rst_n) high_q |=> disp_out_addr == $past(
-      op_desc_q.o_addr + MEL_ADDR_W'(op_offset_q)
+      op_desc_q.o_addr + MEL_ADDR_W'(out_offset_q)
   ))
   else $error("mel_sched: output address is not the descriptor address plus the offset");
+
+  a_input_sum :
+  assert property (@(posedge clk) disable iff (!rst_n) high_q |=> disp_task.q_addr == $past(
+      op_desc_q.q_addr + MEL_ADDR_W'(in_offset_q)
+  ) && disp_task.k_addr == $past(
+      op_desc_q.k_addr + MEL_ADDR_W'(in_offset_q)
+  ) && disp_task.v_addr == $past(
+      op_desc_q.v_addr + MEL_ADDR_W'(in_offset_q)
+  ))
+  else $error("mel_sched: input address is not the descriptor address plus the offset");
+
+  a_scale_sum :
+  assert property (@(posedge clk) disable iff (!rst_n) high_q |=> disp_task.q_scale == $past(
+      op_ext_q.q_scale + MEL_ADDR_W'(scale_offset)
+  ) && disp_task.k_scale == $past(
+      op_ext_q.k_scale + MEL_ADDR_W'(scale_offset)
+  ) && disp_task.v_scale == $past(
+      op_ext_q.v_scale + MEL_ADDR_W'(scale_offset)
+  ) && disp_scale_addr == $past(
+      op_ext_q.o_scale + MEL_ADDR_W'(scale_offset)
+  ))
+  else $error("mel_sched: scale address is not the scale base plus the offset");
 
   logic [MEL_ADDR_W-1:0] fill_state_sum;
   logic [MEL_ADDR_W-1:0] fill_z_sum;

@@ -25,6 +25,8 @@ module mel_sched_pages
     input  logic        [  MEL_ADDR_W-1:0] disp_spill_state_addr,
     input  logic        [  MEL_ADDR_W-1:0] disp_spill_z_addr,
     input  logic        [  MEL_ADDR_W-1:0] disp_out_addr,
+    input  logic        [            31:0] disp_out_stride,
+    input  logic        [  MEL_ADDR_W-1:0] disp_scale_addr,
     input  logic        [  MEL_AREA_W-1:0] disp_area,
     input  logic        [  MEL_AREA_W-1:0] disp_areas,
     input  logic        [  MEL_AREA_W-1:0] disp_writes,
@@ -113,6 +115,8 @@ module mel_sched_pages
   logic        [ MEL_BUF_W-1:0] buf_q        [NumPages];
   logic        [MEL_ADDR_W-1:0] out_addr_q   [NumPages];
   logic                         out_carry_q  [NumPages];
+  logic        [MEL_ADDR_W-1:0] scale_addr_q [NumPages];
+  logic                         scale_carry_q[NumPages];
   logic        [          31:0] stride_q     [NumPages];
   logic        [MEL_ADDR_W-1:0] spill_state_q[NumPages];
   logic        [MEL_ADDR_W-1:0] spill_z_q    [NumPages];
@@ -263,14 +267,14 @@ module mel_sched_pages
   page_idx_t pass_page;
   page_idx_t pass_ptr_q;
 
-  // A page waits a cycle after its output address carries out of the low half, while the
-  // high half takes the carry, so that the 64-bit step is never one add.
+  // A page waits a cycle after its output or scale address carries out of the low half, while
+  // the high half takes the carry, so that the 64-bit step is never one add.
   always_comb begin
     pass_cand = '0;
     for (int p = 0; p < NumPages; p++) begin
       snap_due[p] = snap_left_q[p] != '0 && issued_q[p] == snap_at_q[p];
       pass_cand[p] = state_q[p] == P_RUN && !stop_vec[p] && opnd_ready[p] && !page_hold[p] &&
-          issued_q[p] != tokens_q[p] && !snap_due[p] && !out_carry_q[p];
+          issued_q[p] != tokens_q[p] && !snap_due[p] && !out_carry_q[p] && !scale_carry_q[p];
     end
   end
 
@@ -284,13 +288,14 @@ module mel_sched_pages
       .grant  (pass_page)
   );
 
-  assign pass_start    = pass_any && array_pass_ready && norm_pass_ready && !fatal;
-  assign pass.page     = MEL_PAGE_W'(pass_page);
-  assign pass.dim128   = dim128_q[pass_page];
-  assign pass.job      = job_q[pass_page];
-  assign pass.buf_idx  = buf_q[pass_page];
-  assign pass.out_addr = out_addr_q[pass_page];
-  assign pass.last     = issued_q[pass_page] + 1'b1 == tokens_q[pass_page];
+  assign pass_start      = pass_any && array_pass_ready && norm_pass_ready && !fatal;
+  assign pass.page       = MEL_PAGE_W'(pass_page);
+  assign pass.dim128     = dim128_q[pass_page];
+  assign pass.job        = job_q[pass_page];
+  assign pass.buf_idx    = buf_q[pass_page];
+  assign pass.out_addr   = out_addr_q[pass_page];
+  assign pass.scale_addr = scale_addr_q[pass_page];
+  assign pass.last       = issued_q[pass_page] + 1'b1 == tokens_q[pass_page];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -404,26 +409,28 @@ module mel_sched_pages
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int p = 0; p < NumPages; p++) begin
-        state_q[p]      <= P_FREE;
-        job_q[p]        <= '0;
-        issued_q[p]     <= '0;
-        tokens_q[p]     <= '0;
-        arr_out_q[p]    <= '0;
-        norm_out_q[p]   <= '0;
-        fills_q[p]      <= '0;
-        need_fill_q[p]  <= 1'b0;
-        task_sent_q[p]  <= 1'b0;
-        sdone_q[p]      <= 1'b0;
-        ndone_q[p]      <= 1'b0;
-        abort_sent_q[p] <= 1'b0;
-        settle_q[p]     <= '0;
-        out_addr_q[p]   <= '0;
-        out_carry_q[p]  <= 1'b0;
-        snap_q[p]       <= 1'b0;
-        snap_left_q[p]  <= '0;
-        snap_at_q[p]    <= '0;
-        area_q[p]       <= '0;
-        areas_q[p]      <= '0;
+        state_q[p]       <= P_FREE;
+        job_q[p]         <= '0;
+        issued_q[p]      <= '0;
+        tokens_q[p]      <= '0;
+        arr_out_q[p]     <= '0;
+        norm_out_q[p]    <= '0;
+        fills_q[p]       <= '0;
+        need_fill_q[p]   <= 1'b0;
+        task_sent_q[p]   <= 1'b0;
+        sdone_q[p]       <= 1'b0;
+        ndone_q[p]       <= 1'b0;
+        abort_sent_q[p]  <= 1'b0;
+        settle_q[p]      <= '0;
+        out_addr_q[p]    <= '0;
+        out_carry_q[p]   <= 1'b0;
+        scale_addr_q[p]  <= '0;
+        scale_carry_q[p] <= 1'b0;
+        snap_q[p]        <= 1'b0;
+        snap_left_q[p]   <= '0;
+        snap_at_q[p]     <= '0;
+        area_q[p]        <= '0;
+        areas_q[p]       <= '0;
       end
     end else begin
       for (int p = 0; p < NumPages; p++) begin
@@ -456,6 +463,12 @@ module mel_sched_pages
           out_carry_q[p] <= 1'b0;
           out_addr_q[p][MEL_ADDR_W-1:32] <= out_addr_q[p][MEL_ADDR_W-1:32] + 1'b1;
         end
+        if (started) begin
+          {scale_carry_q[p], scale_addr_q[p][31:0]} <= 33'(scale_addr_q[p][31:0]) + 33'd4;
+        end else if (scale_carry_q[p]) begin
+          scale_carry_q[p] <= 1'b0;
+          scale_addr_q[p][MEL_ADDR_W-1:32] <= scale_addr_q[p][MEL_ADDR_W-1:32] + 1'b1;
+        end
         if (fill_done) begin
           fills_q[p] <= fills_q[p] + 1'b1;
         end
@@ -475,24 +488,26 @@ module mel_sched_pages
         unique case (state_q[p])
           P_FREE: begin
             if (page_setup_valid && free_page == page_idx_t'(p)) begin
-              state_q[p]      <= P_LOAD;
-              job_q[p]        <= disp_task.job;
-              tokens_q[p]     <= disp_task.tokens;
-              issued_q[p]     <= '0;
-              out_addr_q[p]   <= disp_out_addr;
-              out_carry_q[p]  <= 1'b0;
-              fills_q[p]      <= '0;
-              need_fill_q[p]  <= !disp_clear;
-              task_sent_q[p]  <= 1'b0;
-              sdone_q[p]      <= 1'b0;
-              ndone_q[p]      <= 1'b0;
-              abort_sent_q[p] <= 1'b0;
-              settle_q[p]     <= '0;
-              snap_q[p]       <= 1'b0;
-              snap_left_q[p]  <= disp_writes - 1'b1;
-              snap_at_q[p]    <= disp_task.tokens - MEL_TOK_W'(disp_writes) + 1'b1;
-              area_q[p]       <= disp_area;
-              areas_q[p]      <= disp_areas;
+              state_q[p]       <= P_LOAD;
+              job_q[p]         <= disp_task.job;
+              tokens_q[p]      <= disp_task.tokens;
+              issued_q[p]      <= '0;
+              out_addr_q[p]    <= disp_out_addr;
+              out_carry_q[p]   <= 1'b0;
+              scale_addr_q[p]  <= disp_scale_addr;
+              scale_carry_q[p] <= 1'b0;
+              fills_q[p]       <= '0;
+              need_fill_q[p]   <= !disp_clear;
+              task_sent_q[p]   <= 1'b0;
+              sdone_q[p]       <= 1'b0;
+              ndone_q[p]       <= 1'b0;
+              abort_sent_q[p]  <= 1'b0;
+              settle_q[p]      <= '0;
+              snap_q[p]        <= 1'b0;
+              snap_left_q[p]   <= disp_writes - 1'b1;
+              snap_at_q[p]     <= disp_task.tokens - MEL_TOK_W'(disp_writes) + 1'b1;
+              area_q[p]        <= disp_area;
+              areas_q[p]       <= disp_areas;
             end
           end
 
@@ -580,7 +595,7 @@ module mel_sched_pages
       if (page_setup_valid && free_page == page_idx_t'(p)) begin
         dim128_q[p]      <= disp_dim128;
         buf_q[p]         <= disp_task.buf_idx;
-        stride_q[p]      <= disp_task.token_stride;
+        stride_q[p]      <= disp_out_stride;
         spill_state_q[p] <= disp_spill_state_addr;
         spill_z_q[p]     <= disp_spill_z_addr;
         ring_stride_q[p] <= disp_stride;
@@ -629,6 +644,11 @@ module mel_sched_pages
     assert property (@(posedge clk) disable iff (!rst_n) pass_start &&
                      pass_page == page_idx_t'(p) |-> !out_carry_q[p])
     else $error("mel_sched: pass on page %0d before its output address took the carry", p);
+
+    a_scale_addr_settled :
+    assert property (@(posedge clk) disable iff (!rst_n) pass_start &&
+                     pass_page == page_idx_t'(p) |-> !scale_carry_q[p])
+    else $error("mel_sched: pass on page %0d before its scale address took the carry", p);
 
     a_step_settled :
     assert property (@(posedge clk) disable iff (!rst_n) spill_fire &&
