@@ -46,7 +46,7 @@ module mel_sched
     input  acq_t                               prof_acq,
     output logic                               prof_rel_valid,
     output logic             [  MEL_BUF_W-1:0] prof_rel_buf,
-    /* verilator lint_off UNUSEDSIGNAL */  // parameters are taken at acquire time
+    /* verilator lint_off UNUSEDSIGNAL */  // only the E4M3 bits are read, by buffer index
     input  mel_prof_params_t                   prof_params          [MEL_NUM_BUFS],
     /* verilator lint_on UNUSEDSIGNAL */
     // context cache
@@ -131,6 +131,8 @@ module mel_sched
   logic            [                                 MEL_ADDR_W-1:0] disp_spill_state_addr;
   logic            [                                 MEL_ADDR_W-1:0] disp_spill_z_addr;
   logic            [                                 MEL_ADDR_W-1:0] disp_out_addr;
+  logic            [                                           31:0] disp_out_stride;
+  logic            [                                 MEL_ADDR_W-1:0] disp_scale_addr;
   logic            [                                 MEL_AREA_W-1:0] disp_area;
   logic            [                                 MEL_AREA_W-1:0] disp_areas;
   logic            [                                 MEL_AREA_W-1:0] disp_writes;
@@ -185,6 +187,7 @@ module mel_sched
       .prof_acq             (prof_acq),
       .prof_rel_valid       (prof_rel_valid),
       .prof_rel_buf         (prof_rel_buf),
+      .prof_params          (prof_params),
       .ctx_lookup_valid     (ctx_lookup_valid),
       .ctx_lookup_ready     (ctx_lookup_ready),
       .ctx_lookup           (ctx_lookup),
@@ -210,6 +213,8 @@ module mel_sched
       .disp_spill_state_addr(disp_spill_state_addr),
       .disp_spill_z_addr    (disp_spill_z_addr),
       .disp_out_addr        (disp_out_addr),
+      .disp_out_stride      (disp_out_stride),
+      .disp_scale_addr      (disp_scale_addr),
       .disp_area            (disp_area),
       .disp_areas           (disp_areas),
       .disp_writes          (disp_writes),
@@ -264,6 +269,8 @@ module mel_sched
       .disp_spill_state_addr(disp_spill_state_addr),
       .disp_spill_z_addr    (disp_spill_z_addr),
       .disp_out_addr        (disp_out_addr),
+      .disp_out_stride      (disp_out_stride),
+      .disp_scale_addr      (disp_scale_addr),
       .disp_area            (disp_area),
       .disp_areas           (disp_areas),
       .disp_writes          (disp_writes),
