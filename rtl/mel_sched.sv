@@ -151,6 +151,10 @@ module mel_sched
   logic                                                              release_valid;
   logic            [                                  MEL_JOB_W-1:0] release_job;
 
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the dispatch of E4M3 jobs
+  mel_ext_desc_t ext_q[CFG.num_jobs];
+  /* verilator lint_on UNUSEDSIGNAL */
+
   assign idle = jobs_idle && pages_idle && copy_idle;
 
   mel_sched_jobs #(
@@ -215,6 +219,7 @@ module mel_sched
       .disp_writes          (disp_writes),
       .disp_stride          (disp_stride),
       .disp_span            (disp_span),
+      .ext_q                (ext_q),
       .job_stop             (job_stop),
       .job_holds            (job_holds),
       .ahead_wait           (ahead_wait),

@@ -68,6 +68,7 @@ module mel_sched_jobs
     output logic [MEL_AREA_W-1:0] disp_writes,
     output logic [31:0] disp_stride,
     output logic [MEL_AREA_W+31:0] disp_span,
+    output mel_ext_desc_t ext_q[CFG.num_jobs],
     output logic [CFG.num_jobs-1:0] job_stop,
     input logic [CFG.num_jobs-1:0] job_holds,
     output logic [CFG.num_jobs-1:0] ahead_wait,
@@ -778,6 +779,10 @@ module mel_sched_jobs
       end
       if (alloc_fire && alloc_idx == MEL_JOB_W'(j) && alloc.is_cmd) begin
         desc_q[j] <= '0;
+      end
+      if (rd_beat_valid && rd_beat.dst == MEL_RD_DESC && rd_beat.dst_idx == MEL_DSTIDX_W'(j) &&
+          rd_beat.dst_off == MEL_DSTOFF_W'(1)) begin
+        ext_q[j] <= mel_ext_desc_t'(rd_beat.data);
       end
       if (rd_beat_valid && rd_beat.dst == MEL_RD_DESC && rd_beat.dst_idx == MEL_DSTIDX_W'(j) &&
           state_q[j] == E_DESC && !landed_q[j] && beat_is_cmd) begin
