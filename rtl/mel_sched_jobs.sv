@@ -354,6 +354,7 @@ module mel_sched_jobs
       .prof_params          (prof_params),
       .desc_q               (desc_q),
       .fields_q             (fields_q),
+      .ext_q                (ext_q),
       .heads_done           (heads_done),
       .pending              (disp_pending),
       .disp_valid           (disp_valid),
