@@ -224,6 +224,8 @@ module tb_sched;
     logic [511:0]    rsvd_bits;
     bit              need_ahead;
     bit              ahead_err;
+    bit              has_ext;
+    mel_ext_desc_t   ext;
   } sub_t;
 
   sub_t subs[MaxSubs];
@@ -245,6 +247,7 @@ module tb_sched;
   bit sub_committed[MaxSubs];
   bit sub_started[MaxSubs];
   bit sub_admitted[MaxSubs];
+  bit sub_ext_sent[MaxSubs];
   mel_err_e sub_code[MaxSubs];
   int sub_entry[MaxSubs];
   logic [31:0] sub_fills_state[MaxSubs];
@@ -364,6 +367,8 @@ module tb_sched;
   bit slot_committed[MEL_NUM_SLOTS];
   bit slot_dim128[MEL_NUM_SLOTS];
   mel_gate_e slot_gating[MEL_NUM_SLOTS];
+  bit slot_fp8_in[MEL_NUM_SLOTS];
+  bit slot_fp8_out[MEL_NUM_SLOTS];
   int buf_count[MEL_NUM_BUFS];
 
   function automatic logic [MEL_BUF_W-1:0] slot_buf(int slot);
@@ -377,9 +382,14 @@ module tb_sched;
     prof_acq.params = '0;
     prof_acq.params.dim128 = slot_dim128[prof_acq_slot];
     prof_acq.params.gating = slot_gating[prof_acq_slot];
+    prof_acq.params.fp8_in = slot_fp8_in[prof_acq_slot];
+    prof_acq.params.fp8_out = slot_fp8_out[prof_acq_slot];
     for (int b = 0; b < MEL_NUM_BUFS; b++) begin
       prof_params[b] = '0;
       prof_params[b].dim128 = slot_dim128[b/4];
+      prof_params[b].gating = slot_gating[b/4];
+      prof_params[b].fp8_in = slot_fp8_in[b/4];
+      prof_params[b].fp8_out = slot_fp8_out[b/4];
     end
   end
 
@@ -607,6 +617,32 @@ module tb_sched;
     return num_subs - 1;
   endfunction
 
+  // E4M3 tensors packed densely as [T][H][d] bytes beside BF16 ones of [T][H][2d] bytes, so each
+  // kind has its own strides. Scales are [H][T] words.
+  function automatic int add_fp8_job(int sq, int ctx, int slot, int head0, int heads, int tokens);
+    int s;
+    longint unsigned d;
+    longint unsigned addr_low;
+    s = add_job(sq, ctx, slot, head0, heads, tokens);
+    d = slot_dim128[slot] ? 128 : 64;
+    addr_low = addr_carry ? 64'hFFFF_FFC0 - 64'(s) * 64'h40 : 64'(s) * 64'h10_0000;
+    subs[s].has_ext = 1;
+    subs[s].desc.ext = 1'b1;
+    subs[s].desc.head_stride = 32'(2 * d);
+    subs[s].desc.token_stride = 32'(2 * d * longint'(heads));
+    subs[s].ext = '0;
+    subs[s].ext.opcode = MEL_OPCODE_EXT;
+    subs[s].ext.fp8_head_stride = 32'(d);
+    subs[s].ext.fp8_token_stride = 32'(d * longint'(heads));
+    // with addr_carry the scale words of a job run over a 4 GiB boundary after 16 or 32 words
+    if (addr_carry) addr_low = 64'hFFFF_FFC0 - 64'(s % 2) * 64'h40;
+    subs[s].ext.q_scale = 64'h6_0000_0000 + addr_low;
+    subs[s].ext.k_scale = 64'h7_0000_0000 + addr_low;
+    subs[s].ext.v_scale = 64'h8_0000_0000 + addr_low;
+    subs[s].ext.o_scale = 64'h9_0000_0000 + addr_low;
+    return s;
+  endfunction
+
   function automatic int add_cmd(mel_cmd_op_e op, int ctx, int cq);
     sub_t u;
     u = '{default: 0, cmd: '0, start: '0, exp_code: MEL_ERR_OK};
@@ -711,6 +747,7 @@ module tb_sched;
   localparam int EvNormSpillDone = 7;
   localparam int EvWriteB = 8;
   localparam int EvCopyDone = 9;
+  localparam int EvExtBeat = 10;
 
   event_t events[$];
   event_t posted[$];
@@ -1180,6 +1217,49 @@ module tb_sched;
     end
   end
 
+  // expected row and scale addresses
+  function automatic logic [63:0] row_address(int s, logic [63:0] base, bit fp8, int h, int t);
+    longint unsigned head_stride;
+    longint unsigned token_stride;
+    head_stride  = fp8 ? subs[s].ext.fp8_head_stride : subs[s].desc.head_stride;
+    token_stride = fp8 ? subs[s].ext.fp8_token_stride : subs[s].desc.token_stride;
+    return base + 64'(h - int'(subs[s].desc.head0)) * head_stride + 64'(t) * token_stride;
+  endfunction
+
+  function automatic logic [63:0] scale_address(int s, logic [63:0] base, int h, int t);
+    return base + (64'(h - int'(subs[s].desc.head0)) * 64'(subs[s].desc.tokens) + 64'(t)) * 4;
+  endfunction
+
+  int fp8_tasks = 0;
+  int fp8_slot_tasks[MEL_NUM_SLOTS];
+  int fp8_passes = 0;
+
+  task automatic check_task_inputs(int s, int h);
+    bit fp8;
+    logic [31:0] exp_stride;
+    fp8 = slot_fp8_in[subs[s].desc.slot];
+    exp_stride = fp8 ? subs[s].ext.fp8_token_stride : subs[s].desc.token_stride;
+    if (task_cmd.q_addr != row_address(s, subs[s].desc.q_addr, fp8, h, 0) ||
+        task_cmd.k_addr != row_address(s, subs[s].desc.k_addr, fp8, h, 0) ||
+        task_cmd.v_addr != row_address(s, subs[s].desc.v_addr, fp8, h, 0))
+      fail($sformatf("task addresses %h %h %h of head %0d", task_cmd.q_addr, task_cmd.k_addr,
+                     task_cmd.v_addr, h));
+    if (task_cmd.token_stride != exp_stride)
+      fail($sformatf("task token stride %h, expected %h", task_cmd.token_stride, exp_stride));
+    if ($isunknown({task_cmd.q_scale, task_cmd.k_scale, task_cmd.v_scale}))
+      fail("task scale address unknown");
+    if (subs[s].has_ext) begin
+      if (!sub_ext_sent[s]) fail($sformatf("head task of submission %0d before its extension", s));
+      fp8_tasks++;
+      fp8_slot_tasks[subs[s].desc.slot]++;
+      if (task_cmd.q_scale != scale_address(s, subs[s].ext.q_scale, h, 0) ||
+          task_cmd.k_scale != scale_address(s, subs[s].ext.k_scale, h, 0) ||
+          task_cmd.v_scale != scale_address(s, subs[s].ext.v_scale, h, 0))
+        fail($sformatf("task scale addresses %h %h %h of head %0d", task_cmd.q_scale,
+                       task_cmd.k_scale, task_cmd.v_scale, h));
+    end
+  endtask
+
   task automatic step();
     int beat_sent;
     int done_sent;
@@ -1241,6 +1321,8 @@ module tb_sched;
       cslot_ctx[cs] = int'(ctx_lookup.ctx);
       cslot_pins[cs]++;
       post(EvLookupRsp, lat(6), int'(ctx_lookup.job), cs, 0);
+      // the extension slot is read once its first slot is admitted
+      if (subs[s].has_ext) post(EvExtBeat, 1, int'(ctx_lookup.job), s, 0);
     end
     ctx_lookup_ready <= chance(rate_ready);
     if (ctx_unpin_valid) begin
@@ -1473,16 +1555,14 @@ module tb_sched;
       if (page_clear[p] != subs[s].start.fresh[h]) fail($sformatf("page clear for head %0d", h));
       if (page_dim[p] != subs[s].dim128) fail("page dimension");
       if (task_cmd.tokens != subs[s].desc.tokens) fail("task tokens");
-      if (task_cmd.q_addr != subs[s].desc.q_addr + off || task_cmd.k_addr != subs[s].desc.k_addr + off ||
-          task_cmd.v_addr != subs[s].desc.v_addr + off)
-        fail("task addresses");
+      check_task_inputs(s, h);
       if (slot_gating[subs[s].desc.slot] == MEL_GATE_SCALAR) begin
         if (task_cmd.g_addr != subs[s].desc.g_addr +
             64'(h - int'(subs[s].desc.head0)) * 64'(subs[s].desc.tokens) * 2)
           fail("scalar gate address");
       end else if (task_cmd.g_addr != subs[s].desc.g_addr + off) fail("gate address");
       if (task_cmd.buf_idx != slot_buf(int'(subs[s].desc.slot))) fail("task profile buffer");
-      if (task_cmd.token_stride != subs[s].desc.token_stride) fail("task token stride");
+      if (task_cmd.g_token_stride != subs[s].desc.token_stride) fail("task gate token stride");
     end
     task_ready <= chance(rate_ready);
 
@@ -1556,11 +1636,16 @@ module tb_sched;
       if (!page_used[p] || !page_task[p] || page_aborted[p]) fail("pass on a page without a task");
       else begin
         h = page_head[p];
-        exp_out = subs[s].desc.o_addr +
-            64'(h - int'(subs[s].desc.head0)) * 64'(subs[s].desc.head_stride) +
-            64'(page_passes[p]) * 64'(subs[s].desc.token_stride);
+        exp_out = row_address(s, subs[s].desc.o_addr, slot_fp8_out[subs[s].desc.slot], h,
+                              page_passes[p]);
         if (pass.out_addr != exp_out)
           fail($sformatf("pass out address %h, expected %h", pass.out_addr, exp_out));
+        if (subs[s].has_ext &&
+            pass.scale_addr != scale_address(s, subs[s].ext.o_scale, h, page_passes[p]))
+          fail($sformatf("pass scale address %h, expected %h", pass.scale_addr,
+                         scale_address(s, subs[s].ext.o_scale, h, page_passes[p])));
+        if ($isunknown(pass.scale_addr)) fail("pass scale address unknown");
+        fp8_passes += int'(subs[s].has_ext);
         if (pass.last != (page_passes[p] == page_tokens[p] - 1)) fail("pass last flag");
         if (pass.job != 5'(sub_entry[s])) fail("pass job");
         if (pass.dim128 != page_dim[p]) fail("pass dimension");
@@ -1599,6 +1684,10 @@ module tb_sched;
       page_done_norm[p]++;
       job_writes[sub_entry[page_sub[p]]]++;
       post(EvWriteB, lat(15), sub_entry[page_sub[p]], 0, 0);
+      if (slot_fp8_out[subs[page_sub[p]].desc.slot]) begin
+        job_writes[sub_entry[page_sub[p]]]++;
+        post(EvWriteB, lat(25), sub_entry[page_sub[p]], 0, 0);
+      end
       void'(norm_q.pop_front());
     end
 
@@ -1713,6 +1802,20 @@ module tb_sched;
       taken = 0;
       if (e.due <= cycle) begin
         unique case (e.kind)
+          EvExtBeat:
+          if (!beat_sent) begin
+            mel_rd_beat_t b;
+            b = '0;
+            b.dst = MEL_RD_DESC;
+            b.dst_idx = 6'(e.a);
+            b.dst_off = 10'd1;
+            b.data = subs[e.b].ext;
+            rd_beat <= b;
+            rd_beat_valid <= 1'b1;
+            beat_sent = 1;
+            taken = 1;
+            sub_ext_sent[e.b] = 1;
+          end
           EvDescBeat:
           if (!beat_sent) begin
             mel_rd_beat_t b;
@@ -1900,6 +2003,8 @@ module tb_sched;
       slot_committed[s] = s != 7;
       slot_dim128[s] = s % 2 == 0;
       slot_gating[s] = mel_gate_e'(s % 3);
+      slot_fp8_in[s] = 0;
+      slot_fp8_out[s] = 0;
     end
   endfunction
 
@@ -2444,6 +2549,29 @@ module tb_sched;
       void'(add_job(0, 9, 1, 0, 4, 2));
       void'(add_ring_migrate(9, 1, 3));
       void'(add_job(1, 9, 1, 0, 4, 1));
+    end else if (test_name == "fp8") begin
+      // both dimensions in every mix of E4M3 inputs and outputs, with BF16 jobs on slot 6
+      rate_ready = 80;
+      slot_fp8_in[0]  = 1;
+      slot_fp8_out[0] = 1;
+      slot_fp8_in[1]  = 1;
+      slot_fp8_in[2]  = 1;
+      slot_fp8_out[3] = 1;
+      slot_fp8_out[4] = 1;
+      slot_fp8_in[5]  = 1;
+      slot_fp8_out[5] = 1;
+      for (int i = 0; i < 48; i++) begin
+        int c;
+        int slot;
+        slot = i < 7 ? i : int'($urandom % 7);
+        c = 2 * int'($urandom % 3) + (slot % 2);
+        if (slot == 6)
+          void'(add_job(int'($urandom % 4), c, slot, int'($urandom % 4), 1 + int'($urandom % 4),
+                        1 + int'($urandom % 12)));
+        else
+          void'(add_fp8_job(int'($urandom % 4), c, slot, int'($urandom % 4),
+                            1 + int'($urandom % 4), 1 + int'($urandom % 12)));
+      end
     end else if (test_name == "snapshot_stop") begin
       // a snapshot write fails while its read-out is still open
       rate_ready = 85;
@@ -2603,6 +2731,7 @@ module tb_sched;
       sub_committed[i] = 0;
       sub_started[i] = 0;
       sub_admitted[i] = 0;
+      sub_ext_sent[i] = 0;
       sub_entry[i] = -1;
       sub_fills_state[i] = 0;
       sub_fills_z[i] = 0;
@@ -2821,6 +2950,13 @@ module tb_sched;
       $display("%s: %0d jobs failed while a snapshot was read out", test_name, snapshot_stops);
       if (test_name == "snapshot_stop" && snapshot_stops < 2)
         fail($sformatf("only %0d jobs failed while a snapshot was read out", snapshot_stops));
+      if (test_name == "fp8") begin
+        for (int slot = 0; slot < 6; slot++) begin
+          if (fp8_slot_tasks[slot] == 0) fail($sformatf("no E4M3 head task on slot %0d", slot));
+        end
+        if (fp8_passes == 0) fail("no pass of an E4M3 job");
+        $display("fp8: %0d head tasks and %0d passes of E4M3 jobs checked", fp8_tasks, fp8_passes);
+      end
     end
     if (errors == 0) begin
       $display("TEST PASSED");
