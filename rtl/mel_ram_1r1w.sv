@@ -214,9 +214,16 @@ module mel_ram_1r1w #(
   end
 
 `ifndef SYNTHESIS
+  // A random start state can leave the synchronized reset low at time zero with no falling edge,
+  // so the enables sampled at the first clock edge predate any reset and are not checked.
+  /* verilator lint_off PROCASSINIT */  // a simulation-only flag, never built
+  logic checking = 1'b0;
+  always @(posedge clk) checking <= 1'b1;
+  /* verilator lint_on PROCASSINIT */
+
   // same-address read and write is left undefined because the register file macro does not forward
   a_no_collision :
-  assert property (@(posedge clk) wr_en && rd_en |-> wr_addr != rd_addr)
+  assert property (@(posedge clk) checking && wr_en && rd_en |-> wr_addr != rd_addr)
   else $error("mel_ram_1r1w: read and write of address %0d in one cycle", wr_addr);
 
   if (DEPTH != 2 ** AddrW) begin : g_addr_check
