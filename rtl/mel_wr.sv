@@ -582,6 +582,21 @@ module mel_wr
     end
   end
 
+  // output beats may enable whole words only, records their own 16 bytes, the rest every byte
+  logic strobe_words;
+
+  always_comb begin
+    strobe_words = 1'b1;
+    for (int word = 0; word < MEL_AXI_STRB_W / 4; word++) begin
+      strobe_words &= w_beat.strb[4*word+:4] == 4'h0 || w_beat.strb[4*word+:4] == 4'hF;
+    end
+  end
+
+  a_w_strobes :
+  assert property (@(posedge clk) disable iff (!rst_n) w_take |-> w_beat.strb != '0 &&
+      (wq_head.src == MEL_WR_REC || (wq_head.src == MEL_WR_OUT ? strobe_words : w_beat.strb == '1)))
+  else $error("mel_wr: source %0d beat with strobes %h", wq_head.src, w_beat.strb);
+
   a_w_after_aw :
   assert property (@(posedge clk) disable iff (!rst_n) w_valid |-> w_bursts_open != '0)
   else $error("mel_wr: w beat ahead of its aw");

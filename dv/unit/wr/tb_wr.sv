@@ -150,7 +150,19 @@ module tb_wr;
     return value;
   endfunction
 
+  // output beats of the strobe mode enable a hashed set of whole words, as scale beats do
   function automatic mel_strb_t beat_strb(int client, logic [63:0] addr);
+    logic [63:0] hash;
+    logic [15:0] words;
+    mel_strb_t strobes;
+    if (client == MEL_WR_OUT && mode == "strobe") begin
+      hash  = (addr >> 6) * 64'h9E37_79B9_7F4A_7C15;
+      words = hash[47:32];
+      if (hash[60:59] == 2'd0) words = 16'hFFFF;
+      if (words == '0) words = 16'h0001 << hash[3:0];
+      for (int w = 0; w < 16; w++) strobes[4*w+:4] = {4{words[w]}};
+      return strobes;
+    end
     if (client != MEL_WR_REC) return '1;
     return mel_strb_t'(64'hFFFF) << (16 * int'(addr[9:8]));
   endfunction
@@ -232,6 +244,8 @@ module tb_wr;
   int stat_copy_record_pass = 0;
   int stat_copy_bevt = 0;
   int stat_copy_bad = 0;
+  int stat_partial_beats = 0;
+  int stat_partial_burst_beats = 0;
 
   function automatic void fail(string text);
     errors++;
@@ -271,7 +285,8 @@ module tb_wr;
       beats = (mode == "throughput" || chance(50)) ? 256 * (1 + rand_below(4)) :
           1 + rand_below(130);
       MEL_WR_ZSPILL: beats = chance(50) ? 8 : 4;
-      MEL_WR_OUT: beats = chance(50) ? 4 : 2;
+      MEL_WR_OUT:
+      beats = (mode == "strobe") ? (chance(60) ? 1 : 1 + rand_below(4)) : (chance(50) ? 4 : 2);
       MEL_WR_COPY: beats = chance(70) ? 64 : 1 + rand_below(64);
       default: beats = 1;
     endcase
@@ -364,6 +379,8 @@ module tb_wr;
       data_gap_pct = 0;
       max_latency = 40;
       client_rate_pct = '{100, 100, 100, 30, 30, 100};
+    end else if (mode == "strobe") begin
+      client_rate_pct = '{3, 5, 30, 5, 10, 3};
     end else if (mode == "copy_id" || mode == "copy_held") begin
       // directed requests first, then random traffic
       run_cycles = 15000;
@@ -588,6 +605,10 @@ module tb_wr;
           if (s_w.data !== beat_data(addr)) fail($sformatf("w data wrong for address %h", addr));
           if (s_w.strb !== beat_strb(w_expect[0].client, addr))
             fail($sformatf("w strobes wrong for address %h", addr));
+          if (w_expect[0].client == MEL_WR_OUT && s_w.strb != '1) begin
+            stat_partial_beats++;
+            if (w_expect[0].len > 1) stat_partial_burst_beats++;
+          end
           if (s_w.last !== (w_expect[0].beat == w_expect[0].len - 1)) fail("wlast out of place");
           if (w_expect[0].serial >= 0) begin
             requests[w_expect[0].serial].written++;
@@ -967,6 +988,12 @@ module tb_wr;
       fail($sformatf(
            "w idle on %0d of %0d cycles with data owed", stat_window_gaps, stat_window_cycles));
     if (stat_requests < 100) fail($sformatf("only %0d requests completed", stat_requests));
+    if (mode == "strobe" && (stat_partial_beats < 100 || stat_partial_burst_beats < 20))
+      fail($sformatf(
+           "%0d partial output beats, %0d of them in longer bursts",
+           stat_partial_beats,
+           stat_partial_burst_beats
+           ));
     if (mode == "copy" && (stat_copy_bevt < 50 || stat_copy_bad == 0))
       fail($sformatf("%0d copy writes answered, %0d with errors", stat_copy_bevt, stat_copy_bad));
     $display(
