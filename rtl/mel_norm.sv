@@ -70,9 +70,12 @@ module mel_norm
     logic                  dim128;
     logic [MEL_JOB_W-1:0]  job;
     logic [MEL_ADDR_W-1:0] out_addr;
+    logic [MEL_ADDR_W-1:0] scale_addr;
+    logic                  head_last;
     fp32_t                 eps;
     logic                  round_tz;
     logic                  norm_en;
+    logic                  fp8_out;
   } pass_entry_t;
 
   typedef struct packed {
@@ -88,6 +91,11 @@ module mel_norm
     wr_data_t beat;
     logic     last;
   } out_beat_t;
+
+  typedef struct packed {
+    wr_req_t req;
+    logic    pass_end;
+  } out_req_t;
 
   /* verilator lint_off UNUSEDSIGNAL */  // the low half of the rounded pattern is dropped by design
   function automatic bf16_t narrow(input fp32_t f, input logic round_tz);
@@ -152,9 +160,12 @@ module mel_norm
       passes[start_slot].dim128 <= pass.dim128;
       passes[start_slot].job <= pass.job;
       passes[start_slot].out_addr <= pass.out_addr;
+      passes[start_slot].scale_addr <= pass.scale_addr;
+      passes[start_slot].head_last <= pass.last;
       passes[start_slot].eps <= start_params.eps;
       passes[start_slot].round_tz <= start_params.round_tz;
       passes[start_slot].norm_en <= start_params.norm_en;
+      passes[start_slot].fp8_out <= start_params.fp8_out;
     end
   end
 
@@ -348,21 +359,41 @@ module mel_norm
 
   assign head_sum = readout_head.sum;
   logic req_push;
-  wr_req_t req_entry;
+  out_req_t req_entry;
+  logic bf16_req_push;
+  logic bf16_promise;
+  logic fp8_req_valid;
+  wr_req_t fp8_req;
+  logic fp8_req_pass_end;
+  logic fp8_promise;
+  logic fp8_tile_room;
+  logic fp8_quiet;
+  logic beat_room;
   /* verilator lint_off UNUSEDSIGNAL */  // only the request fields are read here
   pass_entry_t out_entry;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // A BF16 row waits until the FP8 rows ahead of it are written, because its request is queued
+  // at once and would otherwise pass theirs.
   assign out_entry = passes[out_slot];
+  assign beat_room = 32'(data_count) + 32'(beats_promised) < DataDepth;
   assign readout_pop = readout_head_valid && (out_ptr != zdone_ptr) && recip_ready[out_slot] &&
-      (readout_head.col_tile[0] ? (32'(data_count) + 32'(beats_promised) < DataDepth) :
-                                  (readout_head.col_tile != '0 || req_push_ready));
-  assign req_push = readout_pop && (readout_head.col_tile == '0);
-  assign req_entry = '{
-          addr: out_entry.out_addr,
-          beats: out_entry.dim128 ? MEL_BEATS_W'(4) : MEL_BEATS_W'(2),
-          job: out_entry.job,
-          cq: 2'd0
+      (out_entry.fp8_out ? fp8_tile_room :
+       readout_head.col_tile[0] ? beat_room :
+       (readout_head.col_tile != '0 || (req_push_ready && fp8_quiet)));
+  assign bf16_req_push = readout_pop && !out_entry.fp8_out && (readout_head.col_tile == '0);
+  assign bf16_promise = readout_pop && !out_entry.fp8_out && readout_head.col_tile[0];
+  assign req_push = bf16_req_push || fp8_req_valid;
+  assign req_entry = fp8_req_valid ?
+      '{req: fp8_req, pass_end: fp8_req_pass_end} :
+      '{
+          req: '{
+              addr: out_entry.out_addr,
+              beats: out_entry.dim128 ? MEL_BEATS_W'(4) : MEL_BEATS_W'(2),
+              job: out_entry.job,
+              cq: 2'd0
+          },
+          pass_end: 1'b1
       };
 
   // The operands are registered to keep the reciprocal select off the first multiply stage. The
@@ -424,9 +455,16 @@ module mel_norm
   logic pass_nonfinite;
   logic data_push;
   out_beat_t data_entry;
+  logic at_round_fp8;
+  logic bf16_data_push;
+  logic fp8_data_valid;
+  wr_data_t fp8_data;
+  logic fp8_data_last;
+  logic fp8_data_promised;
 
   assign at_round_valid = scale_valid[RoundAt];
   assign at_round_slot  = scale_slot[RoundAt];
+  assign at_round_fp8   = passes[at_round_slot].fp8_out;
 
   always_comb begin
     result_nonfinite = 1'b0;
@@ -437,8 +475,46 @@ module mel_norm
     end
   end
 
-  assign data_push  = at_round_valid && scale_odd[RoundAt];
-  assign data_entry = '{beat: '{data: {half_beat, low_half}, strb: '1}, last: scale_last[RoundAt]};
+  assign bf16_data_push = at_round_valid && !at_round_fp8 && scale_odd[RoundAt];
+  assign data_push = bf16_data_push || fp8_data_valid;
+  assign data_entry = fp8_data_valid ?
+      '{beat: fp8_data, last: fp8_data_last} :
+      '{beat: '{data: {half_beat, low_half}, strb: '1}, last: scale_last[RoundAt]};
+
+  // FP8 rows
+  mel_norm_fp8 #(
+      .NUM_PAGES(NumPages),
+      .wr_req_t (wr_req_t),
+      .wr_data_t(wr_data_t)
+  ) u_fp8 (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start_valid    (pass_start && start_params.fp8_out),
+      .start_page     (page_t'(pass.page)),
+      .claim          (readout_pop && out_entry.fp8_out),
+      .tile_room      (fp8_tile_room),
+      .quiet          (fp8_quiet),
+      .tile_valid     (at_round_valid && at_round_fp8),
+      .tile           (result),
+      .tile_last      (scale_last[RoundAt]),
+      .tile_page      (passes[at_round_slot].page),
+      .tile_dim128    (passes[at_round_slot].dim128),
+      .tile_job       (passes[at_round_slot].job),
+      .tile_out_addr  (passes[at_round_slot].out_addr),
+      .tile_scale_addr(passes[at_round_slot].scale_addr),
+      .tile_head_last (passes[at_round_slot].head_last),
+      .tile_round_tz  (passes[at_round_slot].round_tz),
+      .req_room       (req_push_ready),
+      .beat_room      (beat_room),
+      .promise        (fp8_promise),
+      .req_valid      (fp8_req_valid),
+      .req            (fp8_req),
+      .req_pass_end   (fp8_req_pass_end),
+      .data_valid     (fp8_data_valid),
+      .data           (fp8_data),
+      .data_last      (fp8_data_last),
+      .data_promised  (fp8_data_promised)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -463,10 +539,11 @@ module mel_norm
 
   // write requests and beats
   out_beat_t data_head;
+  out_req_t req_head;
   logic [$clog2(ReqDepth+1)-1:0] req_count;
 
   mel_fifo #(
-      .T(wr_req_t),
+      .T(out_req_t),
       .DEPTH(ReqDepth)
   ) u_req_fifo (
       .clk(clk),
@@ -476,9 +553,11 @@ module mel_norm
       .push_data(req_entry),
       .pop_valid(out_req_valid),
       .pop_ready(out_req_ready),
-      .pop_data(out_req),
+      .pop_data(req_head),
       .count(req_count)
   );
+
+  assign out_req = req_head.req;
 
   mel_fifo #(
       .T(out_beat_t),
@@ -500,8 +579,10 @@ module mel_norm
   // pass pointers and completion
   logic done_fire;
   logic promise;
+  logic promise_kept;
 
-  assign promise = readout_pop && readout_head.col_tile[0];
+  assign promise = bf16_promise || fp8_promise;
+  assign promise_kept = bf16_data_push || (fp8_data_valid && fp8_data_promised);
   assign done_fire = (done_ptr != req_ptr) && (done_ptr != data_ptr) && (done_ptr != zdone_ptr);
   assign norm_done_valid = done_fire;
   assign norm_done_page = MEL_PAGE_W'(passes[done_slot].page);
@@ -521,7 +602,7 @@ module mel_norm
     end else begin
       readout_credit <= readout_credit + ReadoutCreditW'(readout_pop) -
           (pass_start ? (pass.dim128 ? ReadoutCreditW'(8) : ReadoutCreditW'(4)) : '0);
-      beats_promised <= beats_promised + 3'(promise) - 3'(data_push);
+      beats_promised <= beats_promised + 3'(promise) - 3'(promise_kept);
       if (pass_start) begin
         start_ptr <= start_ptr + 1'b1;
         recip_ready[start_slot] <= 1'b0;
@@ -530,7 +611,7 @@ module mel_norm
       if (z_wb_valid && zctrl_line[MEL_FP_FMA_LAT-1].last) zdone_ptr <= zdone_ptr + 1'b1;
       if (recip_valid) recip_ready[recip_slot] <= 1'b1;
       if (readout_pop && readout_head.last) out_ptr <= out_ptr + 1'b1;
-      if (out_req_valid && out_req_ready) req_ptr <= req_ptr + 1'b1;
+      if (out_req_valid && out_req_ready && req_head.pass_end) req_ptr <= req_ptr + 1'b1;
       if (out_data_valid && out_data_ready && data_head.last) data_ptr <= data_ptr + 1'b1;
       if (done_fire) done_ptr <= done_ptr + 1'b1;
     end
@@ -640,6 +721,15 @@ module mel_norm
   assert property (@(posedge clk) disable iff (!rst_n)
                    fill_take |-> !(z_wb_valid && z_wb_page == fill_page))
   else $error("mel_norm: z fill of page %0d during its update", fill_page);
+
+  a_req_push_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(bf16_req_push && fp8_req_valid) &&
+                   !(bf16_data_push && fp8_data_valid) && !(bf16_promise && fp8_promise))
+  else $error("mel_norm: BF16 and FP8 rows queued writes in one cycle");
+
+  a_req_room :
+  assert property (@(posedge clk) disable iff (!rst_n) req_push |-> req_push_ready)
+  else $error("mel_norm: output request queue overflow");
 
   a_out_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -26,6 +26,7 @@ rtl/mel_fmap_stream.sv
 rtl/mel_fmap.sv
 rtl/mel_norm_recip.sv
 rtl/mel_norm_den.sv
+rtl/mel_norm_fp8.sv
 rtl/mel_norm.sv
 rtl/mel_csr_cq.sv
 rtl/mel_csr_fetch.sv

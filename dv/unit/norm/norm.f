@@ -13,6 +13,7 @@ rtl/mel_ram_1r1w.sv
 rtl/mel_fifo.sv
 rtl/mel_norm_recip.sv
 rtl/mel_norm_den.sv
+rtl/mel_norm_fp8.sv
 rtl/mel_norm.sv
 dv/tb/mel_model_dpi.sv
 dv/unit/norm/tb_norm.sv
