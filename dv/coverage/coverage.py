@@ -40,7 +40,8 @@ ANNOTATE = "verilator_coverage --annotate {folder} {merged}"
 COVER_FILES = {"dv/coverage/mel_cover_cq.sv": "rtl/mel_csr_cq.sv",
                "dv/coverage/mel_cover_prof.sv": "rtl/mel_prof.sv",
                "dv/coverage/mel_cover_sched.sv": "rtl/mel_sched.sv",
-               "dv/coverage/mel_cover_ctx.sv": "rtl/mel_ctx.sv"}
+               "dv/coverage/mel_cover_ctx.sv": "rtl/mel_ctx.sv",
+               "dv/coverage/mel_cover_norm.sv": "rtl/mel_norm_fp8.sv"}
 
 # Every build that holds the array verilates its cells and adder trees once as hierarchical
 # blocks. The liveness pass is left out, because on the inlined testbench tasks it took four
