@@ -215,6 +215,8 @@ module mel_sched_disp
   logic [       31:0] out_stride_q;
   logic [   LowW-1:0] scale_offset;
 
+  // the scalar gate offset is (h-h0)*T*2 bytes whatever the gating, so twice it is the
+  // offset of the head's first scale word
   assign in_fp8       = prof_params[op_buf_q].fp8_in;
   assign out_fp8      = prof_params[op_buf_q].fp8_out;
   assign scale_offset = {op_gate_q[LowW-2:0], 1'b0};
@@ -313,7 +315,7 @@ module mel_sched_disp
   assign g_low = add_low(op_desc_q.g_addr[LowW-1:0], op_gate_step_q[LowW-1:0]);
   assign out_low = add_low(op_desc_q.o_addr[LowW-1:0], out_offset_q[LowW-1:0]);
 
-  // row scales, one word per head and token, so a head starts T words after the one before
+  // row scales
   assign q_scale_low = add_low(op_ext_q.q_scale[LowW-1:0], scale_offset);
   assign k_scale_low = add_low(op_ext_q.k_scale[LowW-1:0], scale_offset);
   assign v_scale_low = add_low(op_ext_q.v_scale[LowW-1:0], scale_offset);
