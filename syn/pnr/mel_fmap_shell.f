@@ -26,6 +26,7 @@ rtl/mel_fmap_map.sv
 rtl/mel_fmap_stream.sv
 rtl/mel_fmap_scale.sv
 rtl/mel_fmap_v.sv
+rtl/mel_fmap_prep.sv
 rtl/mel_fmap.sv
 rtl/mel_norm_recip.sv
 rtl/mel_norm_den.sv

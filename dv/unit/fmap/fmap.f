@@ -16,6 +16,7 @@ rtl/mel_fmap_map.sv
 rtl/mel_fmap_stream.sv
 rtl/mel_fmap_scale.sv
 rtl/mel_fmap_v.sv
+rtl/mel_fmap_prep.sv
 rtl/mel_fmap.sv
 dv/tb/mel_model_dpi.sv
 dv/unit/fmap/tb_fmap.sv

@@ -173,7 +173,7 @@ to ports. Every module under mel_top is laid out in at least one unit of
 | mel_array_cell, mel_array_tree, mel_array_slice | mel_array_cell, mel_array_tree |
 | mel_array | mel_array |
 | mel_norm, mel_norm_slice, mel_norm_recip | mel_norm, mel_norm_den, mel_norm_recip |
-| mel_fmap, mel_fmap_lane, mel_fmap_fetch | mel_fmap, mel_fmap_stream, mel_fmap_map, mel_fmap_lane, mel_fmap_fetch |
+| mel_fmap, mel_fmap_lane, mel_fmap_fetch | mel_fmap, mel_fmap_prep, mel_fmap_stream, mel_fmap_map, mel_fmap_lane, mel_fmap_fetch |
 | mel_sched, mel_sched_jobs, mel_sched_pages, mel_sched_copy | mel_sched, mel_sched_jobs, mel_sched_admit, mel_sched_start, mel_sched_disp, mel_sched_retire, mel_sched_rr, mel_sched_pages, mel_sched_copy |
 | mel_ctx | mel_ctx, mel_ctx_lines, mel_ctx_store, mel_ctx_fault |
 | mel_csr | mel_csr, mel_csr_fetch, mel_csr_cq |
