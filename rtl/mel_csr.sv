@@ -506,7 +506,15 @@ module mel_csr
       AddrProfSlot: global_rdata = 32'(prof_slot);
       AddrProfParam0:
       global_rdata = {
-        24'b0, staging.round_tz, staging.norm_en, staging.gating, staging.fmap, 1'b0, staging.dim128
+        22'b0,
+        staging.fp8_out,
+        staging.fp8_in,
+        staging.round_tz,
+        staging.norm_en,
+        staging.gating,
+        staging.fmap,
+        1'b0,
+        staging.dim128
       };
       AddrProfEps: global_rdata = staging.eps;
       AddrProfTableIndex: global_rdata = {24'b0, table_index};

@@ -197,6 +197,8 @@ module mel_prof
           params_q[b].gating   <= mel_gate_e'(profw.data[5:4]);
           params_q[b].norm_en  <= profw.data[6];
           params_q[b].round_tz <= profw.data[7];
+          params_q[b].fp8_in   <= profw.data[8];
+          params_q[b].fp8_out  <= profw.data[9];
         end
         if (eps_write && write_buf == MEL_BUF_W'(b)) begin
           params_q[b].eps <= profw.data;

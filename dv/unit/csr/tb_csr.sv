@@ -703,6 +703,8 @@ module tb_csr;
     join
     expect_reg(RegProfTableIndex, 192);
     prof_staging[5] = '{
+        fp8_out: 1'b1,
+        fp8_in: 1'b0,
         eps: 32'h4000_0000,
         round_tz: 1'b1,
         norm_en: 1'b0,
@@ -710,7 +712,7 @@ module tb_csr;
         fmap: MEL_FMAP_QUAD,
         dim128: 1'b1
     };
-    expect_reg(RegProfParam0, 32'hAD);
+    expect_reg(RegProfParam0, 32'h2AD);
     expect_reg(RegProfEps, 32'h4000_0000);
     prof_status[3] = '{
         version: 16'h1234,

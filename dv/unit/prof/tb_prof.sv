@@ -59,7 +59,7 @@ module tb_prof;
 
   // profile content as the host wrote it
   typedef struct {
-    bit [7:0]  param0;
+    bit [9:0]  param0;
     bit [31:0] eps;
     bit        param0_known;
     bit        eps_known;
@@ -127,12 +127,12 @@ module tb_prof;
     return n;
   endfunction
 
-  function automatic bit [7:0] param0_bits(input mel_prof_params_t p);
-    return {p.round_tz, p.norm_en, p.gating, p.fmap, 1'b0, p.dim128};
+  function automatic bit [9:0] param0_bits(input mel_prof_params_t p);
+    return {p.fp8_out, p.fp8_in, p.round_tz, p.norm_en, p.gating, p.fmap, 1'b0, p.dim128};
   endfunction
 
-  function automatic bit [7:0] param0_mask(input bit [31:0] data);
-    return {data[7:4], data[3:2], 1'b0, data[0]};
+  function automatic bit [9:0] param0_mask(input bit [31:0] data);
+    return {data[9:4], data[3:2], 1'b0, data[0]};
   endfunction
 
   // cycle and watchdog
@@ -378,7 +378,7 @@ module tb_prof;
   endtask
 
   task automatic staging_readback(input int slot);
-    bit [31:0] p0 = $urandom() & 32'hFD;
+    bit [31:0] p0 = $urandom() & 32'h3FD;
     bit [31:0] eps = $urandom();
     step(1, slot, 0, 0, p0, 0, 0, 0, 0, -1, 0, 0, 0);
     step(1, slot, 1, 0, eps, 0, 0, 0, 0, -1, 0, 0, 0);
@@ -410,14 +410,14 @@ module tb_prof;
     quiet(3);
     if (slots[2].version != 2) fail("second commit with no old buffer did not retire");
     acquire(2);
-    write_profile(2, 32'h0000_0009, 32'h3F80_0000, 1'b1);
+    write_profile(2, 32'h0000_0309, 32'h3F80_0000, 1'b1);
     commit(2);
     quiet(100);
     if (slots[2].version != 2 || !slots[2].has_pending) fail("commit retired while held");
     // superseding commits while the old buffer is held
-    write_profile(2, 32'h0000_00C1, 32'h3C23_D70A, 1'b0);
+    write_profile(2, 32'h0000_01C1, 32'h3C23_D70A, 1'b0);
     commit(2);
-    write_profile(2, 32'h0000_0031, 32'h3DCC_CCCD, 1'b1);
+    write_profile(2, 32'h0000_0231, 32'h3DCC_CCCD, 1'b1);
     commit(2);
     quiet(20);
     if (status[2].superseded != 4'd2) fail("superseded count is not 2");
