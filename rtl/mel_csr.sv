@@ -6,7 +6,9 @@ module mel_csr
     parameter type rd_req_t = mel_rd_req_t,
     parameter type rd_done_t = mel_rd_done_t,
     parameter type rec_done_t = mel_rec_done_t,
-    parameter type profw_t = mel_profw_t
+    parameter type profw_t = mel_profw_t,
+    parameter type ext_req_t = mel_ext_req_t,
+    parameter type ext_rsp_t = mel_ext_rsp_t
 ) (
     input  logic                                   clk,
     input  logic                                   rst_n,
@@ -46,6 +48,12 @@ module mel_csr
     output logic                                   alloc_valid,
     output alloc_t                                 alloc,
     output logic             [     MEL_NUM_SQ-1:0] sq_halted,
+    input  logic                                   ext_req_valid,
+    input  ext_req_t                               ext_req,
+    output logic                                   ext_rsp_valid,
+    output ext_rsp_t                               ext_rsp,
+    input  logic                                   drop_valid,
+    input  logic             [      MEL_JOB_W-1:0] drop_job,
     // descriptor fetch
     output logic                                   rd_req_valid,
     input  logic                                   rd_req_ready,
@@ -401,13 +409,16 @@ module mel_csr
   logic                       claim_valid;
   logic [                1:0] claim_cq;
   logic                       fetch_busy;
+  logic [                1:0] credit_return[MEL_NUM_CQ];
 
   mel_csr_fetch #(
       .CFG       (CFG),
       .alloc_t   (alloc_t),
       .rd_req_t  (rd_req_t),
       .rd_done_t (rd_done_t),
-      .rec_done_t(rec_done_t)
+      .rec_done_t(rec_done_t),
+      .ext_req_t (ext_req_t),
+      .ext_rsp_t (ext_rsp_t)
   ) u_fetch (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -431,6 +442,13 @@ module mel_csr
       .alloc_valid    (alloc_valid),
       .alloc          (alloc),
       .sq_halted      (sq_halted),
+      .ext_req_valid  (ext_req_valid),
+      .ext_req        (ext_req),
+      .ext_rsp_valid  (ext_rsp_valid),
+      .ext_rsp        (ext_rsp),
+      .drop_valid     (drop_valid),
+      .drop_job       (drop_job),
+      .credit_return  (credit_return),
       .rd_req_valid   (rd_req_valid),
       .rd_req_ready   (rd_req_ready),
       .rd_req         (rd_req),
@@ -455,6 +473,7 @@ module mel_csr
       .reg_wr_head_mask(byte_mask[MEL_RING_W-1:0]),
       .claim_valid     (claim_valid),
       .claim_cq        (claim_cq),
+      .credit_return   (credit_return),
       /* verilator lint_off PINCONNECTEMPTY */  // fetch takes the registered credit
       .credit_ok       (),
       /* verilator lint_on PINCONNECTEMPTY */

@@ -18,6 +18,7 @@ module mel_csr_cq
     // credits for the fetch path
     input  logic                               claim_valid,
     input  logic         [                1:0] claim_cq,
+    input  logic         [                1:0] credit_return[MEL_NUM_CQ],
     output logic         [     MEL_NUM_CQ-1:0] credit_ok,
     output logic         [     MEL_NUM_CQ-1:0] credit_ready,
     output logic         [     MEL_NUM_CQ-1:0] faulted,
@@ -214,7 +215,8 @@ module mel_csr_cq
         end
 
         // credits
-        claims[n] <= claims[n] + claim_t'(claim_hit[n]) - claim_t'(done_hit[n]);
+        claims[n] <= claims[n] + claim_t'(claim_hit[n]) - claim_t'(done_hit[n]) -
+            claim_t'(credit_return[n]);
         inflight[n] <= inflight[n] + claim_t'(take_hit[n])
             - claim_t'(done_hit[n] && !rec_done.dropped);
 
@@ -326,6 +328,12 @@ module mel_csr_cq
     a_done_claimed :
     assert property (@(posedge clk) disable iff (!rst_n) done_hit[n] |-> claims[n] != '0)
     else $error("mel_csr_cq: ring %0d record done with no claim", n);
+
+    // a credit is returned only by an entry that was claimed and will write no record
+    a_return_claimed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        credit_return[n] != '0 |-> 32'(claims[n]) >= 32'(inflight[n]) + 32'(credit_return[n]))
+    else $error("mel_csr_cq: ring %0d returned a credit it had not claimed", n);
 
     a_take_claimed :
     assert property (@(posedge clk) disable iff (!rst_n) take_hit[n] |-> claims[n] > inflight[n])

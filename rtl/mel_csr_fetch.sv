@@ -5,7 +5,9 @@ module mel_csr_fetch
     parameter type alloc_t = mel_alloc_t,
     parameter type rd_req_t = mel_rd_req_t,
     parameter type rd_done_t = mel_rd_done_t,
-    parameter type rec_done_t = mel_rec_done_t
+    parameter type rec_done_t = mel_rec_done_t,
+    parameter type ext_req_t = mel_ext_req_t,
+    parameter type ext_rsp_t = mel_ext_rsp_t
 ) (
     input  logic                            clk,
     input  logic                            rst_n,
@@ -35,6 +37,16 @@ module mel_csr_fetch
     output logic                            alloc_valid,
     output alloc_t                          alloc,
     output logic      [     MEL_NUM_SQ-1:0] sq_halted,
+    // extension slots of pairs
+    input  logic                            ext_req_valid,
+    input  ext_req_t                        ext_req,
+    output logic                            ext_rsp_valid,
+    output ext_rsp_t                        ext_rsp,
+    input  logic                            drop_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // entries past the table size are never allocated
+    input  logic      [      MEL_JOB_W-1:0] drop_job,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic      [                1:0] credit_return   [MEL_NUM_CQ],
     // descriptor reads
     output logic                            rd_req_valid,
     input  logic                            rd_req_ready,
@@ -55,7 +67,7 @@ module mel_csr_fetch
   localparam int unsigned IndexW = MEL_RING_W;
   localparam int unsigned EntryW = $clog2(NumJobs + 1);
   localparam int unsigned JobIdxW = $clog2(NumJobs);
-  localparam int unsigned DescDepth = 2;
+  localparam int unsigned DescDepth = 3;
   localparam logic [MEL_AXIL_ADDR_W-1:0] RegionBase = 16'h0100;
   localparam int unsigned LowW = 32;
 
@@ -128,6 +140,19 @@ module mel_csr_fetch
   rd_req_t desc_push;
   logic    desc_push_ready;
   logic [$clog2(DescDepth+1)-1:0] desc_count;
+  logic    desc_room;
+  logic    offer_push;
+  logic    ext_rd_valid;
+  rd_req_t ext_rd;
+  logic    ext_push;
+  rd_req_t queue_push;
+
+  // A fetch leaves room for one extension read, so an extension never waits on the
+  // descriptor fetches that follow it.
+  assign desc_room  = 32'(desc_count) < DescDepth - 1;
+  assign offer_push = offer_fire && !offer.is_cmd;
+  assign ext_push   = ext_rd_valid && !offer_push && desc_push_ready;
+  assign queue_push = ext_push ? ext_rd : desc_push;
 
   always_comb begin
     desc_push         = '0;
@@ -145,9 +170,9 @@ module mel_csr_fetch
   ) u_desc (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(offer_fire && !offer.is_cmd),
+      .push_valid(offer_push || ext_push),
       .push_ready(desc_push_ready),
-      .push_data (desc_push),
+      .push_data (queue_push),
       .pop_valid (rd_req_valid),
       .pop_ready (rd_req_ready),
       .pop_data  (rd_req),
@@ -164,6 +189,8 @@ module mel_csr_fetch
   logic   [Rings-1:0] eligible;
   logic               run;
   logic               cmd_go;
+
+  logic   [Rings-1:0] ext_hold;
 
   assign run    = enable && !quiesce && !offer_valid;
   assign cmd_go = run && cmd_valid && credit_ready[cmd.cq] && !cq_faulted[cmd.cq];
@@ -198,8 +225,8 @@ module mel_csr_fetch
       addr_written[n] = write_ring[n] &&
           (reg_offset == OffBaseLo || reg_offset == OffBaseHi || reg_offset == OffHead);
       has_work[n] = (tail[n] & mask[n]) != head[n];
-      eligible[n] = run && desc_push_ready && ring_enable[n] && !halted[n] && has_work_q[n]
-          && credit_ready[n] && !cq_faulted[n];
+      eligible[n] = run && desc_room && ring_enable[n] && !halted[n] && has_work_q[n]
+          && credit_ready[n] && !cq_faulted[n] && !ext_hold[n];
     end
   end
 
@@ -239,6 +266,70 @@ module mel_csr_fetch
   assign cmd_pop     = cmd_go;
   assign claim_valid = cmd_go || sq_go;
   assign claim_cq    = cmd_go ? cmd.cq : pick;
+
+  // extension of a pair
+  logic   [JobIdxW-1:0] job_next     [NumJobs];
+  logic   [  NumJobs-1:0] job_next_valid;
+  logic   [JobIdxW-1:0] ring_last    [Rings];
+  logic   [  Rings-1:0] ring_last_valid;
+  logic   [JobIdxW-1:0] ext_first;
+  logic   [        1:0] ext_ring;
+  logic                 ext_offer;
+  logic                 ext_cancel;
+  logic   [  Rings-1:0] ext_read;
+  logic   [  Rings-1:0] ext_dropped;
+  logic   [  Rings-1:0] drop_hit;
+  logic   [JobIdxW-1:0] drop_entry;
+
+  logic   [       63:0] ext_addr;
+
+  assign ext_addr = {
+    base[ext_ring][63:LowW] + (64 - LowW)'(desc_low_q[ext_ring][LowW-6]),
+    desc_low_q[ext_ring][LowW-7:0],
+    6'b0
+  };
+  assign ext_first  = ext_req.job[JobIdxW-1:0];
+  assign ext_ring   = ext_req.sq;
+  assign ext_offer  = offer_valid && !offer.is_cmd && offer.sq == ext_ring;
+  assign drop_entry = drop_job[JobIdxW-1:0];
+
+  // Slot i + 1 is in the table when a later fetch of the ring was allocated behind the first
+  // slot, in the offer when it waits for an entry, and otherwise still at SQ_HEAD. An offer
+  // that has no entry yet is withdrawn and read as the extension, because the entry it waits
+  // for may be the one that the pair frees.
+  always_comb begin
+    ext_rsp_valid = ext_req_valid;
+    ext_rsp       = '0;
+    ext_cancel    = 1'b0;
+    ext_read      = '0;
+    ext_hold      = '0;
+    if (ext_req_valid) begin
+      ext_hold[ext_ring] = 1'b1;
+      if (job_next_valid[ext_first]) begin
+        ext_rsp.way = MEL_EXT_TAKE;
+        ext_rsp.job = MEL_JOB_W'(job_next[ext_first]);
+      end else if (ext_offer && alloc_ready) begin
+        ext_rsp.way = MEL_EXT_TAKE;
+        ext_rsp.job = alloc_idx;
+      end else if (ext_offer) begin
+        ext_rsp.way = MEL_EXT_READ;
+        ext_cancel  = 1'b1;
+      end else if ((tail[ext_ring] & mask[ext_ring]) != head[ext_ring]) begin
+        ext_rsp.way        = MEL_EXT_READ;
+        ext_read[ext_ring] = 1'b1;
+      end else begin
+        ext_rsp.way = MEL_EXT_MISSING;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int n = 0; n < Rings; n++) begin
+      ext_dropped[n]   = ext_cancel && offer.sq == 2'(n);
+      drop_hit[n]      = drop_valid && job_ring[drop_entry] == 2'(n);
+      credit_return[n] = 2'(ext_dropped[n]) + 2'(drop_hit[n]);
+    end
+  end
 
   // ring state
   logic [  Rings-1:0] sq_fetch;
@@ -288,7 +379,7 @@ module mel_csr_fetch
         // it for one cycle, in which the offer holds the fetch path anyway. A write of the base
         // or head clears it too, because the descriptor address follows a cycle behind them.
         has_work_q[n] <= ((tail_next[n] & mask_next[n]) != head_next[n]) && !sq_fetch[n] &&
-            !addr_written[n];
+            !ext_read[n] && !addr_written[n];
 
         // host writes
         if (write_ring[n]) begin
@@ -315,10 +406,11 @@ module mel_csr_fetch
         end
 
         // fetch
-        if (sq_fetch[n]) begin
+        if (sq_fetch[n] || ext_read[n]) begin
           head[n] <= (head[n] + 1'b1) & mask[n];
         end
-        entries[n] <= entries[n] + entry_count_t'(sq_fetch[n]) - entry_count_t'(entry_done[n]);
+        entries[n] <= entries[n] + entry_count_t'(sq_fetch[n]) - entry_count_t'(entry_done[n]) -
+            entry_count_t'(ext_dropped[n]) - entry_count_t'(drop_hit[n]);
 
         // halt and restart
         if (restart_pending[n] && entries[n] == '0) begin
@@ -356,7 +448,7 @@ module mel_csr_fetch
       offer       <= '0;
       offer_high  <= '0;
       offer_low   <= '0;
-    end else if (offer_fire) begin
+    end else if (offer_fire || ext_cancel) begin
       offer_valid <= 1'b0;
     end else if (cmd_go) begin
       offer_valid  <= 1'b1;
@@ -390,8 +482,57 @@ module mel_csr_fetch
     end
   end
 
+  // The extension read takes the first slot's entry and an offset of one beat, which is how the
+  // job table tells it from a descriptor.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ext_rd_valid <= 1'b0;
+      ext_rd       <= '0;
+    end else if (ext_push) begin
+      ext_rd_valid <= 1'b0;
+    end else if (ext_cancel || ext_read != '0) begin
+      ext_rd_valid   <= 1'b1;
+      ext_rd         <= '0;
+      ext_rd.addr    <= ext_cancel ? desc_push.addr : ext_addr;
+      ext_rd.beats   <= MEL_BEATS_W'(1);
+      ext_rd.dst     <= MEL_RD_DESC;
+      ext_rd.dst_idx <= MEL_DSTIDX_W'(ext_req.job);
+      ext_rd.dst_off <= MEL_DSTOFF_W'(1);
+      ext_rd.job     <= ext_req.job;
+    end
+  end
+
+  // next fetch of the same ring behind each entry
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_next_valid  <= '0;
+      ring_last_valid <= '0;
+      for (int j = 0; j < NumJobs; j++) begin
+        job_next[j] <= '0;
+      end
+      for (int n = 0; n < Rings; n++) begin
+        ring_last[n] <= '0;
+      end
+    end else if (offer_fire && 32'(alloc_idx) < NumJobs) begin
+      job_next_valid[alloc_job] <= 1'b0;
+      for (int n = 0; n < Rings; n++) begin
+        if (ring_last[n] == alloc_job) begin
+          ring_last_valid[n] <= 1'b0;
+        end
+      end
+      if (!offer.is_cmd) begin
+        if (ring_last_valid[offer.sq] && ring_last[offer.sq] != alloc_job) begin
+          job_next_valid[ring_last[offer.sq]] <= 1'b1;
+          job_next[ring_last[offer.sq]]       <= alloc_job;
+        end
+        ring_last[offer.sq]       <= alloc_job;
+        ring_last_valid[offer.sq] <= 1'b1;
+      end
+    end
+  end
+
   assign sq_halted = halted;
-  assign busy      = offer_valid || desc_count != '0;
+  assign busy      = offer_valid || desc_count != '0 || ext_rd_valid;
 
   // register read
   always_comb begin
@@ -413,9 +554,13 @@ module mel_csr_fetch
 
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */  // rst_n also gates the assertions, which is no logic
+  logic claim_hit_ext;
+
+  assign claim_hit_ext = claim_valid && !cmd_go && claim_cq == ext_ring;
+
   a_alloc_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_valid && !alloc_ready |=> alloc_valid && $stable(
+      alloc_valid && !alloc_ready && !ext_cancel |=> alloc_valid && $stable(
       alloc
   ))
   else $error("mel_csr_fetch: allocation dropped or changed while waiting");
@@ -431,6 +576,28 @@ module mel_csr_fetch
       rd_req
   ))
   else $error("mel_csr_fetch: descriptor read dropped or changed while waiting");
+
+  a_ext_single :
+  assert property (@(posedge clk) disable iff (!rst_n) ext_req_valid |-> !ext_rd_valid)
+  else $error("mel_csr_fetch: extension asked while the last one is still unread");
+
+  a_ext_no_fetch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ext_req_valid |-> !sq_fetch[ext_ring] && !claim_hit_ext)
+  else $error("mel_csr_fetch: ring %0d fetched while its extension was decided", ext_ring);
+
+  // the extension is slot i + 1, so SQ_HEAD ends two past the first slot
+  a_ext_read_next :
+  assert property (@(posedge clk) disable iff (!rst_n) ext_read != '0 |->
+                   head[ext_ring] == ((ext_req.sq_index + 1'b1) & mask[ext_ring]))
+  else $error("mel_csr_fetch: ring %0d extension read at %03h after slot %03h", ext_ring,
+              head[ext_ring], ext_req.sq_index);
+
+  a_ext_offer_next :
+  assert property (@(posedge clk) disable iff (!rst_n) ext_req_valid && ext_offer |->
+                   offer.sq_index == ((ext_req.sq_index + 1'b1) & mask[ext_ring]))
+  else $error("mel_csr_fetch: ring %0d offer %03h is not the slot after %03h", ext_ring,
+              offer.sq_index, ext_req.sq_index);
 
   a_one_claim :
   assert property (@(posedge clk) disable iff (!rst_n) !(cmd_go && sq_go))

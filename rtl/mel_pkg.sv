@@ -353,6 +353,24 @@ package mel_pkg;
     mel_cmd_t              cmd;
   } mel_alloc_t;
 
+  // extension slot of a pair, asked by admission and answered by mel_csr
+  typedef struct packed {
+    logic [MEL_JOB_W-1:0]  job;
+    logic [1:0]            sq;
+    logic [MEL_RING_W-1:0] sq_index;
+  } mel_ext_req_t;
+
+  typedef enum logic [1:0] {
+    MEL_EXT_READ    = 2'd0,
+    MEL_EXT_TAKE    = 2'd1,
+    MEL_EXT_MISSING = 2'd2
+  } mel_ext_way_e;
+
+  typedef struct packed {
+    mel_ext_way_e         way;
+    logic [MEL_JOB_W-1:0] job;
+  } mel_ext_rsp_t;
+
   // engine-wide control, from mel_csr
   typedef struct packed {
     logic        enable;

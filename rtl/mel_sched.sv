@@ -19,7 +19,9 @@ module mel_sched
     parameter type rec_done_t = mel_rec_done_t,
     parameter type job_err_t = mel_job_err_t,
     parameter type wr_req_t = mel_wr_req_t,
-    parameter type wr_data_t = mel_wr_data_t
+    parameter type wr_data_t = mel_wr_data_t,
+    parameter type ext_req_t = mel_ext_req_t,
+    parameter type ext_rsp_t = mel_ext_rsp_t
 ) (
     input  logic                               clk,
     input  logic                               rst_n,
@@ -34,6 +36,12 @@ module mel_sched
     input  logic                               alloc_valid,
     input  alloc_t                             alloc,
     input  logic             [ MEL_NUM_SQ-1:0] sq_halted,
+    output logic                               ext_req_valid,
+    output ext_req_t                           ext_req,
+    input  logic                               ext_rsp_valid,
+    input  ext_rsp_t                           ext_rsp,
+    output logic                               drop_valid,
+    output logic             [  MEL_JOB_W-1:0] drop_job,
     // descriptors land from the read engine, read completions
     input  logic                               rd_beat_valid,
     input  rd_beat_t                           rd_beat,
@@ -170,7 +178,9 @@ module mel_sched
       .task_t      (task_t),
       .rec_req_t   (rec_req_t),
       .rec_done_t  (rec_done_t),
-      .job_err_t   (job_err_t)
+      .job_err_t   (job_err_t),
+      .ext_req_t   (ext_req_t),
+      .ext_rsp_t   (ext_rsp_t)
   ) u_jobs (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -180,6 +190,12 @@ module mel_sched
       .alloc_valid          (alloc_valid),
       .alloc                (alloc),
       .sq_halted            (sq_halted),
+      .ext_req_valid        (ext_req_valid),
+      .ext_req              (ext_req),
+      .ext_rsp_valid        (ext_rsp_valid),
+      .ext_rsp              (ext_rsp),
+      .drop_valid           (drop_valid),
+      .drop_job             (drop_job),
       .rd_beat_valid        (rd_beat_valid),
       .rd_beat              (rd_beat),
       .rd_done_valid        (rd_done_valid),
@@ -461,7 +477,8 @@ module mel_sched
           entry_live_q[j]     <= 1'b1;
           entry_recorded_q[j] <= 1'b0;
           entry_seq_q[j]      <= alloc_seq_q;
-        end else if (rec_done_valid && rec_done.job == MEL_JOB_W'(j)) begin
+        end else if ((rec_done_valid && rec_done.job == MEL_JOB_W'(j)) ||
+                     (drop_valid && drop_job == MEL_JOB_W'(j))) begin
           entry_live_q[j] <= 1'b0;
         end
         if (rec_valid && rec_ready && rec.job == MEL_JOB_W'(j)) begin

@@ -4,7 +4,9 @@ module mel_sched_admit
     parameter mel_cfg_t CFG = MEL_CFG_DEFAULT,
     parameter type alloc_t = mel_alloc_t,
     parameter type lookup_t = mel_ctx_lookup_t,
-    parameter type acq_t = mel_prof_acq_t
+    parameter type acq_t = mel_prof_acq_t,
+    parameter type ext_req_t = mel_ext_req_t,
+    parameter type ext_rsp_t = mel_ext_rsp_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,6 +26,18 @@ module mel_sched_admit
     input acq_t prof_acq,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [MEL_NUM_SQ-1:0] sq_halted,
+    // extension slots
+    input logic [CFG.num_jobs-1:0] ext_landed,
+    input logic [CFG.num_jobs-1:0] ext_err,
+    input mel_ext_desc_t ext_q[CFG.num_jobs],
+    output logic ext_req_valid,
+    output ext_req_t ext_req,
+    input logic ext_rsp_valid,
+    input ext_rsp_t ext_rsp,
+    output logic ext_copy_valid,
+    output logic [$clog2(CFG.num_jobs > 1 ? CFG.num_jobs : 2)-1:0] ext_copy_from,
+    output logic drop_valid,
+    output logic [$clog2(CFG.num_jobs > 1 ? CFG.num_jobs : 2)-1:0] drop_idx,
     // profile reference and context lookup
     output logic prof_acq_valid,
     output logic [MEL_SLOT_W-1:0] prof_acq_slot,
@@ -68,6 +82,15 @@ module mel_sched_admit
       code = MEL_ERR_OK;
     end
     return code;
+  endfunction
+
+  function automatic logic ext_rsvd(input mel_ext_desc_t e);
+    return e.rsvd0 != '0 || e.rsvd3 != '0 || e.rsvd7 != '0 || e.opcode != MEL_OPCODE_EXT;
+  endfunction
+
+  function automatic logic ext_misaligned(input mel_ext_desc_t e);
+    return (e.q_scale[5:0] | e.k_scale[5:0] | e.v_scale[5:0] | e.o_scale[5:0] |
+            e.fp8_head_stride[5:0] | e.fp8_token_stride[5:0]) != '0;
   endfunction
 
   function automatic mel_err_e check_cmd(input mel_cmd_t c);
@@ -133,7 +156,9 @@ module mel_sched_admit
   // a command from a ring checks its reserved bits first, a posted one has none
   always_comb begin
     if (head_cmd) begin
-      head_code = cmd_rsvd[order_head] ? MEL_ERR_BAD_DESC : check_cmd(head_alloc.cmd);
+      head_code = cmd_rsvd[order_head] || (!head_alloc.is_cmd &&
+          head_alloc.cmd.op == mel_cmd_op_e'(MEL_OPCODE_EXT)) ? MEL_ERR_BAD_DESC :
+          check_cmd(head_alloc.cmd);
     end else begin
       head_code = check_desc(head_desc);
     end
@@ -152,9 +177,18 @@ module mel_sched_admit
   logic     [           1:0] held_sq_q;
   logic                      lookup_push_ready;
   logic                      held_load;
+  logic                      held_pair_q;
+  logic     [MEL_RING_W-1:0] held_index_q;
 
-  assign held_load = order_valid && landed[order_head] && (!held_q || adm_fire);
-  assign order_pop = held_load;
+  // entries taken over as extensions leave the order without admission
+  logic     [ NumJobs-1:0] absorbed_vec_q;
+  logic                      order_free;
+
+  assign order_free = order_valid && landed[order_head] && (!held_q || adm_fire);
+  assign held_load  = order_free && !absorbed_vec_q[order_head];
+  assign drop_valid = order_free && absorbed_vec_q[order_head];
+  assign drop_idx   = order_head;
+  assign order_pop  = held_load || drop_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -178,6 +212,8 @@ module mel_sched_admit
       held_ctx_q <= head_alloc.is_cmd ? head_alloc.cmd.ctx : head_desc.ctx;
       held_slot_q <= head_desc.slot;
       held_sq_q <= head_alloc.sq;
+      held_pair_q <= !head_cmd && !desc_err[order_head] && head_desc.ext;
+      held_index_q <= head_alloc.sq_index;
     end
   end
 
@@ -191,7 +227,8 @@ module mel_sched_admit
       halt_seen_q <= '0;
     end else begin
       for (int n = 0; n < MEL_NUM_SQ; n++) begin
-        if (adm_fire && held_desc_err_q && held_sq_q == 2'(n)) begin
+        if (adm_fire && !held_posted_q && adm_code == MEL_ERR_DESC_READ &&
+            held_sq_q == 2'(n)) begin
           halt_seen_q[n] <= 1'b1;
         end else if (!sq_halted[n]) begin
           halt_seen_q[n] <= 1'b0;
@@ -200,8 +237,89 @@ module mel_sched_admit
     end
   end
 
+  // extension of a pair, asked once the first slot is held
+  typedef enum logic [1:0] {
+    P_NONE,
+    P_ASK,
+    P_WAIT,
+    P_DONE
+  } pair_state_e;
+
+  pair_state_e   pair_q;
+  logic          take_q;
+  job_idx_t      take_idx_q;
+  logic          ext_missing_q;
+  logic          ext_err_q;
+  logic          ext_rsvd_q;
+  logic          ext_align_q;
+  logic          halted_now;
+  logic          ext_arrived;
+  mel_ext_desc_t ext_seen;
+
+  assign halted_now  = sq_halted[held_sq_q] && halt_seen_q[held_sq_q];
+  assign ext_arrived = take_q ? landed[take_idx_q] : ext_landed[held_idx_q];
+  assign ext_seen    = take_q ? mel_ext_desc_t'(desc_q[take_idx_q]) : ext_q[held_idx_q];
+
+  assign ext_req_valid    = pair_q == P_ASK && !halted_now;
+  assign ext_req.job      = MEL_JOB_W'(held_idx_q);
+  assign ext_req.sq       = held_sq_q;
+  assign ext_req.sq_index = held_index_q;
+  assign ext_copy_valid   = pair_q == P_WAIT && take_q && ext_arrived;
+  assign ext_copy_from    = take_idx_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_q         <= P_NONE;
+      absorbed_vec_q <= '0;
+    end else begin
+      if (drop_valid) begin
+        absorbed_vec_q[order_head] <= 1'b0;
+      end
+      if (held_load) begin
+        pair_q <= (!head_cmd && !desc_err[order_head] && head_desc.ext) ? P_ASK : P_NONE;
+      end else begin
+        unique case (pair_q)
+          P_ASK: begin
+            if (halted_now) begin
+              pair_q <= P_DONE;
+            end else if (ext_rsp_valid) begin
+              pair_q <= ext_rsp.way == MEL_EXT_MISSING ? P_DONE : P_WAIT;
+              if (ext_rsp.way == MEL_EXT_TAKE) begin
+                absorbed_vec_q[job_idx_t'(ext_rsp.job)] <= 1'b1;
+              end
+            end
+          end
+          P_WAIT: begin
+            if (ext_arrived) begin
+              pair_q <= P_DONE;
+            end
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (held_load) begin
+      take_q        <= 1'b0;
+      ext_missing_q <= 1'b0;
+      ext_err_q     <= 1'b0;
+      ext_rsvd_q    <= 1'b0;
+      ext_align_q   <= 1'b0;
+    end else if (pair_q == P_ASK && ext_rsp_valid) begin
+      take_q        <= ext_rsp.way == MEL_EXT_TAKE;
+      take_idx_q    <= job_idx_t'(ext_rsp.job);
+      ext_missing_q <= ext_rsp.way == MEL_EXT_MISSING;
+    end else if (pair_q == P_WAIT && ext_arrived) begin
+      ext_err_q   <= take_q ? desc_err[take_idx_q] : ext_err[held_idx_q];
+      ext_rsvd_q  <= ext_rsvd(ext_seen);
+      ext_align_q <= ext_misaligned(ext_seen);
+    end
+  end
+
   // admission on the profile answer of this cycle
-  assign adm_fire      = held_q && lookup_push_ready;
+  assign adm_fire      = held_q && lookup_push_ready && pair_q inside {P_NONE, P_DONE};
   assign adm_idx       = held_idx_q;
   assign adm_ctx       = held_ctx_q;
   assign prof_acq_slot = held_slot_q;
@@ -215,10 +333,19 @@ module mel_sched_admit
     if (!held_posted_q) begin
       if (held_desc_err_q) begin
         adm_code = MEL_ERR_DESC_READ;
-      end else if (sq_halted[held_sq_q] && halt_seen_q[held_sq_q]) begin
+      end else if (halted_now) begin
         adm_code = MEL_ERR_SQ_HALTED;
+      end else if (held_pair_q && ext_err_q) begin
+        adm_code = MEL_ERR_DESC_READ;
+      end else if (held_pair_q && (ext_missing_q || ext_rsvd_q)) begin
+        adm_code = MEL_ERR_BAD_DESC;
+      end else if (held_pair_q && ext_align_q && held_code_q == MEL_ERR_OK) begin
+        adm_code = MEL_ERR_BAD_ALIGN;
       end else if (!held_cmd_q && held_code_q == MEL_ERR_OK && !prof_acq.committed) begin
         adm_code = MEL_ERR_BAD_PROFILE;
+      end else if (!held_cmd_q && held_code_q == MEL_ERR_OK &&
+                   held_pair_q != (prof_acq.params.fp8_in || prof_acq.params.fp8_out)) begin
+        adm_code = MEL_ERR_BAD_DESC;
       end
     end
     if (held_cmd_q && !held_desc_err_q) begin

@@ -13,7 +13,9 @@ module mel_sched_jobs
     parameter type task_t = mel_task_t,
     parameter type rec_req_t = mel_rec_req_t,
     parameter type rec_done_t = mel_rec_done_t,
-    parameter type job_err_t = mel_job_err_t
+    parameter type job_err_t = mel_job_err_t,
+    parameter type ext_req_t = mel_ext_req_t,
+    parameter type ext_rsp_t = mel_ext_rsp_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,6 +26,13 @@ module mel_sched_jobs
     input logic alloc_valid,
     input alloc_t alloc,
     input logic [MEL_NUM_SQ-1:0] sq_halted,
+    // extension slots, through mel_csr
+    output logic ext_req_valid,
+    output ext_req_t ext_req,
+    input logic ext_rsp_valid,
+    input ext_rsp_t ext_rsp,
+    output logic drop_valid,
+    output logic [MEL_JOB_W-1:0] drop_job,
     /* verilator lint_off UNUSEDSIGNAL */  // shared buses, only the descriptor fields are used
     input logic rd_beat_valid,
     input rd_beat_t rd_beat,
@@ -151,11 +160,24 @@ module mel_sched_jobs
   job_vec_t                          ahead_open_q;
   job_vec_t                          ahead_wait_q;
   job_vec_t                          ahead_fail_q;
+  job_vec_t                          ext_landed_q;
+  job_vec_t                          ext_err_q;
 
   // a descriptor with a nonzero opcode lands as a context command
   mel_cmd_desc_t                     beat_cmd;
   logic                              beat_is_cmd;
   logic                              beat_rsvd;
+
+  // the extension read of a pair lands one beat into the first slot's entry
+  logic desc_beat;
+  logic desc_done;
+  logic ext_beat;
+  logic ext_done;
+
+  assign desc_beat = rd_beat_valid && rd_beat.dst == MEL_RD_DESC && rd_beat.dst_off == '0;
+  assign desc_done = rd_done_valid && rd_done.dst == MEL_RD_DESC && rd_done.dst_off == '0;
+  assign ext_beat  = rd_beat_valid && rd_beat.dst == MEL_RD_DESC && rd_beat.dst_off != '0;
+  assign ext_done  = rd_done_valid && rd_done.dst == MEL_RD_DESC && rd_done.dst_off != '0;
 
   assign beat_cmd = mel_cmd_desc_t'(rd_beat.data);
   assign beat_is_cmd = beat_cmd.opcode != '0 && !rd_beat.err;
@@ -222,12 +244,19 @@ module mel_sched_jobs
   logic            adm_global;
   logic            adm_aborts;
   logic     [15:0] adm_ctx;
+  logic            ext_copy_valid;
+  job_idx_t        ext_copy_from;
+  job_idx_t        drop_idx;
+
+  assign drop_job = MEL_JOB_W'(drop_idx);
 
   mel_sched_admit #(
       .CFG     (CFG),
       .alloc_t (alloc_t),
       .lookup_t(lookup_t),
-      .acq_t   (acq_t)
+      .acq_t   (acq_t),
+      .ext_req_t(ext_req_t),
+      .ext_rsp_t(ext_rsp_t)
   ) u_admit (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -242,6 +271,17 @@ module mel_sched_jobs
       .desc_q          (desc_q),
       .prof_acq        (prof_acq),
       .sq_halted       (sq_halted),
+      .ext_landed      (ext_landed_q),
+      .ext_err         (ext_err_q),
+      .ext_q           (ext_q),
+      .ext_req_valid   (ext_req_valid),
+      .ext_req         (ext_req),
+      .ext_rsp_valid   (ext_rsp_valid),
+      .ext_rsp         (ext_rsp),
+      .ext_copy_valid  (ext_copy_valid),
+      .ext_copy_from   (ext_copy_from),
+      .drop_valid      (drop_valid),
+      .drop_idx        (drop_idx),
       .prof_acq_valid  (prof_acq_valid),
       .prof_acq_slot   (prof_acq_slot),
       .ctx_lookup_valid(ctx_lookup_valid),
@@ -532,6 +572,8 @@ module mel_sched_jobs
       ahead_open_q <= '0;
       ahead_wait_q <= '0;
       ahead_fail_q <= '0;
+      ext_landed_q <= '0;
+      ext_err_q    <= '0;
       key_valid_q  <= '0;
       key_global_q <= '0;
       pinned_q     <= '0;
@@ -572,6 +614,8 @@ module mel_sched_jobs
               ahead_open_q[j] <= 1'b0;
               ahead_wait_q[j] <= 1'b0;
               ahead_fail_q[j] <= 1'b0;
+              ext_landed_q[j] <= 1'b0;
+              ext_err_q[j]    <= 1'b0;
               pinned_q[j]     <= 1'b0;
               acquired_q[j]   <= 1'b0;
               abort_q[j]      <= 1'b0;
@@ -584,19 +628,30 @@ module mel_sched_jobs
           end
 
           E_DESC: begin
-            if (rd_beat_valid && rd_beat.dst == MEL_RD_DESC && rd_beat.dst_idx == MEL_DSTIDX_W'(j) &&
-                !landed_q[j] && beat_is_cmd) begin
+            if (desc_beat && rd_beat.dst_idx == MEL_DSTIDX_W'(j) && !landed_q[j] &&
+                beat_is_cmd) begin
               cmd_q[j]      <= 1'b1;
               cmd_rsvd_q[j] <= beat_rsvd;
               migrate_q[j]  <= beat_cmd.opcode == MEL_CMD_MIGRATE;
               rollback_q[j] <= beat_cmd.opcode == MEL_CMD_ROLLBACK;
             end
-            if (rd_done_valid && rd_done.dst == MEL_RD_DESC &&
-                rd_done.dst_idx == MEL_DSTIDX_W'(j)) begin
+            if (desc_done && rd_done.dst_idx == MEL_DSTIDX_W'(j)) begin
               landed_q[j]   <= 1'b1;
               desc_err_q[j] <= rd_done.err;
             end
+            if (ext_done && rd_done.dst_idx == MEL_DSTIDX_W'(j)) begin
+              ext_landed_q[j] <= 1'b1;
+              ext_err_q[j]    <= rd_done.err;
+            end
+            if (drop_valid && drop_idx == job_idx_t'(j)) begin
+              state_q[j]  <= E_FREE;
+              landed_q[j] <= 1'b0;
+            end
             if (adm_fire && adm_idx == job_idx_t'(j)) begin
+              // a failed extension read gives the pair the record of a failed descriptor
+              if (adm_code == MEL_ERR_DESC_READ) begin
+                desc_err_q[j] <= 1'b1;
+              end
               code_q[j]       <= adm_code;
               acquired_q[j]   <= adm_acquire;
               key_global_q[j] <= adm_global;
@@ -773,19 +828,19 @@ module mel_sched_jobs
         alloc_q[j]   <= alloc;
         version_q[j] <= '0;
       end
-      if (rd_beat_valid && rd_beat.dst == MEL_RD_DESC && rd_beat.dst_idx == MEL_DSTIDX_W'(j) &&
-          state_q[j] == E_DESC) begin
+      if (desc_beat && rd_beat.dst_idx == MEL_DSTIDX_W'(j) && state_q[j] == E_DESC) begin
         desc_q[j] <= mel_desc_t'(rd_beat.data);
       end
       if (alloc_fire && alloc_idx == MEL_JOB_W'(j) && alloc.is_cmd) begin
         desc_q[j] <= '0;
       end
-      if (rd_beat_valid && rd_beat.dst == MEL_RD_DESC && rd_beat.dst_idx == MEL_DSTIDX_W'(j) &&
-          rd_beat.dst_off == MEL_DSTOFF_W'(1)) begin
+      if (ext_beat && rd_beat.dst_idx == MEL_DSTIDX_W'(j)) begin
         ext_q[j] <= mel_ext_desc_t'(rd_beat.data);
+      end else if (ext_copy_valid && adm_idx == job_idx_t'(j)) begin
+        ext_q[j] <= mel_ext_desc_t'(desc_q[ext_copy_from]);
       end
-      if (rd_beat_valid && rd_beat.dst == MEL_RD_DESC && rd_beat.dst_idx == MEL_DSTIDX_W'(j) &&
-          state_q[j] == E_DESC && !landed_q[j] && beat_is_cmd) begin
+      if (desc_beat && rd_beat.dst_idx == MEL_DSTIDX_W'(j) && state_q[j] == E_DESC &&
+          !landed_q[j] && beat_is_cmd) begin
         alloc_q[j].cmd <= landed_cmd(beat_cmd, alloc_q[j].cq);
       end
       if (adm_fire && adm_idx == job_idx_t'(j) && adm_acquire) begin

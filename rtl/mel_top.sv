@@ -87,6 +87,12 @@ module mel_top
   logic [MEL_JOB_W-1:0] alloc_idx;
   logic alloc_valid;
   mel_alloc_t alloc;
+  logic ext_req_valid;
+  mel_ext_req_t ext_req;
+  logic ext_rsp_valid;
+  mel_ext_rsp_t ext_rsp;
+  logic drop_valid;
+  logic [MEL_JOB_W-1:0] drop_job;
 
   // read engine
   logic [MEL_RD_CLIENTS-1:0] rd_req_valid;
@@ -268,6 +274,12 @@ module mel_top
       .alloc_valid      (alloc_valid),
       .alloc            (alloc),
       .sq_halted        (sq_halted),
+      .ext_req_valid    (ext_req_valid),
+      .ext_req          (ext_req),
+      .ext_rsp_valid    (ext_rsp_valid),
+      .ext_rsp          (ext_rsp),
+      .drop_valid       (drop_valid),
+      .drop_job         (drop_job),
       .rd_req_valid     (rd_req_valid[MEL_RDC_DESC]),
       .rd_req_ready     (rd_req_ready[MEL_RDC_DESC]),
       .rd_req           (rd_req[MEL_RDC_DESC]),
@@ -364,6 +376,12 @@ module mel_top
       .alloc_valid          (alloc_valid),
       .alloc                (alloc),
       .sq_halted            (sq_halted),
+      .ext_req_valid        (ext_req_valid),
+      .ext_req              (ext_req),
+      .ext_rsp_valid        (ext_rsp_valid),
+      .ext_rsp              (ext_rsp),
+      .drop_valid           (drop_valid),
+      .drop_job             (drop_job),
       .rd_beat_valid        (rd_beat_valid),
       .rd_beat              (rd_beat),
       .rd_done_valid        (rd_done_valid),

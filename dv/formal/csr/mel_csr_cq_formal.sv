@@ -31,6 +31,14 @@ module mel_csr_cq_formal
   logic [Rings-1:0] faulted;
   mel_cq_slot_t cq_slot[Rings];
   logic [Rings-1:0] irq;
+  logic [1:0] credit_return[Rings];
+
+  // no pair returns a credit in this proof
+  always_comb begin
+    for (int n = 0; n < Rings; n++) begin
+      credit_return[n] = '0;
+    end
+  end
 
   // written value merged with the register read, as the register file does
   assign strb_mask = {
@@ -51,6 +59,7 @@ module mel_csr_cq_formal
       .reg_wr_head_mask(strb_mask[MEL_RING_W-1:0]),
       .claim_valid(claim_valid),
       .claim_cq(claim_cq),
+      .credit_return(credit_return),
       .credit_ok(credit_ok),
       .credit_ready(credit_ready),
       .faulted(faulted),

@@ -107,9 +107,23 @@ module tb_sched;
     if (tb_code[j] == MEL_ERR_OK) tb_code[j] = code;
     job_failed[j] <= 1'b1;
   endfunction
+  // the fetch side of a pair, answered by the admission tests
+  logic ext_req_valid;
+  mel_ext_req_t ext_req;
+  logic ext_rsp_valid;
+  mel_ext_rsp_t ext_rsp;
+  logic drop_valid;
+  logic [MEL_JOB_W-1:0] drop_job;
   logic rec_valid;
   logic rec_ready;
   mel_rec_req_t rec;
+
+  assign ext_rsp_valid = ext_req_valid;
+  assign ext_rsp       = '{way: MEL_EXT_MISSING, job: '0};
+
+  always @(posedge clk) begin
+    if (rst_n && ext_req_valid) fail($sformatf("extension asked for entry %0d", ext_req.job));
+  end
   logic rec_done_valid;
   mel_rec_done_t rec_done;
 
@@ -126,6 +140,12 @@ module tb_sched;
       .alloc_valid          (alloc_valid),
       .alloc                (alloc),
       .sq_halted            (sq_halted),
+      .ext_req_valid        (ext_req_valid),
+      .ext_req              (ext_req),
+      .ext_rsp_valid        (ext_rsp_valid),
+      .ext_rsp              (ext_rsp),
+      .drop_valid           (drop_valid),
+      .drop_job             (drop_job),
       .rd_beat_valid        (rd_beat_valid),
       .rd_beat              (rd_beat),
       .rd_done_valid        (rd_done_valid),
@@ -430,6 +450,9 @@ module tb_sched;
       end else if (u.ring_cmd && sq_halt_ref[u.sq]) begin
         u.exp_code = MEL_ERR_SQ_HALTED;
       end else if (u.ring_cmd && u.rsvd_bits != 0) begin
+        u.exp_code = MEL_ERR_BAD_DESC;
+      end else if (u.ring_cmd && u.cmd.op == mel_cmd_op_e'(MEL_OPCODE_EXT)) begin
+        // an extension slot fetched as a descriptor of its own
         u.exp_code = MEL_ERR_BAD_DESC;
       end else if (!(u.cmd.op inside {MEL_CMD_RESET, MEL_CMD_DELETE, MEL_CMD_SUSPEND,
                                       MEL_CMD_RESUME, MEL_CMD_MIGRATE, MEL_CMD_INVALIDATE,
