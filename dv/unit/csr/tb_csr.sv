@@ -46,6 +46,12 @@ module tb_csr;
   logic alloc_valid;
   mel_alloc_t alloc;
   logic [3:0] sq_halted;
+  logic ext_req_valid = 1'b0;
+  mel_ext_req_t ext_req = '0;
+  logic ext_rsp_valid;
+  mel_ext_rsp_t ext_rsp;
+  logic drop_valid = 1'b0;
+  logic [MEL_JOB_W-1:0] drop_job = '0;
   logic rd_req_valid;
   logic rd_req_ready = 1'b0;
   mel_rd_req_t rd_req;
@@ -101,6 +107,12 @@ module tb_csr;
       .alloc_valid      (alloc_valid),
       .alloc            (alloc),
       .sq_halted        (sq_halted),
+      .ext_req_valid    (ext_req_valid),
+      .ext_req          (ext_req),
+      .ext_rsp_valid    (ext_rsp_valid),
+      .ext_rsp          (ext_rsp),
+      .drop_valid       (drop_valid),
+      .drop_job         (drop_job),
       .rd_req_valid     (rd_req_valid),
       .rd_req_ready     (rd_req_ready),
       .rd_req           (rd_req),
@@ -224,7 +236,9 @@ module tb_csr;
     Free,
     WaitDesc,
     WaitRecord,
-    Recorded
+    Recorded,
+    WaitExt,
+    Held
   } job_state_e;
 
   job_state_e job_state[NumJobs];
@@ -238,6 +252,8 @@ module tb_csr;
   int unsigned rec_err_percent = 0;
   int unsigned record_delay = 4;
   bit hold_records = 1'b0;
+  int alloc_budget = -1;
+  bit first_err = 1'b0;
 
   typedef struct {
     int unsigned job;
@@ -256,6 +272,35 @@ module tb_csr;
   } fetch_t;
   fetch_t fetches[$];
   longint unsigned offer_since;
+
+  // sq model for descriptor addresses
+  longint unsigned sq_base[Rings];
+  int unsigned sq_log2[Rings];
+  int unsigned sq_next[Rings];
+
+  // pairs, with the extension handshake answered as the job table would
+  int unsigned pair_first[Rings][$];
+  bit pending_second[Rings];
+  int unsigned second_index[Rings];
+  bit job_first[NumJobs];
+  bit job_second[NumJobs];
+  bit job_absorbed[NumJobs];
+  int unsigned ext_index[NumJobs];
+  bit ext_expected[NumJobs];
+  int unsigned first_done_delay = 0;
+  bit ext_err_next = 1'b0;
+  int unsigned ext_ask[$];
+  int unsigned drops[$];
+  timed_t ext_dones[$];
+  bit ext_done_err[NumJobs];
+
+  typedef struct {
+    int unsigned job;
+    mel_ext_way_e way;
+    int unsigned other;
+  } ext_log_t;
+  ext_log_t ext_log[$];
+  longint unsigned ext_reads[$];
   bit offer_seen = 1'b0;
 
   // completion ring model
@@ -288,6 +333,25 @@ module tb_csr;
     foreach (responses[n]) responses[n].delete();
     fetches.delete();
     offer_seen = 1'b0;
+    ext_ask.delete();
+    drops.delete();
+    ext_dones.delete();
+    ext_log.delete();
+    ext_reads.delete();
+    ext_err_next = 1'b0;
+    first_done_delay = 0;
+    alloc_budget = -1;
+    first_err = 1'b0;
+    foreach (pair_first[n]) pair_first[n].delete();
+    foreach (pending_second[n]) pending_second[n] = 1'b0;
+    foreach (job_first[j]) begin
+      job_first[j] = 1'b0;
+      job_second[j] = 1'b0;
+      job_absorbed[j] = 1'b0;
+      ext_expected[j] = 1'b0;
+    end
+    ext_req_valid <= 1'b0;
+    drop_valid <= 1'b0;
     foreach (model_wptr[n]) begin
       model_wptr[n] = 0;
       model_wphase[n] = 1'b1;
@@ -337,9 +401,24 @@ module tb_csr;
         f.cmd = alloc.cmd;
         fetches.push_back(f);
         offer_seen = 1'b0;
+        job_first[alloc_idx] = 1'b0;
+        job_second[alloc_idx] = 1'b0;
+        job_absorbed[alloc_idx] = 1'b0;
+        ext_expected[alloc_idx] = 1'b0;
         if (!alloc.is_cmd) begin
+          int unsigned n;
+          n = alloc.sq;
           if (alloc.cq != alloc.sq) fail("job allocated to a ring other than its own");
           sq_entries[alloc.sq]++;
+          if (pending_second[n] && alloc.sq_index == MEL_RING_W'(second_index[n])) begin
+            job_second[alloc_idx] = 1'b1;
+          end
+          if (pair_first[n].size() != 0 && alloc.sq_index == MEL_RING_W'(pair_first[n][0])) begin
+            job_first[alloc_idx] = 1'b1;
+            pending_second[n] = 1'b1;
+            second_index[n] = (pair_first[n][0] + 1) & ring_mask(sq_log2[n]);
+            void'(pair_first[n].pop_front());
+          end
         end
         // a ring of 2^k entries holds at most 2^k - 1 records
         claims[c]++;
@@ -360,19 +439,37 @@ module tb_csr;
       foreach (job_state[j])
       if (free_job < 0 && job_state[j] == Free && $urandom_range(0, 1)) free_job = j;
       foreach (job_state[j]) if (free_job < 0 && job_state[j] == Free) free_job = j;
-      alloc_ready <= free_job >= 0 && $urandom_range(0, 99) < alloc_percent;
+      if (alloc_valid && alloc_ready && alloc_budget > 0) alloc_budget--;
+      alloc_ready <= free_job >= 0 && $urandom_range(0, 99) < alloc_percent && alloc_budget != 0;
       if (free_job >= 0) alloc_idx <= MEL_JOB_W'(free_job);
 
       // descriptor reads
-      if (rd_req_valid && rd_req_ready) begin
+      if (rd_req_valid && rd_req_ready && rd_req.dst_off != 0) begin
+        int unsigned j;
+        longint unsigned expected;
+        j = rd_req.job;
+        expected = sq_base[job_alloc[j].sq] + 64 * longint'(ext_index[j]);
+        if (job_state[j] != WaitExt || !ext_expected[j])
+          fail($sformatf("extension read for job %0d not asked", j));
+        else if (rd_req.beats != 1 || rd_req.dst != MEL_RD_DESC || rd_req.dst_idx != MEL_DSTIDX_W'(j)
+                 || rd_req.dst_off != 1)
+          fail($sformatf("extension read fields %p", rd_req));
+        if (rd_req.addr != expected)
+          fail($sformatf("job %0d extension at %h, expected %h", j, rd_req.addr, expected));
+        ext_expected[j] = 1'b0;
+        ext_reads.push_back(rd_req.addr);
+        ext_done_err[j] = ext_err_next;
+        ext_dones.push_back('{job: j, due: cycle + $urandom_range(1, 20)});
+      end else if (rd_req_valid && rd_req_ready) begin
         int unsigned j;
         j = rd_req.job;
         if (job_state[j] != WaitDesc) fail($sformatf("descriptor read for job %0d not waiting", j));
         else if (rd_req.beats != 1 || rd_req.dst != MEL_RD_DESC || rd_req.dst_idx != MEL_DSTIDX_W'(j)
                  || rd_req.dst_off != 0)
           fail($sformatf("descriptor read fields %p", rd_req));
-        desc_dones.push_back('{job: j, due: cycle + $urandom_range(1, 20)});
-        job_desc_err[j] = $urandom_range(0, 99) < desc_err_percent;
+        desc_dones.push_back('{job: j, due: cycle + $urandom_range(1, 20) +
+                              (job_first[j] ? first_done_delay : 0)});
+        job_desc_err[j] = $urandom_range(0, 99) < desc_err_percent || (job_first[j] && first_err);
         check_desc_addr(j, rd_req.addr);
       end
       rd_req_ready  <= $urandom_range(0, 99) < rd_percent;
@@ -384,14 +481,111 @@ module tb_csr;
         rd_done_valid <= 1'b1;
         rd_done.dst <= MEL_RD_DESC;
         rd_done.dst_idx <= MEL_DSTIDX_W'(j);
+        rd_done.dst_off <= '0;
         rd_done.job <= MEL_JOB_W'(j);
         rd_done.err <= job_desc_err[j];
         rd_done.resp <= job_desc_err[j] ? MEL_RESP_SLVERR : MEL_RESP_OKAY;
         if (job_desc_err[j]) desc_errors++;
         job_state[j] = WaitRecord;
         job_ready_at[j] = cycle + $urandom_range(1, record_delay);
+        // a failed first slot shows no EXT, so its pair is not taken
+        if (job_first[j] && job_desc_err[j]) begin
+          pending_second[job_alloc[j].sq] = 1'b0;
+        end else if (job_first[j]) begin
+          job_state[j] = WaitExt;
+          ext_ask.push_back(j);
+        end
+        if (job_absorbed[j]) begin
+          job_state[j] = Held;
+          drops.push_back(j);
+        end else if (job_second[j] && pending_second[job_alloc[j].sq]) begin
+          job_state[j] = Held;
+        end
         desc_dones.delete(i);
         break;
+      end
+      if (!rd_done_valid || desc_dones.size() == 0)
+        foreach (ext_dones[i])
+        if (ext_dones[i].due <= cycle) begin
+          int unsigned j;
+          j = ext_dones[i].job;
+          rd_done_valid <= 1'b1;
+          rd_done.dst <= MEL_RD_DESC;
+          rd_done.dst_idx <= MEL_DSTIDX_W'(j);
+          rd_done.dst_off <= MEL_DSTOFF_W'(1);
+          rd_done.job <= MEL_JOB_W'(j);
+          rd_done.err <= ext_done_err[j];
+          rd_done.resp <= ext_done_err[j] ? MEL_RESP_SLVERR : MEL_RESP_OKAY;
+          if (ext_done_err[j]) desc_errors++;
+          job_state[j] = WaitRecord;
+          job_ready_at[j] = cycle + $urandom_range(1, record_delay);
+          ext_dones.delete(i);
+          break;
+        end
+
+      // extension handshake, answered in the cycle it is asked
+      if (ext_req_valid) begin
+        int unsigned h;
+        int unsigned n;
+        h = ext_req.job;
+        n = ext_req.sq;
+        ext_req_valid <= 1'b0;
+        if (!ext_rsp_valid) fail("extension not answered in the cycle it was asked");
+        ext_log.push_back('{job: h, way: ext_rsp.way, other: ext_rsp.job});
+        unique case (ext_rsp.way)
+          MEL_EXT_TAKE: begin
+            int unsigned k;
+            k = ext_rsp.job;
+            if (!job_second[k] || job_alloc[k].sq != 2'(n) ||
+                job_alloc[k].sq_index != MEL_RING_W'(second_index[n]))
+              fail($sformatf("job %0d took job %0d, which is not slot %0d", h, k, second_index[n]));
+            else if (job_state[k] == Held) drops.push_back(k);
+            else job_absorbed[k] = 1'b1;
+            job_state[h] = WaitRecord;
+            job_ready_at[h] = cycle + $urandom_range(1, record_delay);
+          end
+          MEL_EXT_READ: begin
+            foreach (job_second[k])
+            if (job_second[k] && job_state[k] != Free && job_alloc[k].sq == 2'(n))
+              fail($sformatf("slot %0d read as extension and fetched as job %0d",
+                             second_index[n], k));
+            ext_expected[h] = 1'b1;
+            ext_index[h] = second_index[n];
+          end
+          MEL_EXT_MISSING: begin
+            job_state[h] = WaitRecord;
+            job_ready_at[h] = cycle + $urandom_range(1, record_delay);
+          end
+          default: fail("extension answer with no way");
+        endcase
+        pending_second[n] = 1'b0;
+        foreach (job_second[k])
+        if (job_second[k] && job_state[k] == Held && !job_absorbed[k] &&
+            !(ext_rsp.way == MEL_EXT_TAKE && ext_rsp.job == MEL_JOB_W'(k))) begin
+          job_state[k] = WaitRecord;
+          job_ready_at[k] = cycle + 1;
+        end
+      end else if (ext_ask.size() != 0) begin
+        int unsigned h;
+        h = ext_ask.pop_front();
+        ext_req_valid <= 1'b1;
+        ext_req.job <= MEL_JOB_W'(h);
+        ext_req.sq <= job_alloc[h].sq;
+        ext_req.sq_index <= job_alloc[h].sq_index;
+      end
+
+      // an entry taken over as an extension leaves with no record
+      drop_valid <= 1'b0;
+      if (drops.size() != 0) begin
+        int unsigned k;
+        int unsigned c;
+        k = drops.pop_front();
+        c = job_alloc[k].cq;
+        drop_valid <= 1'b1;
+        drop_job <= MEL_JOB_W'(k);
+        claims[c]--;
+        sq_entries[job_alloc[k].sq]--;
+        job_state[k] = Free;
       end
 
       // record responses in order per ring, then drops
@@ -468,11 +662,6 @@ module tb_csr;
         end
     end
   end
-
-  // sq model for descriptor addresses
-  longint unsigned sq_base[Rings];
-  int unsigned sq_log2[Rings];
-  int unsigned sq_next[Rings];
 
   task automatic check_desc_addr(input int unsigned j, input longint unsigned addr);
     int unsigned n = job_alloc[j].sq;
@@ -1063,6 +1252,195 @@ module tb_csr;
       fail($sformatf("%0d fetches at the end, expected 10", fetches.size()));
   endtask
 
+  // pairs
+  task automatic expect_sq(input int n, input int unsigned head, input bit halted,
+                           input string label);
+    bit [31:0] data;
+    axil_read(RegSq + 16'(32 * n) + SqHead, data);
+    if (data != head) fail($sformatf("%s: SQ_HEAD %0d, expected %0d", label, data, head));
+    axil_read(RegSq + 16'(32 * n) + SqStatus, data);
+    if (data[0] != halted) fail($sformatf("%s: HALTED %0d, expected %0d", label, data[0], halted));
+    if (data[15:8] != 0) fail($sformatf("%s: %0d entries left in the table", label, data[15:8]));
+  endtask
+
+  task automatic expect_pair(input mel_ext_way_e way, input int unsigned fetched,
+                             input int unsigned records, input int n, input string label);
+    if (ext_log.size() != 1) fail($sformatf("%s: %0d extension answers", label, ext_log.size()));
+    else if (ext_log[0].way != way)
+      fail($sformatf("%s: extension taken as %s, expected %s", label, ext_log[0].way.name(),
+                     way.name()));
+    if (fetches.size() != fetched)
+      fail($sformatf("%s: %0d fetches, expected %0d", label, fetches.size(), fetched));
+    if (model_tail[n] != records)
+      fail($sformatf("%s: %0d records, expected %0d", label, model_tail[n], records));
+    if (way != MEL_EXT_READ && ext_reads.size() != 0) fail($sformatf("%s: extension read", label));
+  endtask
+
+  task automatic expect_ext_read(input int n, input int unsigned index, input string label);
+    if (ext_reads.size() != 1)
+      fail($sformatf("%s: %0d extension reads, expected 1", label, ext_reads.size()));
+    else if (ext_reads[0] != sq_base[n] + 64 * longint'(index))
+      fail($sformatf("%s: extension read at %h", label, ext_reads[0]));
+  endtask
+
+  task automatic test_pairs();
+    bit [31:0] data;
+
+    // slot i + 1 published under quiesce, read at SQ_HEAD
+    do_reset();
+    setup_ring(0, 4, 4, 1);
+    wr(RegCtrl, 1);
+    pair_first[0].push_back(0);
+    first_done_delay = 150;
+    doorbell(0, 1);
+    wait_cycles(40);
+    wr(RegCtrl, 3);
+    doorbell(0, 1);
+    wait_cycles(500);
+    expect_pair(MEL_EXT_READ, 1, 1, 0, "quiesce");
+    expect_ext_read(0, 1, "quiesce");
+    expect_sq(0, 2, 0, "quiesce");
+    axil_read(RegStatus, data);
+    if (!data[0]) fail("quiesce: not idle after the pair");
+
+    // slot i + 1 already in the table
+    do_reset();
+    setup_ring(1, 4, 3, 1);
+    wr(RegCtrl, 1);
+    pair_first[1].push_back(0);
+    first_done_delay = 100;
+    doorbell(1, 2);
+    wait_cycles(400);
+    expect_pair(MEL_EXT_TAKE, 2, 1, 1, "take-over");
+    expect_sq(1, 2, 0, "take-over");
+    // the returned credit leaves room for six more records in a ring of 8
+    doorbell(1, 6);
+    wait_cycles(600);
+    if (model_tail[1] != 7) fail($sformatf("take-over: %0d records after six more", model_tail[1]));
+
+    // last credit used by the first slot, and no entry free
+    do_reset();
+    setup_ring(2, 4, 1, 1);
+    wr(RegCtrl, 1);
+    pair_first[2].push_back(0);
+    first_done_delay = 60;
+    alloc_budget = 1;
+    doorbell(2, 2);
+    wait_cycles(400);
+    expect_pair(MEL_EXT_READ, 1, 1, 2, "last credit");
+    expect_ext_read(2, 1, "last credit");
+    expect_sq(2, 2, 0, "last credit");
+
+    // slot i + 1 fetched but waiting for an entry
+    do_reset();
+    setup_ring(3, 4, 3, 1);
+    wr(RegCtrl, 1);
+    pair_first[3].push_back(0);
+    first_done_delay = 60;
+    alloc_budget = 1;
+    doorbell(3, 2);
+    wait_cycles(400);
+    expect_pair(MEL_EXT_READ, 1, 1, 3, "waiting offer");
+    expect_ext_read(3, 1, "waiting offer");
+    expect_sq(3, 2, 0, "waiting offer");
+    alloc_budget = -1;
+    doorbell(3, 6);
+    wait_cycles(600);
+    if (model_tail[3] != 7)
+      fail($sformatf("waiting offer: %0d records after six more", model_tail[3]));
+
+    // tail between the slots, then the extension fetched as a descriptor of its own
+    do_reset();
+    setup_ring(0, 4, 4, 1);
+    wr(RegCtrl, 1);
+    pair_first[0].push_back(0);
+    first_done_delay = 30;
+    doorbell(0, 1);
+    wait_cycles(300);
+    expect_pair(MEL_EXT_MISSING, 1, 1, 0, "half published");
+    expect_sq(0, 1, 0, "half published");
+    doorbell(0, 1);
+    wait_cycles(200);
+    if (fetches.size() != 2 || fetches[1].index != 1)
+      fail("half published: slot 1 not fetched as a descriptor");
+    expect_sq(0, 2, 0, "half published, second slot");
+
+    // across the wrap, taken over and read
+    do_reset();
+    setup_ring(1, 2, 4, 1);
+    wr(RegCtrl, 1);
+    doorbell(1, 3);
+    wait_cycles(200);
+    pair_first[1].push_back(3);
+    first_done_delay = 100;
+    doorbell(1, 2);
+    wait_cycles(400);
+    expect_pair(MEL_EXT_TAKE, 5, 4, 1, "wrap take-over");
+    if (fetches[4].index != 0) fail("wrap take-over: slot 0 not fetched after slot 3");
+    expect_sq(1, 1, 0, "wrap take-over");
+    do_reset();
+    setup_ring(1, 2, 4, 1);
+    wr(RegCtrl, 1);
+    doorbell(1, 3);
+    wait_cycles(200);
+    pair_first[1].push_back(3);
+    first_done_delay = 150;
+    doorbell(1, 1);
+    wait_cycles(40);
+    wr(RegCtrl, 3);
+    doorbell(1, 1);
+    wait_cycles(400);
+    expect_pair(MEL_EXT_READ, 4, 4, 1, "wrap read");
+    expect_ext_read(1, 0, "wrap read");
+    expect_sq(1, 1, 0, "wrap read");
+
+    // a ring of 2 slots never holds both slots
+    do_reset();
+    setup_ring(2, 1, 4, 1);
+    wr(RegCtrl, 1);
+    pair_first[2].push_back(0);
+    first_done_delay = 30;
+    doorbell(2, 1);
+    wait_cycles(300);
+    expect_pair(MEL_EXT_MISSING, 1, 1, 2, "two slots");
+    expect_sq(2, 1, 0, "two slots");
+
+    // SLVERR on the extension halts the ring past both slots
+    do_reset();
+    setup_ring(3, 4, 4, 1);
+    wr(RegCtrl, 1);
+    pair_first[3].push_back(0);
+    first_done_delay = 150;
+    ext_err_next = 1'b1;
+    doorbell(3, 1);
+    wait_cycles(40);
+    wr(RegCtrl, 3);
+    doorbell(3, 1);
+    wait_cycles(400);
+    expect_pair(MEL_EXT_READ, 1, 1, 3, "extension error");
+    expect_sq(3, 2, 1, "extension error");
+
+    // SLVERR on the first slot, then a restart with SQ_HEAD where it is
+    do_reset();
+    setup_ring(3, 4, 4, 1);
+    wr(RegCtrl, 1);
+    pair_first[3].push_back(0);
+    first_err = 1'b1;
+    doorbell(3, 1);
+    wait_cycles(200);
+    expect_sq(3, 1, 1, "first slot error");
+    doorbell(3, 1);
+    wait_cycles(100);
+    if (fetches.size() != 1) fail("first slot error: fetched while halted");
+    wr(RegSq + 16'(32 * 3) + SqCtrl, 3);
+    wait_cycles(200);
+    if (ext_log.size() != 0) fail("first slot error: extension asked");
+    if (fetches.size() != 2 || fetches[1].index != 1)
+      fail("first slot error: slot 1 not fetched after the restart");
+    if (model_tail[3] != 2) fail($sformatf("first slot error: %0d records", model_tail[3]));
+    expect_sq(3, 2, 0, "first slot error, restarted");
+  endtask
+
   // one verdict, since code after $finish can still run in some simulators
   task automatic end_test();
     if (errors != 0) begin
@@ -1096,6 +1474,7 @@ module tb_csr;
       "cmdq": test_cmdq();
       "irq": test_irq();
       "credits": test_credits();
+      "pairs": test_pairs();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     wait_cycles(5);
