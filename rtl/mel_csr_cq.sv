@@ -18,7 +18,7 @@ module mel_csr_cq
     // credits for the fetch path
     input  logic                               claim_valid,
     input  logic         [                1:0] claim_cq,
-    input  logic         [                1:0] credit_return[MEL_NUM_CQ],
+    input  logic         [                1:0] credit_return   [MEL_NUM_CQ],
     output logic         [     MEL_NUM_CQ-1:0] credit_ok,
     output logic         [     MEL_NUM_CQ-1:0] credit_ready,
     output logic         [     MEL_NUM_CQ-1:0] faulted,

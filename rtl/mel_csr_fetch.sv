@@ -46,7 +46,7 @@ module mel_csr_fetch
     /* verilator lint_off UNUSEDSIGNAL */  // entries past the table size are never allocated
     input  logic      [      MEL_JOB_W-1:0] drop_job,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic      [                1:0] credit_return   [MEL_NUM_CQ],
+    output logic      [                1:0] credit_return  [MEL_NUM_CQ],
     // descriptor reads
     output logic                            rd_req_valid,
     input  logic                            rd_req_ready,
@@ -268,29 +268,29 @@ module mel_csr_fetch
   assign claim_cq    = cmd_go ? cmd.cq : pick;
 
   // extension of a pair
-  logic   [JobIdxW-1:0] job_next     [NumJobs];
-  logic   [  NumJobs-1:0] job_next_valid;
-  logic   [JobIdxW-1:0] ring_last    [Rings];
-  logic   [  Rings-1:0] ring_last_valid;
-  logic   [JobIdxW-1:0] ext_first;
-  logic   [        1:0] ext_ring;
-  logic                 ext_offer;
-  logic                 ext_cancel;
-  logic   [  Rings-1:0] ext_read;
-  logic   [  Rings-1:0] ext_dropped;
-  logic   [  Rings-1:0] drop_hit;
-  logic   [JobIdxW-1:0] drop_entry;
+  logic [JobIdxW-1:0] job_next        [NumJobs];
+  logic [NumJobs-1:0] job_next_valid;
+  logic [JobIdxW-1:0] ring_last       [  Rings];
+  logic [  Rings-1:0] ring_last_valid;
+  logic [JobIdxW-1:0] ext_first;
+  logic [        1:0] ext_ring;
+  logic               ext_offer;
+  logic               ext_cancel;
+  logic [  Rings-1:0] ext_read;
+  logic [  Rings-1:0] ext_dropped;
+  logic [  Rings-1:0] drop_hit;
+  logic [JobIdxW-1:0] drop_entry;
 
-  logic   [       63:0] ext_addr;
+  logic [       63:0] ext_addr;
 
   assign ext_addr = {
     base[ext_ring][63:LowW] + (64 - LowW)'(desc_low_q[ext_ring][LowW-6]),
     desc_low_q[ext_ring][LowW-7:0],
     6'b0
   };
-  assign ext_first  = ext_req.job[JobIdxW-1:0];
-  assign ext_ring   = ext_req.sq;
-  assign ext_offer  = offer_valid && !offer.is_cmd && offer.sq == ext_ring;
+  assign ext_first = ext_req.job[JobIdxW-1:0];
+  assign ext_ring = ext_req.sq;
+  assign ext_offer = offer_valid && !offer.is_cmd && offer.sq == ext_ring;
   assign drop_entry = drop_job[JobIdxW-1:0];
 
   // Slot i + 1 is in the table when a later fetch of the ring was allocated behind the first
@@ -590,14 +590,24 @@ module mel_csr_fetch
   a_ext_read_next :
   assert property (@(posedge clk) disable iff (!rst_n) ext_read != '0 |->
                    head[ext_ring] == ((ext_req.sq_index + 1'b1) & mask[ext_ring]))
-  else $error("mel_csr_fetch: ring %0d extension read at %03h after slot %03h", ext_ring,
-              head[ext_ring], ext_req.sq_index);
+  else
+    $error(
+        "mel_csr_fetch: ring %0d extension read at %03h after slot %03h",
+        ext_ring,
+        head[ext_ring],
+        ext_req.sq_index
+    );
 
   a_ext_offer_next :
   assert property (@(posedge clk) disable iff (!rst_n) ext_req_valid && ext_offer |->
                    offer.sq_index == ((ext_req.sq_index + 1'b1) & mask[ext_ring]))
-  else $error("mel_csr_fetch: ring %0d offer %03h is not the slot after %03h", ext_ring,
-              offer.sq_index, ext_req.sq_index);
+  else
+    $error(
+        "mel_csr_fetch: ring %0d offer %03h is not the slot after %03h",
+        ext_ring,
+        offer.sq_index,
+        ext_req.sq_index
+    );
 
   a_one_claim :
   assert property (@(posedge clk) disable iff (!rst_n) !(cmd_go && sq_go))

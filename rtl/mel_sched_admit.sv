@@ -181,7 +181,7 @@ module mel_sched_admit
   logic     [MEL_RING_W-1:0] held_index_q;
 
   // entries taken over as extensions leave the order without admission
-  logic     [ NumJobs-1:0] absorbed_vec_q;
+  logic     [   NumJobs-1:0] absorbed_vec_q;
   logic                      order_free;
 
   assign order_free = order_valid && landed[order_head] && (!held_q || adm_fire);
@@ -227,8 +227,7 @@ module mel_sched_admit
       halt_seen_q <= '0;
     end else begin
       for (int n = 0; n < MEL_NUM_SQ; n++) begin
-        if (adm_fire && !held_posted_q && adm_code == MEL_ERR_DESC_READ &&
-            held_sq_q == 2'(n)) begin
+        if (adm_fire && !held_posted_q && adm_code == MEL_ERR_DESC_READ && held_sq_q == 2'(n)) begin
           halt_seen_q[n] <= 1'b1;
         end else if (!sq_halted[n]) begin
           halt_seen_q[n] <= 1'b0;
@@ -256,9 +255,9 @@ module mel_sched_admit
   logic          ext_arrived;
   mel_ext_desc_t ext_seen;
 
-  assign halted_now  = sq_halted[held_sq_q] && halt_seen_q[held_sq_q];
-  assign ext_arrived = take_q ? landed[take_idx_q] : ext_landed[held_idx_q];
-  assign ext_seen    = take_q ? mel_ext_desc_t'(desc_q[take_idx_q]) : ext_q[held_idx_q];
+  assign halted_now       = sq_halted[held_sq_q] && halt_seen_q[held_sq_q];
+  assign ext_arrived      = take_q ? landed[take_idx_q] : ext_landed[held_idx_q];
+  assign ext_seen         = take_q ? mel_ext_desc_t'(desc_q[take_idx_q]) : ext_q[held_idx_q];
 
   assign ext_req_valid    = pair_q == P_ASK && !halted_now;
   assign ext_req.job      = MEL_JOB_W'(held_idx_q);

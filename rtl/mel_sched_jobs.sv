@@ -169,15 +169,15 @@ module mel_sched_jobs
   logic                              beat_rsvd;
 
   // the extension read of a pair lands one beat into the first slot's entry
-  logic desc_beat;
-  logic desc_done;
-  logic ext_beat;
-  logic ext_done;
+  logic                              desc_beat;
+  logic                              desc_done;
+  logic                              ext_beat;
+  logic                              ext_done;
 
   assign desc_beat = rd_beat_valid && rd_beat.dst == MEL_RD_DESC && rd_beat.dst_off == '0;
   assign desc_done = rd_done_valid && rd_done.dst == MEL_RD_DESC && rd_done.dst_off == '0;
-  assign ext_beat  = rd_beat_valid && rd_beat.dst == MEL_RD_DESC && rd_beat.dst_off != '0;
-  assign ext_done  = rd_done_valid && rd_done.dst == MEL_RD_DESC && rd_done.dst_off != '0;
+  assign ext_beat = rd_beat_valid && rd_beat.dst == MEL_RD_DESC && rd_beat.dst_off != '0;
+  assign ext_done = rd_done_valid && rd_done.dst == MEL_RD_DESC && rd_done.dst_off != '0;
 
   assign beat_cmd = mel_cmd_desc_t'(rd_beat.data);
   assign beat_is_cmd = beat_cmd.opcode != '0 && !rd_beat.err;
@@ -251,10 +251,10 @@ module mel_sched_jobs
   assign drop_job = MEL_JOB_W'(drop_idx);
 
   mel_sched_admit #(
-      .CFG     (CFG),
-      .alloc_t (alloc_t),
-      .lookup_t(lookup_t),
-      .acq_t   (acq_t),
+      .CFG      (CFG),
+      .alloc_t  (alloc_t),
+      .lookup_t (lookup_t),
+      .acq_t    (acq_t),
       .ext_req_t(ext_req_t),
       .ext_rsp_t(ext_rsp_t)
   ) u_admit (
