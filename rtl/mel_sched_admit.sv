@@ -383,4 +383,38 @@ module mel_sched_admit
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */  // rst_n also gates the assertions, which is no logic
+
+  // the taken slot is a younger entry of the same ring that leaves without a record
+  a_take_same_ring :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ext_req_valid && ext_rsp_valid && ext_rsp.way == MEL_EXT_TAKE |->
+      alloc_q[job_idx_t'(ext_rsp.job)].sq == held_sq_q &&
+      !alloc_q[job_idx_t'(ext_rsp.job)].is_cmd && job_idx_t'(ext_rsp.job) != held_idx_q)
+  else
+    $error(
+        "mel_sched_admit: entry %0d taken as the extension of entry %0d", ext_rsp.job, held_idx_q
+    );
+
+  a_absorbed_not_admitted :
+  assert property (@(posedge clk) disable iff (!rst_n) adm_fire |-> !absorbed_vec_q[held_idx_q])
+  else $error("mel_sched_admit: entry %0d admitted after it was taken over", held_idx_q);
+
+  a_one_ask :
+  assert property (@(posedge clk) disable iff (!rst_n) ext_req_valid |=> !ext_req_valid)
+  else $error("mel_sched_admit: extension of entry %0d asked twice", held_idx_q);
+
+  c_stray_extension :
+  cover property (@(posedge clk) rst_n && held_load && head_cmd && !head_alloc.is_cmd &&
+                  head_alloc.cmd.op == mel_cmd_op_e'(MEL_OPCODE_EXT));
+
+  c_profile_mismatch :
+  cover property (@(posedge clk) rst_n && adm_fire && !held_cmd_q && held_pair_q &&
+                  held_code_q == MEL_ERR_OK && adm_code == MEL_ERR_BAD_DESC && !ext_rsvd_q &&
+                  !ext_missing_q);
+
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
 endmodule

@@ -918,6 +918,17 @@ module mel_sched_jobs
                    state_q[job_idx_t'(ctx_lookup_rsp.job)] == E_LOOKUP)
   else $error("mel_sched: lookup response for entry %0d not waiting", ctx_lookup_rsp.job);
 
+  // the extension of a pair lands in its first slot's entry, and a taken entry never records
+  a_ext_into_first :
+  assert property (@(posedge clk) disable iff (!rst_n) ext_beat |->
+                   state_q[job_idx_t'(rd_beat.dst_idx)] == E_DESC)
+  else $error("mel_sched: extension beat for entry %0d outside admission", rd_beat.dst_idx);
+
+  a_drop_unadmitted :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_valid |->
+                   state_q[drop_idx] == E_DESC && landed_q[drop_idx])
+  else $error("mel_sched: entry %0d dropped after admission", drop_idx);
+
   for (genvar j = 0; j < NumJobs; j++) begin : g_entry
     a_holds_running :
     assert property (@(posedge clk) disable iff (!rst_n) job_holds[j] |->

@@ -45,3 +45,46 @@ module mel_cover_cq
 endmodule
 
 bind mel_csr_cq mel_cover_cq u_cover_cq (.*);
+
+module mel_cover_pair
+  import mel_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic quiesce,
+    input logic enable,
+    input logic ext_req_valid,
+    input mel_ext_req_t ext_req,
+    input mel_ext_rsp_t ext_rsp,
+    input logic ext_cancel,
+    input logic [MEL_NUM_SQ-1:0] ext_read,
+    input logic [MEL_NUM_SQ-1:0] credit_ready,
+    input logic [MEL_RING_W-1:0] mask[MEL_NUM_SQ]
+);
+
+  logic pair_wraps;
+
+  assign pair_wraps = ext_req_valid && ext_rsp.way != MEL_EXT_MISSING &&
+      ext_req.sq_index == mask[ext_req.sq];
+
+  c_pair_wraps :
+  cover property (@(posedge clk) rst_n && pair_wraps);
+
+  c_pair_take_over :
+  cover property (@(posedge clk) rst_n && ext_req_valid && ext_rsp.way == MEL_EXT_TAKE);
+
+  c_pair_offer_withdrawn :
+  cover property (@(posedge clk) rst_n && ext_cancel);
+
+  c_pair_read_quiesced :
+  cover property (@(posedge clk) rst_n && ext_read != '0 && (quiesce || !enable));
+
+  c_pair_read_no_credit :
+  cover property (@(posedge clk) rst_n && ext_read != '0 && !credit_ready[ext_req.sq]);
+
+  c_pair_half_published :
+  cover property (@(posedge clk) rst_n && ext_req_valid && ext_rsp.way == MEL_EXT_MISSING);
+
+endmodule
+
+bind mel_csr_fetch mel_cover_pair u_cover_pair (.*);
