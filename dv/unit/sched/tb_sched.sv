@@ -118,12 +118,9 @@ module tb_sched;
   logic rec_ready;
   mel_rec_req_t rec;
 
+  // every extension is read at SQ_HEAD, with good contents
   assign ext_rsp_valid = ext_req_valid;
-  assign ext_rsp       = '{way: MEL_EXT_MISSING, job: '0};
-
-  always @(posedge clk) begin
-    if (rst_n && ext_req_valid) fail($sformatf("extension asked for entry %0d", ext_req.job));
-  end
+  assign ext_rsp       = '{way: MEL_EXT_READ, job: '0};
   logic rec_done_valid;
   mel_rec_done_t rec_done;
 
@@ -563,7 +560,9 @@ module tb_sched;
       return;
     end
     u.exp_code = desc_check(u.desc);
-    u.dim128   = slot_dim128[u.desc.slot];
+    // every profile of this bench is BF16, so a pair fails the profile check
+    if (u.exp_code == MEL_ERR_OK && u.desc.ext) u.exp_code = MEL_ERR_BAD_DESC;
+    u.dim128 = slot_dim128[u.desc.slot];
     if (u.exp_code == MEL_ERR_OK) begin
       c = int'(u.desc.ctx);
       u.start = ref_ctx[c];
@@ -734,6 +733,23 @@ module tb_sched;
   localparam int EvNormSpillDone = 7;
   localparam int EvWriteB = 8;
   localparam int EvCopyDone = 9;
+  localparam int EvExtBeat = 10;
+  localparam int EvExtDone = 11;
+
+  int ext_asks[int];
+
+  function automatic mel_ext_desc_t ext_slot(int s);
+    mel_ext_desc_t e;
+    e = '0;
+    e.opcode = MEL_OPCODE_EXT;
+    e.q_scale = 64'h7_0000_0000 + 64'(s) * 64'h1000;
+    e.k_scale = 64'h7_1000_0000 + 64'(s) * 64'h1000;
+    e.v_scale = 64'h7_2000_0000 + 64'(s) * 64'h1000;
+    e.o_scale = 64'h7_3000_0000 + 64'(s) * 64'h1000;
+    e.fp8_head_stride = 32'h800;
+    e.fp8_token_stride = 32'h40;
+    return e;
+  endfunction
 
   event_t events[$];
   event_t posted[$];
@@ -1239,6 +1255,19 @@ module tb_sched;
         alloc_valid <= 1'b1;
         next_alloc++;
       end
+    end
+
+    // extension asks of pairs
+    if (ext_req_valid) begin
+      int s;
+      s = entry_sub[ext_req.job];
+      if (subs[s].is_cmd || !subs[s].desc.ext)
+        fail($sformatf("extension asked for submission %0d without EXT", s));
+      else if (ext_req.sq != 2'(subs[s].sq) || ext_req.sq_index != MEL_RING_W'(subs[s].sq_index))
+        fail($sformatf("extension of submission %0d asked for ring %0d slot %0d", s, ext_req.sq,
+                       ext_req.sq_index));
+      ext_asks[s] = ext_asks.exists(s) ? ext_asks[s] + 1 : 1;
+      post(EvExtBeat, lat(8), int'(ext_req.job), s, 0);
     end
 
     // admission order, seen at the lookup and the profile acquire
@@ -1750,6 +1779,33 @@ module tb_sched;
             taken = 1;
             post(EvDescDone, 1 + int'($urandom % 3), e.a, e.b, 0);
           end
+          EvExtBeat:
+          if (!beat_sent) begin
+            mel_rd_beat_t b;
+            b = '0;
+            b.dst = MEL_RD_DESC;
+            b.dst_idx = 6'(e.a);
+            b.dst_off = MEL_DSTOFF_W'(1);
+            b.data = ext_slot(e.b);
+            rd_beat <= b;
+            rd_beat_valid <= 1'b1;
+            beat_sent = 1;
+            taken = 1;
+            post(EvExtDone, 1 + int'($urandom % 3), e.a, e.b, 0);
+          end
+          EvExtDone:
+          if (!done_sent) begin
+            mel_rd_done_t d;
+            d = '0;
+            d.dst = MEL_RD_DESC;
+            d.dst_idx = 6'(e.a);
+            d.dst_off = MEL_DSTOFF_W'(1);
+            d.job = 5'(e.a);
+            rd_done <= d;
+            rd_done_valid <= 1'b1;
+            done_sent = 1;
+            taken = 1;
+          end
           EvDescDone, EvFillDone:
           if (!done_sent) begin
             mel_rd_done_t d;
@@ -1991,6 +2047,15 @@ module tb_sched;
             1 + int'($urandom % 4),
             1 + int'($urandom % 5)
         ));
+      end
+    end else if (test_name == "pairs") begin
+      // pairs among plain jobs, admitted only after their extension has landed
+      for (int i = 0; i < 24; i++) begin
+        s = add_job(i % 4, 2 + i % 5, i % 3 == 2 ? 1 : 0, 0, 1 + i % 3, 2 + i % 4);
+        if (i % 3 != 1) subs[s].desc.ext = 1'b1;
+        if (i == 7) subs[s].desc.ctx = 16'd6000;
+        if (i == 11) subs[s].desc.tokens = 13'd0;
+        if (i == 13) subs[s].desc.slot = 3'd6;
       end
     end else if (test_name == "errors") begin
       rate_ready = 80;
@@ -2762,6 +2827,9 @@ module tb_sched;
     end
     for (int i = 0; i < num_subs; i++) begin
       if (!sub_recorded[i]) fail($sformatf("submission %0d has no record", i));
+      if (!subs[i].is_cmd && subs[i].desc.ext && !subs[i].desc_err &&
+          subs[i].exp_code != MEL_ERR_SQ_HALTED && (!ext_asks.exists(i) || ext_asks[i] != 1))
+        fail($sformatf("extension of submission %0d not asked once", i));
     end
     if (copy_rd_q.size() != 0 || copy_wr_q.size() != 0) fail("copies left in flight at the end");
     if (copy_reorder)
