@@ -190,9 +190,9 @@ module mel_csr_fetch
   logic               run;
   logic               cmd_go;
 
-  logic   [Rings-1:0] ext_hold;
-
-  assign run    = enable && !quiesce && !offer_valid;
+  // The fetch path pauses for the cycle of an extension decision, which keeps SQ_HEAD and the
+  // offer still while they are compared, and leaves the round as it is.
+  assign run    = enable && !quiesce && !offer_valid && !ext_req_valid;
   assign cmd_go = run && cmd_valid && credit_ready[cmd.cq] && !cq_faulted[cmd.cq];
 
   // write bytes at register width
@@ -226,7 +226,7 @@ module mel_csr_fetch
           (reg_offset == OffBaseLo || reg_offset == OffBaseHi || reg_offset == OffHead);
       has_work[n] = (tail[n] & mask[n]) != head[n];
       eligible[n] = run && desc_room && ring_enable[n] && !halted[n] && has_work_q[n]
-          && credit_ready[n] && !cq_faulted[n] && !ext_hold[n];
+          && credit_ready[n] && !cq_faulted[n];
     end
   end
 
@@ -302,9 +302,7 @@ module mel_csr_fetch
     ext_rsp       = '0;
     ext_cancel    = 1'b0;
     ext_read      = '0;
-    ext_hold      = '0;
     if (ext_req_valid) begin
-      ext_hold[ext_ring] = 1'b1;
       if (job_next_valid[ext_first]) begin
         ext_rsp.way = MEL_EXT_TAKE;
         ext_rsp.job = MEL_JOB_W'(job_next[ext_first]);
