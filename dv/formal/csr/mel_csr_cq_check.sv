@@ -14,6 +14,7 @@ module mel_csr_cq_check
     input logic [MEL_AXIL_DATA_W-1:0] reg_wr_data,
     input logic claim_valid,
     input logic [1:0] claim_cq,
+    input logic [1:0] credit_return[MEL_NUM_CQ],
     input logic [MEL_NUM_CQ-1:0] credit_ok,
     input logic [MEL_NUM_CQ-1:0] credit_ready,
     input logic [MEL_NUM_CQ-1:0] faulted,
@@ -57,6 +58,7 @@ module mel_csr_cq_check
       .reg_wr_data(reg_wr_data),
       .claim_valid(claim_valid),
       .claim_cq(claim_cq),
+      .credit_return(credit_return),
       .cq_take_valid(cq_take_valid),
       .cq_take(cq_take),
       .rec_done_valid(rec_done_valid),
@@ -103,6 +105,13 @@ module mel_csr_cq_check
       end
       if (region_write && write_offset == 5'h08) begin
         assume (!used[write_ring] && !(claim_valid && claim_cq == write_ring));
+      end
+      // a pair returns the credit of an entry that will take no slot
+      for (int n = 0; n < Rings; n++) begin
+        assume (32'(credit_return[n]) + 32'(in_flight[n]) +
+                32'(cq_take_valid && int'(cq_take) == n) +
+                32'(rec_done_valid && rec_done.dropped && int'(rec_done.cq) == n)
+                <= 32'(credits[n]));
       end
       if (region_write && write_offset == 5'h10) begin
         assume ((reg_wr_data[IndexW-1:0] & ~model_mask[write_ring]) == '0 &&
@@ -224,6 +233,10 @@ module mel_csr_cq_check
   c_ring_wraps :
   cover property (@(posedge clk) rst_n && model_mask[0] == 12'd3 && model_tail[0] == 12'd3
                   && credits[0] == 4'd2 && cq_take_valid && cq_take == 2'd0);
+
+  c_credit_returned :
+  cover property (@(posedge clk) rst_n && credit_return[2] != '0 && cq_take_valid &&
+                  cq_take == 2'd2);
 
   c_restart :
   cover property (@(posedge clk) rst_n && model_tail[1] != '0 && halted_last && !halted[1]);

@@ -13,6 +13,7 @@ module mel_csr_cq_formal
     input logic [3:0] reg_wr_strb,
     input logic claim_valid,
     input logic [1:0] claim_cq,
+    input logic [MEL_NUM_CQ-1:0][1:0] credit_back,
     input logic cq_take_valid,
     input logic [1:0] cq_take,
     input logic rec_done_valid,
@@ -33,10 +34,9 @@ module mel_csr_cq_formal
   logic [Rings-1:0] irq;
   logic [1:0] credit_return[Rings];
 
-  // no pair returns a credit in this proof
   always_comb begin
     for (int n = 0; n < Rings; n++) begin
-      credit_return[n] = '0;
+      credit_return[n] = credit_back[n];
     end
   end
 

@@ -9,6 +9,7 @@ module mel_csr_cq_track
     input logic [MEL_AXIL_DATA_W-1:0] reg_wr_data,
     input logic claim_valid,
     input logic [1:0] claim_cq,
+    input logic [1:0] credit_return[MEL_NUM_CQ],
     input logic cq_take_valid,
     input logic [1:0] cq_take,
     input logic rec_done_valid,
@@ -94,7 +95,8 @@ module mel_csr_cq_track
         if (claim_valid && int'(claim_cq) == n) begin
           used[n] <= 1'b1;
         end
-        credits[n] <= credits[n] + 4'(claim_valid && int'(claim_cq) == n) - 4'(done[n]);
+        credits[n] <= credits[n] + 4'(claim_valid && int'(claim_cq) == n) - 4'(done[n]) -
+            4'(credit_return[n]);
         in_flight[n] <= in_flight[n] + 4'(take[n]) - 4'(written[n]);
         if (publish[n]) begin
           tail[n] <= (tail[n] + 1'b1) & mask[n];
