@@ -46,6 +46,9 @@ endmodule
 
 bind mel_csr_cq mel_cover_cq u_cover_cq (.*);
 
+// The pair covers bind to the fetch, which every build of the completion rings holds, and stay
+// in this file because the coverage run takes one cover file per unit.
+/* verilator lint_off DECLFILENAME */
 module mel_cover_pair
   import mel_pkg::*;
 (
