@@ -44,7 +44,7 @@ GATE_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 MACRO_MODELS := $(sort $(wildcard dv/models/asap7/*.sv))
 GATE_MODELS := $(sort $(wildcard $(GATE_CELLS)/*RVT*.v)) $(GATE_CELLS)/empty.v $(MACRO_MODELS)
 
-RUNNER := $(PYTHON) dv/run_tests.py --sim '$(SIM_RUN)' --random-init '$(SIM_RANDOM_INIT)' --cpu-scale $(SIM_CPU_SCALE) --jobs $(JOBS)
+RUNNER := $(PYTHON) dv/run_tests.py --sim '$(SIM_RUN)' --batch '$(SIM_BATCH)' --row '$(SIM_ROW)' --c-lib '$(SIM_C_LIB)' --c-load '$(SIM_C_LOAD)' --random-init '$(SIM_RANDOM_INIT)' --cpu-scale $(SIM_CPU_SCALE) --jobs $(JOBS)
 
 .PHONY: lint lint-dv $(LINT_BUILDS) elab $(ELAB_BUILDS) test test-unit targets mutants model synth synth-unit coverage coverage-ci formal formal-deep pnr $(PNR_TARGETS) gates clean
 
@@ -78,7 +78,7 @@ $(ELAB_BUILDS): elab-%:
 	@$(call ELAB_CHECK,$(TOP),$(call build_list,$*))
 
 mutants:
-	$(PYTHON) dv/mutants/run.py --sim '$(SIM_RUN)' --build '$(SIM_BUILD)' --random-init '$(SIM_RANDOM_INIT)' \
+	$(PYTHON) dv/mutants/run.py --sim '$(SIM_RUN)' --batch '$(SIM_BATCH)' --row '$(SIM_ROW)' --c-lib '$(SIM_C_LIB)' --c-load '$(SIM_C_LOAD)' --random-init '$(SIM_RANDOM_INIT)' \
 	  --cpu-scale $(SIM_CPU_SCALE) --jobs $(JOBS)
 
 model:

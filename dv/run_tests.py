@@ -4,13 +4,16 @@
 import argparse
 import concurrent.futures
 import contextlib
+import hashlib
 import os
 import queue
 import re
 import shlex
+import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 from dataclasses import dataclass, field
 from pathlib import Path
@@ -34,6 +37,9 @@ LIVE = set()
 # to spare. Each simulator run holds one core of the runner's CPU set for its time, taken from
 # this pool, so that the runs of one runner share the cores evenly.
 CORES = queue.SimpleQueue()
+# a batch takes several cores at once, one taker at a time, so that two takers never wait on
+# each other's halves
+TAKING = threading.Lock()
 
 
 def share_cores(jobs, from_end=False):
@@ -66,11 +72,14 @@ class Result:
     seconds: float
     cpu: float
     where: str = ""
+    # a row of a batch, whose CPU time is the largest sample the runner took, once a second
+    row: bool = False
 
     def times(self):
         if self.cpu is None:
             return self.where
-        return (self.where + ", " if self.where else "") + f"{self.cpu:.1f} s CPU, {self.seconds:.1f} s wall"
+        sampled = "row of a batch, sampled " if self.row else ""
+        return (self.where + ", " if self.where else "") + f"{sampled}{self.cpu:.1f} s CPU, {self.seconds:.1f} s wall"
 
 
 @dataclass
@@ -189,7 +198,7 @@ def take_covered(test, row):
 
 
 # command templates come from the Makefile, so the tool and its options live in one place
-def expand(template, test, extra=""):
+def expand(template, test, extra="", **more):
     fields = {
         "filelist": test.filelist,
         "c_files": " ".join(test.c_files),
@@ -198,6 +207,7 @@ def expand(template, test, extra=""):
         "plusargs": " ".join(test.plusargs),
         "module": test.random_init,
         "extra": extra,
+        **{name: str(value) for name, value in more.items()},
     }
     return shlex.split(template.format(**fields))
 
@@ -291,6 +301,34 @@ def run_command(command, workdir, log_path, cpu_limit=None, wall_limit=None):
     return result
 
 
+# the C sources of the tests, each set built once a run into a shared object
+C_LIBS = {}
+C_LOCK = threading.Lock()
+
+
+def c_sources(test, args):
+    """What a run names for its C sources: the shared object built from them once, or with no
+    build template or a failed build the sources themselves, which the simulator then builds."""
+    sources = " ".join(test.c_files)
+    if not test.c_files or not args.c_lib:
+        return sources
+    with C_LOCK:
+        if sources not in C_LIBS:
+            lib = ROOT / "build" / "dpi" / hashlib.sha1(sources.encode()).hexdigest()[:16]
+            lib.parent.mkdir(parents=True, exist_ok=True)
+            # built under a name of this process and renamed, since two runners may build it at once
+            part = lib.with_name(f"{lib.name}.{os.getpid()}.so")
+            done = subprocess.run(shlex.split(args.c_lib.format(lib=part, c_files=sources)), cwd=ROOT,
+                                  capture_output=True, text=True, stdin=subprocess.DEVNULL)
+            if done.returncode == 0:
+                part.replace(lib.with_suffix(".so"))
+                C_LIBS[sources] = args.c_load.format(lib=lib)
+            else:
+                print(f"building {sources} failed, so each run builds them:\n{done.stdout}{done.stderr}", flush=True)
+                C_LIBS[sources] = sources
+        return C_LIBS[sources]
+
+
 def run_test(test, args, workdir, rtl_dir=None):
     core = CORES.get()
     try:
@@ -299,26 +337,9 @@ def run_test(test, args, workdir, rtl_dir=None):
         CORES.put(core)
 
 
-def run_test_on(test, args, workdir, rtl_dir, pin):
-    prepare_workdir(workdir, ROOT, rtl_dir)
-    extra = args.random_init.format(seed=test.seed, module=test.random_init) if test.random_init else ""
-    cpu_limit = test.timeout_s * args.cpu_scale
-
-    if args.build and test.kind != "py":
-        usage = run_command(pin + expand(args.build, test, extra), workdir, workdir / "build.log", cpu_limit)
-        if usage.code != 0 or usage.limit:
-            return Result(test, "nobuild", "build: " + usage.describe(), usage.wall, usage.cpu)
-
-    # kind py runs a Python check of the reference model, with the file list field naming the script
-    if test.kind == "py":
-        command = [sys.executable, test.filelist, "--seed", str(test.seed)]
-    else:
-        command = pin + expand(args.sim, test, extra)
-    log_path = workdir / "sim.log"
-    usage = run_command(command, workdir, log_path, cpu_limit)
+def verdict(test, usage, text):
     if usage.limit:
         return Result(test, "timeout", usage.describe(), usage.wall, usage.cpu)
-    text = log_path.read_text(errors="replace")
     if usage.code != 0:
         return Result(test, "fail", f"exit status {usage.code}", usage.wall, usage.cpu)
     if FAIL_MARK in text:
@@ -326,6 +347,204 @@ def run_test_on(test, args, workdir, rtl_dir, pin):
     if PASS_MARK not in text:
         return Result(test, "fail", f"log lacks {PASS_MARK}", usage.wall, usage.cpu)
     return Result(test, "pass", "", usage.wall, usage.cpu)
+
+
+def run_test_on(test, args, workdir, rtl_dir, pin):
+    prepare_workdir(workdir, ROOT, rtl_dir)
+    extra = args.random_init.format(seed=test.seed, module=test.random_init) if test.random_init else ""
+    cpu_limit = test.timeout_s * args.cpu_scale
+
+    # kind py runs a Python check of the reference model, with the file list field naming the script
+    if test.kind == "py":
+        command = [sys.executable, test.filelist, "--seed", str(test.seed)]
+    else:
+        command = pin + expand(args.sim, test, extra, status=workdir / "status.txt", c_files=c_sources(test, args))
+        (workdir / "status.txt").unlink(missing_ok=True)
+    log_path = workdir / "sim.log"
+    usage = run_command(command, workdir, log_path, cpu_limit)
+    # the simulator's status file starts with "refused" when it did not build the design
+    status = workdir / "status.txt"
+    if test.kind != "py" and status.exists() and status.read_text().startswith("refused"):
+        return Result(test, "nobuild", "build: refused", usage.wall, usage.cpu)
+    return verdict(test, usage, log_path.read_text(errors="replace"))
+
+
+def batched(test, args):
+    # A bench without foreign code runs its tests as rows of one batch, which builds once for
+    # the rows whose build options agree. The simulator builds every row of a bench with DPI.
+    return bool(args.batch) and test.kind != "py" and not test.c_files
+
+
+def take_cores(count):
+    with TAKING:
+        return [CORES.get() for _ in range(count)]
+
+
+def scan_rows(session, rows_dir):
+    """CPU seconds of each row's live processes, each with its reaped children, and their ids."""
+    prefix = str(rows_dir) + "/"
+    rows = {}
+    for entry in os.scandir("/proc"):
+        if not entry.name.isdigit():
+            continue
+        try:
+            with open(f"/proc/{entry.name}/stat", "rb") as stat:
+                fields = stat.read().rpartition(b")")[2].split()
+            if int(fields[3]) != session:
+                continue
+            # a row's processes write to the row's own stdout
+            out = os.readlink(f"/proc/{entry.name}/fd/1")
+        except OSError:
+            continue
+        if not out.startswith(prefix):
+            continue
+        row = int(out[len(prefix):].split("/", 1)[0])
+        cpu, pids = rows.get(row, (0.0, []))
+        rows[row] = (cpu + sum(int(value) for value in fields[11:15]) / TICKS, pids + [int(entry.name)])
+    return rows
+
+
+def run_batch(tests, args, workdir, out_root):
+    """Run TESTS, which share a file list and top and have no C sources, as the rows of one batch.
+    Each row keeps its test's CPU limit and the wall-clock limit behind it: the runner counts the
+    CPU time of the row's processes and ends a row past either limit, which then fails."""
+    cores = take_cores(min(len(tests), max(1, args.jobs)))
+    try:
+        prepare_workdir(workdir, ROOT)
+        lanes = []
+        for test in tests:
+            extra = args.random_init.format(seed=test.seed, module=test.random_init) if test.random_init else ""
+            lanes.append(shlex.join(expand(args.row, test, extra)))
+        (workdir / "rows.list").write_text("\n".join(lanes) + "\n")
+        out = workdir / "batch"
+        shutil.rmtree(out, ignore_errors=True)
+        command = ["taskset", "--cpu-list", ",".join(map(str, cores))] + expand(
+            args.batch, tests[0], lanes="rows.list", out="batch", jobs=len(cores))
+        limits = [t.timeout_s * args.cpu_scale for t in tests]
+        used = [0.0] * len(tests)
+        seen = [None] * len(tests)
+        last = [None] * len(tests)
+        ended_by = {}
+        start = now = time.monotonic()
+        log_path = workdir / "batch.log"
+        with open(log_path, "w") as log:
+            log.write("# " + shlex.join(command) + "\n")
+            log.flush()
+            process = subprocess.Popen(command, cwd=workdir, stdout=log, stderr=subprocess.STDOUT,
+                                       stdin=subprocess.DEVNULL, start_new_session=True)
+        LIVE.add(process.pid)
+        handle = os.pidfd_open(process.pid)
+        ended = poll()
+        ended.register(handle, POLLIN)
+        rows_dir = (out / "rows").resolve()
+        try:
+            while not ended.poll(POLL_S * 1000):
+                now = time.monotonic()
+                if now - start >= WALL_FACTOR * sum(limits):
+                    break
+                sample = scan_rows(process.pid, rows_dir)
+                for row, (cpu, pids) in sample.items():
+                    if row >= len(tests) or row in ended_by:
+                        continue
+                    seen[row] = seen[row] or now
+                    last[row] = now
+                    # a child reaped while the members are read can be counted twice, so a sample
+                    # past the limit is taken again before the row is ended
+                    if cpu > limits[row]:
+                        time.sleep(0.1)
+                        cpu, pids = scan_rows(process.pid, rows_dir).get(row, (0.0, []))
+                    used[row] = max(used[row], cpu)
+                    limit = ("CPU", limits[row]) if cpu > limits[row] else (
+                        ("wall", WALL_FACTOR * limits[row]) if now - seen[row] >= WALL_FACTOR * limits[row] else None)
+                    if limit:
+                        ended_by[row] = limit
+                        for pid in pids:
+                            with contextlib.suppress(ProcessLookupError):
+                                os.kill(pid, signal.SIGKILL)
+        finally:
+            stop_session(process.pid)
+            _, status, usage = os.wait4(process.pid, 0)
+            os.close(handle)
+            LIVE.discard(process.pid)
+        total = usage.ru_utime + usage.ru_stime
+        wall = time.monotonic() - start
+        with open(log_path, "a") as log:
+            log.write(f"# exit status {os.waitstatus_to_exitcode(status)}, {total:.1f} s CPU, {wall:.1f} s wall\n")
+
+        codes = {}
+        records = out / "records.txt"
+        for line in (records.read_text().splitlines() if records.exists() else []):
+            match = re.match(r"(\d+) V (\S+)(?: status=(-?\d+))?", line)
+            if match:
+                codes[int(match.group(1))] = (match.group(2), match.group(3))
+        results = []
+        for row, test in enumerate(tests):
+            folder = out_root / test.name
+            folder.mkdir(parents=True, exist_ok=True)
+            text = "".join((out / "rows" / str(row) / name).read_text(errors="replace")
+                           for name in ("stdout", "stderr") if (out / "rows" / str(row) / name).exists())
+            (folder / "sim.log").write_text(f"# row {row} of {workdir / 'batch.log'}: {lanes[row]}\n" + text)
+            kind, code = codes.get(row, (None, None))
+            seconds = (last[row] - seen[row]) if seen[row] else 0.0
+            if row in ended_by:
+                usage = Usage(-9, used[row], seconds, *ended_by[row])
+            elif kind == "EXIT" and code is not None:
+                usage = Usage(int(code), used[row], seconds)
+            elif kind is None and now - start >= WALL_FACTOR * sum(limits):
+                usage = Usage(-9, used[row], seconds, "wall", WALL_FACTOR * sum(limits))
+            else:
+                results.append(Result(test, "fail", f"batch record: {kind or 'none'} {code or ''}".strip(),
+                                      seconds, used[row], row=True))
+                continue
+            results.append(verdict(test, usage, text))
+            results[-1].row = True
+        return results
+    finally:
+        for core in cores:
+            CORES.put(core)
+
+
+def run_all(tests, args, out, on_result=None, from_end=False):
+    """Run TESTS, longest first, the batched ones as one batch per bench; returns the results.
+    Fills the core pool, see share_cores."""
+    groups = {}
+    items = []
+    for test in tests:
+        if batched(test, args):
+            key = (test.filelist, test.top)
+            if key not in groups:
+                groups[key] = []
+                items.append(("batch", groups[key]))
+            groups[key].append(test)
+        else:
+            items.append(("one", test))
+
+    def rank(item):
+        what, value = item
+        first = value[0] if what == "batch" else value
+        return (first.kind != "top", -max(t.timeout_s for t in value) if what == "batch" else -value.timeout_s)
+
+    # longest first, so that the last tests end together: the top-level tests by their time
+    # limits, then the rest
+    items.sort(key=rank)
+    share_cores(args.jobs, from_end)
+    results = []
+
+    def work(item):
+        what, value = item
+        if what == "one":
+            return [run_test(value, args, out / value.name)]
+        name = re.sub(r"[^A-Za-z0-9]+", "_", Path(value[0].filelist).with_suffix("").as_posix())
+        return run_batch(value, args, out / "_batch" / f"{name}__{value[0].top}", out)
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = [pool.submit(work, item) for item in items]
+        for future in concurrent.futures.as_completed(futures):
+            for result in future.result():
+                results.append(result)
+                if on_result:
+                    on_result(result)
+    return results
 
 
 def select(tests, args):
@@ -342,7 +561,10 @@ def select(tests, args):
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--sim", required=True, help="simulation command template")
-    parser.add_argument("--build", default="", help="optional compile-only template run first")
+    parser.add_argument("--batch", default="", help="template of a batch of rows of one bench without C sources")
+    parser.add_argument("--row", default="", help="template of the options of one row of a batch")
+    parser.add_argument("--c-lib", default="", help="template that builds the C sources into a shared object {lib}")
+    parser.add_argument("--c-load", default="", help="template of the options that load the shared object {lib}")
     parser.add_argument("--random-init", default="", help="options for a random start state")
     parser.add_argument("--cpu-scale", type=float, default=1.0,
                         help="CPU seconds a run may use for each second of its test's limit")
@@ -377,16 +599,7 @@ def main():
         report(result)
     tests = [t for t in tests if t.name not in covered]
 
-    # longest first, so that the last tests end together: the top-level tests by their time
-    # limits, then the rest
-    tests.sort(key=lambda t: (t.kind != "top", -t.timeout_s))
-    share_cores(args.jobs)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_test, t, args, out / t.name) for t in tests]
-        for future in concurrent.futures.as_completed(futures):
-            result = future.result()
-            results.append(result)
-            report(result)
+    results += run_all(tests, args, out, report)
 
     passed = sum(r.status == "pass" for r in results)
     known_failed = sum(r.status != "pass" and r.test.name in known for r in results)

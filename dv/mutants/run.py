@@ -116,7 +116,10 @@ def make_copy(row, out):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--sim", required=True)
-    parser.add_argument("--build", required=True)
+    parser.add_argument("--batch", default="")
+    parser.add_argument("--row", default="")
+    parser.add_argument("--c-lib", default="")
+    parser.add_argument("--c-load", default="")
     parser.add_argument("--random-init", default="")
     parser.add_argument("--cpu-scale", type=float, default=1.0)
     parser.add_argument("--jobs", type=int, default=2)
@@ -155,19 +158,20 @@ def main():
         print("mutant table names unregistered tests: " + " ".join(missing))
         return 1
 
-    # each named test must pass on the unchanged RTL, or its kills mean nothing
+    # each named test must pass on the unchanged RTL, or its kills mean nothing; they run as
+    # make test runs them, one batch for the tests of a bench without C sources. Beside make
+    # test in CI, the simulator runs here start from the other end of the cores.
     out = Path(args.out)
-    # beside make test in CI, the simulator runs here start from the other end of the cores
-    run_tests.share_cores(args.jobs, from_end=True)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        names = sorted({r["test"] for r in rows})
-        baseline = dict(zip(names, pool.map(
-            lambda n: run_tests.run_test(tests[n], args, out / "baseline" / n), names)))
-        broken = [n for n, r in baseline.items() if r.status != "pass"]
-        if broken:
-            print("tests that fail without a mutant: " + " ".join(broken))
-            return 1
+    names = sorted({r["test"] for r in rows})
+    baseline = {r.test.name: r for r in run_tests.run_all([tests[n] for n in names], args, out / "baseline",
+                                                          from_end=True)}
+    broken = [n for n in names if baseline[n].status != "pass"]
+    if broken:
+        print("tests that fail without a mutant: " + " ".join(broken))
+        return 1
 
+    # each mutant is a build of its own, which its one test runs
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         def run_one(row):
             workdir = make_copy(row, out)
             result = run_tests.run_test(tests[row["test"]], args, workdir)
