@@ -1085,14 +1085,17 @@ hang is caught by the testbench's cycle watchdog.
 ``make test``, ``make test-unit``, ``make targets``, ``make mutants`` and the
 netlist runs of ``make gates`` allow each run ``SIM_CPU_SCALE`` CPU seconds
 (two) for every listed second, because the simulator keeps an output thread
-busy beside its simulating thread. The compile check that the mutant runner
-makes before a run gets the same limit of its own.
+busy beside its simulating thread. A test that runs as a row of a batch (see
+CI) keeps its limit: the runner counts the CPU time of the row's processes,
+and the build that the rows share counts to none of them.
 
 A wall-clock limit of ten times the CPU limit stands behind it and ends a
 run that sleeps or blocks. A run that reaches either limit is killed with
 every process of its session and fails as a time-out, and the runner names
 the limit. Every result line gives the CPU and wall seconds of the run, and
-the last line of each log repeats them with the exit status or the limit.
+the last line of each log repeats them with the exit status or the limit. A
+row of a batch is killed alone, and its log is the row's output, with the
+batch's log beside it.
 
 The equivalence proofs of the mutant runner, the formal runner's limit per
 ``.sby`` file and the merge and annotation steps of the coverage run are
@@ -1516,18 +1519,71 @@ nearly all of it in the two Verilator runs.
 CI
 --
 
-``.ci/run`` runs the steps in two lanes that share the machine's cores. The
-main lane runs ``make coverage-ci`` and then ``make test`` with
-``COVERED=build/coverage/tests.tsv``, so a unit test that passed under
-coverage is taken from the coverage record and not run again (see
-Coverage). The side lane runs ``make formal``, ``make lint``, ``make
-mutants`` and ``make elab``, each lane with the full job count, and each
-simulator run is held to one core of its runner's set. Each lane takes its
-longest step first, and the CPU limits of the tests (see Time limits) keep
-a test that shares its cores with the other lane from timing out. The logs
-are printed at the end in the order lint, elaboration, mutants, proofs,
-coverage and tests, each with its wall and CPU seconds, so that the closing
-line of ``make test`` ends the output.
+``.ci/run`` runs the steps in two lanes that share the machine's cores, each
+lane with the full job count, and each simulator run is held to one core of
+its runner's set. The main lane runs ``make coverage-ci`` and then ``make
+test`` with ``COVERED=build/coverage/tests.tsv``, so a unit test that passed
+under coverage is taken from the coverage record and not run again (see
+Coverage). ``make formal``, ``make lint``, ``make mutants`` and ``make
+elab`` wait in one queue in that order, longest first. The side lane takes
+its next step from the queue, and so does the main lane once ``make test``
+has ended, so neither lane idles while steps are waiting. The CPU limits of
+the tests (see Time limits) keep a test that shares its cores with the other
+lane from timing out. The logs are printed at the end in the order lint,
+elaboration, mutants, proofs, coverage and tests, each with its wall and CPU
+seconds, so that the closing line of ``make test`` ends the output.
+
+Each lane has the full job count, so both cores stay busy until the last
+step ends, and the run's wall time is close to half its CPU time: the run of
+3,995 s below used 7,960 s of CPU time. Moving steps between the lanes
+changes little; the CI time falls only with the CPU time of the steps. These
+structural changes take CPU time out of the steps:
+
+- The tests of a bench without C sources run as the rows of one simulator
+  batch (``SIM_BATCH`` in ``tools/tools.mk``), which builds once for all rows
+  whose build options agree, in ``make test``, ``make test-unit``, ``make
+  targets`` and the baseline runs of ``make mutants``. A random start state
+  is a build option, so a test with ``@random_init`` still builds on its own.
+  Each row keeps its test's seed, plusargs, random start state and CPU limit
+  with the wall-clock limit behind it: the runner counts the CPU time of each
+  row's processes, as it does for a single run, and ends a row past either
+  limit, which then fails as a time-out. A row passes on the same marks as a
+  single run. Its result line gives the largest CPU sample the runner took,
+  once a second, so a row shorter than a second shows 0.0 s.
+- A bench with C sources (tb_top and the fp, array, norm, fmap and model
+  units) cannot share a build in the simulator (see ``tools/README.rst``),
+  and each of its tests still builds the design, which is about half the CPU
+  time of a short top-level test (6.4 s of 11.5 s for decode_d128_h1 with
+  the model already built). The C sources are now built once a run of the
+  runner into a shared object that every run loads, where each run built
+  them before, which saved about 1 s of CPU time a run.
+- The mutant runner built every mutant once without running it, to tell a
+  build error from a kill, and the run then built it again. The simulator's
+  status file now tells a refused build, so each mutant builds once.
+
+The Verilator lint and the proofs were measured and left as they are:
+
+- Verilator 5.052 with ``--lint-only`` runs nearly its whole pipeline on the
+  flattened design: inlining, scoping, DFG, gate optimisation and the
+  scheduling stages, up to emit. The time grows with the instances of the
+  array, not with one construct or with the table sizes: mel_array_cell alone
+  took 0.9 s of CPU time, mel_array with a 4 by 4 array 14 s (a trial copy,
+  which stopped at a width error), mel_array as shipped more than 56 s (it was stopped by a limit of
+  20 minutes of wall time on the loaded machine), and every
+  other unit alone at most 11 s (mel_fmap; mel_norm 9.6 s, mel_ctx and
+  mel_sched 1.5 s). ``-fno-inline`` on the 4 by 4 copy took 12.9 s against
+  14.2 s, and ``--hierarchical`` with the coverage run's hierarchy blocks was
+  stopped after 114 s of CPU time without a result. With ``-O0``, which
+  turns off the optimisations, Verilator reported six UNOPTFLAT warnings
+  (apparent combinational loops in mel_fp_add and mel_sched_jobs, which the
+  optimisations resolve), so the optimisations take part in the check and stay on. The two
+  lint runs of the shipped builds were left as they are.
+- In the bounded proofs, yosys spends a large part of each proof building the
+  AIG that abc's bmc3 reads: 51 s of CPU time of the 144 s of mel_ctx's bmc
+  task (1.26 million AIG cells from about 1,300 register bits, with the
+  memories mapped for proof), and 44 s of the 74 s of mel_rd. That model is
+  what the proof checks, so it was not changed. The proofs are split between
+  the lanes only as whole steps.
 
 A clean clone of the release code, with an empty home folder, passed
 ``.ci/run`` in 2,374 s, held to two cores (``taskset``) of an eight-core
