@@ -1585,6 +1585,77 @@ The Verilator lint and the proofs were measured and left as they are:
   what the proof checks, so it was not changed. The proofs are split between
   the lanes only as whole steps.
 
+A clean clone of these changes (``wt-ci`` at ef57ef5), with an empty home
+folder and held to cores 0 and 1 (``taskset``) of the eight-core machine,
+ran ``.ci/run`` in 2,761 s (46.0 minutes), with 4,961 s of CPU time in its
+steps, and failed, on two faults that the changes did not cause. Other
+sessions loaded the machine throughout (a load average of 13 to 23 on the
+other six cores), and their processes, which no CPU set held, ran on cores 0
+and 1 at times, so the figures are not those of a quiet machine and compare
+only roughly with the run of 3,995 s below: ``make coverage-ci``, which these
+changes leave alone, took 657 s of CPU time there against 936 s.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 48 20 20
+
+   * - Lane
+     - Step
+     - Wall
+     - CPU
+   * - main
+     - ``make coverage-ci`` (138 tests)
+     - 503 s
+     - 657 s
+   * - main
+     - ``make test`` (138 tests run, 131 taken from the record; 268 passed,
+       1 failed)
+     - 1,737 s
+     - 2,288 s
+   * - side
+     - ``make formal`` (10 proofs passed)
+     - 2,486 s
+     - 1,305 s
+   * - main, after ``make test``
+     - ``make lint`` (failed: one Verilator run was killed)
+     - 449 s
+     - 304 s
+   * - main
+     - ``make elab``
+     - 48 s
+     - 33 s
+   * - side
+     - ``make mutants`` (38 killed, 6 equivalent, the 2 waivers)
+     - 275 s
+     - 374 s
+
+The two faults:
+
+- In ``make test``, top_slverr_last_state_write_32 reached its CPU limit of
+  600 s. Its log shows that the simulator met an internal fault and started
+  again at a slower level (``poppy: note: starting anew (at level 5, behind
+  an internal fault: a turn of policy did not end (visit))``). The same
+  command, with the same shared object of the C model, passed when run again
+  alone, as did the test with the C sources named as before. The same note
+  stands in the logs of other work trees whose runs name the C sources, so
+  the fault is the simulator's, and it can strike any run. Without the 600 s
+  of that test, ``make test`` used about 1,700 s of CPU time.
+- In ``make lint``, the kernel's out-of-memory killer ended the Verilator
+  run of the macro build (4.2 GB resident), with the machine's 24 GB taken
+  by the sessions beside it. The Verilator run of the default build passed
+  in 235 s of CPU time. ``make -j2 lint JOBS=2`` run
+  again in the same clone on cores 2 to 7 passed, with the two Verilator
+  runs at 208 s and 216 s of CPU time and 4.1 and 4.2 GB each, and
+  top_slverr_last_state_write_32 run again there passed in 22.2 s of CPU
+  time.
+
+Both lanes ended within 24 s of each other: the main lane took ``make lint``
+and ``make elab`` from the queue after ``make test``, and the side lane took
+``make mutants`` after ``make formal``. Not measured: a run on a quiet machine,
+and a run with the 20 to 30 top-level tests of the FP8 feature. A short
+top-level test used 9 to 17 s of CPU time in this run, so 30 of them would
+add about 400 s of CPU time, about 200 s on two cores.
+
 A clean clone of the release code, with an empty home folder, passed
 ``.ci/run`` in 2,374 s, held to two cores (``taskset``) of an eight-core
 machine. For its first two minutes ``make coverage`` was finishing on the
