@@ -20,6 +20,8 @@ from pathlib import Path
 from select import POLLIN, poll
 
 ROOT = Path(__file__).resolve().parent.parent
+sys.path.insert(0, str(ROOT / "tools"))
+import sim_output  # noqa: E402
 PASS_MARK = "TEST PASSED"
 FAIL_MARK = "TEST FAILED"
 
@@ -362,9 +364,7 @@ def run_test_on(test, args, workdir, rtl_dir, pin):
         (workdir / "status.txt").unlink(missing_ok=True)
     log_path = workdir / "sim.log"
     usage = run_command(command, workdir, log_path, cpu_limit)
-    # the simulator's status file starts with "refused" when it did not build the design
-    status = workdir / "status.txt"
-    if test.kind != "py" and status.exists() and status.read_text().startswith("refused"):
+    if test.kind != "py" and sim_output.refused(workdir / "status.txt"):
         return Result(test, "nobuild", "build: refused", usage.wall, usage.cpu)
     return verdict(test, usage, log_path.read_text(errors="replace"))
 
@@ -436,7 +436,7 @@ def run_batch(tests, args, workdir, out_root):
         handle = os.pidfd_open(process.pid)
         ended = poll()
         ended.register(handle, POLLIN)
-        rows_dir = (out / "rows").resolve()
+        rows_dir = sim_output.batch_rows(out).resolve()
         try:
             while not ended.poll(POLL_S * 1000):
                 now = time.monotonic()
@@ -471,18 +471,12 @@ def run_batch(tests, args, workdir, out_root):
         with open(log_path, "a") as log:
             log.write(f"# exit status {os.waitstatus_to_exitcode(status)}, {total:.1f} s CPU, {wall:.1f} s wall\n")
 
-        codes = {}
-        records = out / "records.txt"
-        for line in (records.read_text().splitlines() if records.exists() else []):
-            match = re.match(r"(\d+) V (\S+)(?: status=(-?\d+))?", line)
-            if match:
-                codes[int(match.group(1))] = (match.group(2), match.group(3))
+        codes = sim_output.batch_codes(out)
         results = []
         for row, test in enumerate(tests):
             folder = out_root / test.name
             folder.mkdir(parents=True, exist_ok=True)
-            text = "".join((out / "rows" / str(row) / name).read_text(errors="replace")
-                           for name in ("stdout", "stderr") if (out / "rows" / str(row) / name).exists())
+            text = sim_output.batch_text(out, row)
             (folder / "sim.log").write_text(f"# row {row} of {workdir / 'batch.log'}: {lanes[row]}\n" + text)
             kind, code = codes.get(row, (None, None))
             seconds = (last[row] - seen[row]) if seen[row] else 0.0
@@ -530,12 +524,27 @@ def run_all(tests, args, out, on_result=None, from_end=False):
     share_cores(args.jobs, from_end)
     results = []
 
-    def work(item):
+    def run_item(item):
         what, value = item
         if what == "one":
             return [run_test(value, args, out / value.name)]
         name = re.sub(r"[^A-Za-z0-9]+", "_", Path(value[0].filelist).with_suffix("").as_posix())
         return run_batch(value, args, out / "_batch" / f"{name}__{value[0].top}", out)
+
+    # A run that failed after the simulator restarted itself behind a fault of its own is run
+    # once more, alone, and that run decides. The first run's outcome is printed, never counted.
+    def work(item):
+        results = run_item(item)
+        for index, result in enumerate(results):
+            log = out / result.test.name / "sim.log"
+            if result.status == "pass" or not log.exists() or sim_output.RESTART_NOTE not in log.read_text(errors="replace"):
+                continue
+            print(f"RERUN  {result.test.name}  {result.detail} after the simulator restarted itself "
+                  f"({result.times()})", flush=True)
+            again = run_test(result.test, args, out / f"{result.test.name}.rerun")
+            again.where = "run again" + (", " + again.where if again.where else "")
+            results[index] = again
+        return results
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = [pool.submit(work, item) for item in items]
