@@ -421,9 +421,29 @@ module tb_sched;
     ctx_read_fields <= cslot_ctx[ctx_read_cslot] >= 0 ? table_ctx[cslot_ctx[ctx_read_cslot]] : '0;
   endfunction
 
+  // extension slots, filled in for pairs that carry none of their own
+  function automatic mel_ext_desc_t ext_slot(int s);
+    mel_ext_desc_t e;
+    e = '0;
+    e.opcode = MEL_OPCODE_EXT;
+    e.q_scale = 64'h7_0000_0000 + 64'(s) * 64'h1000;
+    e.k_scale = 64'h7_1000_0000 + 64'(s) * 64'h1000;
+    e.v_scale = 64'h7_2000_0000 + 64'(s) * 64'h1000;
+    e.o_scale = 64'h7_3000_0000 + 64'(s) * 64'h1000;
+    e.fp8_head_stride = 32'h800;
+    e.fp8_token_stride = 32'h40;
+    return e;
+  endfunction
+
+  function automatic mel_ext_desc_t ext_data(int s);
+    return subs[s].has_ext ? subs[s].ext : ext_slot(s);
+  endfunction
+
   // expected context checks, mirroring the job flow in order
-  function automatic mel_err_e desc_check(mel_desc_t d);
+  function automatic mel_err_e desc_check(mel_desc_t d, mel_ext_desc_t e);
     if (d.rsvd0 != 0 || d.rsvd1a != 0 || d.rsvd1b != 0 || d.rsvd1c != 0 || d.rsvd3 != 0)
+      return MEL_ERR_BAD_DESC;
+    if (d.ext && (e.rsvd0 != 0 || e.rsvd3 != 0 || e.rsvd7 != 0 || e.opcode != MEL_OPCODE_EXT))
       return MEL_ERR_BAD_DESC;
     if (int'(d.ctx) >= int'(CFG.num_ctx)) return MEL_ERR_BAD_CTX;
     if (d.head_count == 0 || int'(d.head0) + int'(d.head_count) > 32) return MEL_ERR_BAD_HEADS;
@@ -432,7 +452,12 @@ module tb_sched;
         (d.g_addr % 64) != 0 || (d.o_addr % 64) != 0 || (d.head_stride % 64) != 0 ||
         (d.token_stride % 64) != 0)
       return MEL_ERR_BAD_ALIGN;
+    if (d.ext && ((e.q_scale % 64) != 0 || (e.k_scale % 64) != 0 || (e.v_scale % 64) != 0 ||
+                  (e.o_scale % 64) != 0 || (e.fp8_head_stride % 64) != 0 ||
+                  (e.fp8_token_stride % 64) != 0))
+      return MEL_ERR_BAD_ALIGN;
     if (!slot_committed[d.slot]) return MEL_ERR_BAD_PROFILE;
+    if (d.ext != (slot_fp8_in[d.slot] || slot_fp8_out[d.slot])) return MEL_ERR_BAD_DESC;
     return MEL_ERR_OK;
   endfunction
 
@@ -569,9 +594,7 @@ module tb_sched;
       subs[s] = u;
       return;
     end
-    u.exp_code = desc_check(u.desc);
-    // every profile of this bench is BF16, so a pair fails the profile check
-    if (u.exp_code == MEL_ERR_OK && u.desc.ext) u.exp_code = MEL_ERR_BAD_DESC;
+    u.exp_code = desc_check(u.desc, ext_data(s));
     u.dim128 = slot_dim128[u.desc.slot];
     if (u.exp_code == MEL_ERR_OK) begin
       c = int'(u.desc.ctx);
@@ -773,19 +796,6 @@ module tb_sched;
   localparam int EvExtDone = 11;
 
   int ext_asks[int];
-
-  function automatic mel_ext_desc_t ext_slot(int s);
-    mel_ext_desc_t e;
-    e = '0;
-    e.opcode = MEL_OPCODE_EXT;
-    e.q_scale = 64'h7_0000_0000 + 64'(s) * 64'h1000;
-    e.k_scale = 64'h7_1000_0000 + 64'(s) * 64'h1000;
-    e.v_scale = 64'h7_2000_0000 + 64'(s) * 64'h1000;
-    e.o_scale = 64'h7_3000_0000 + 64'(s) * 64'h1000;
-    e.fp8_head_stride = 32'h800;
-    e.fp8_token_stride = 32'h40;
-    return e;
-  endfunction
 
   event_t events[$];
   event_t posted[$];
@@ -1872,7 +1882,7 @@ module tb_sched;
             b.dst = MEL_RD_DESC;
             b.dst_idx = 6'(e.a);
             b.dst_off = MEL_DSTOFF_W'(1);
-            b.data = subs[e.b].has_ext ? subs[e.b].ext : ext_slot(e.b);
+            b.data = ext_data(e.b);
             rd_beat <= b;
             rd_beat_valid <= 1'b1;
             beat_sent = 1;
