@@ -21,7 +21,8 @@ Units
      - Function
    * - mel_csr
      - AXI4-Lite registers, four submission and four completion rings,
-       weighted round-robin descriptor fetch, the command queue, completion
+       weighted round-robin descriptor fetch, the extension slots of
+       descriptor pairs, the command queue, completion
        slots and tails, interrupt coalescing, profile staging, status and
        performance counters
    * - mel_prof
@@ -34,10 +35,10 @@ Units
        per-context fault bits, and the commit, write-ahead and rollback of
        A/B and ring contexts
    * - mel_sched
-     - the job table in allocation order, admission checks, profile
-       acquire, context pin, per-context order, head tasks over pages, page
-       states, the pass arbiter, spills, commits, aborts, commands, the
-       migration copy engine and retirement
+     - the job table in allocation order, admission checks, descriptor
+       pairs, profile acquire, context pin, per-context order, head tasks
+       over pages, page states, the pass arbiter, spills, commits, aborts,
+       commands, the migration copy engine and retirement
    * - mel_rd
      - AXI read channels: five clients, bursts of up to 64 beats that never
        cross 4 KiB, 32 outstanding bursts over IDs 4 to 15, at most eight
@@ -53,15 +54,17 @@ Units
        spill port and page clear by a mask of written words. A spill reads
        the page out and leaves its contents as they were
    * - mel_fmap
-     - token-input prefetch into a raw buffer per page, BF16 widening, the
-       feature maps and the exponential in 16 lanes, and two operand slots
-       per page that stream into the array in tile order
+     - token-input and row-scale prefetch into a raw buffer per page, BF16
+       and E4M3 widening, the row scaling of E4M3 inputs, the feature maps
+       and the exponential in 16 lanes, and two operand slots per page that
+       stream into the array in tile order
    * - mel_array
      - 256 FP32 cells, the tile sequencer, the wavefront hold, the readout
        trees and the row-tile sum
    * - mel_norm
      - the normalizer store per page, z update, denominator, reciprocal,
-       output scaling, BF16 rounding, output packing and the z spill, which
+       output scaling, BF16 rounding or E4M3 conversion with its row
+       exponents and scale words, output packing and the z spill, which
        reads the store in place and leaves it as it was
    * - mel_err
      - the first error of every job, completion record formatting and
@@ -85,6 +88,13 @@ unit port runs from the line read of the context cache
 (``u_ctx/read_line_q``) into the blocker bits of the job table, with
 176.0 ps of slack.
 
+The extension ask of a descriptor pair (``ext_req_valid``) leaves
+mel_sched_admit from registers. mel_csr answers it on ``ext_rsp`` in the
+same cycle from registers of its fetch path, and the answer is registered
+on the scheduler side. The drop of an entry taken over as an extension
+(``drop_valid``) is formed at the allocation-order queue in the cycle of
+its pop and goes into the entry and credit counters of mel_csr.
+
 Job flow
 --------
 
@@ -102,6 +112,8 @@ names the entry as its destination, so the descriptor lands directly in the
 job table. Entries are admitted in allocation order. Admission checks the
 fields, takes a profile reference in the same cycle as the current-buffer
 lookup, and pins the context in the cache, which fills the entry on a miss.
+A job with EXT set is admitted together with its extension slot (section
+Descriptor pairs).
 
 An entry starts when every older entry of its context has retired, and only
 then reads the cached context fields. An entry retires from its context's
@@ -133,6 +145,127 @@ on the OKAY response. mel_err then writes the completion
 record. The job-table entry, the profile reference and the pin are released
 when the record's write response returns.
 
+Descriptor pairs
+----------------
+
+A job descriptor with EXT set is admitted only together with its extension
+slot, slot i + 1 of the same ring. Once the first slot is the held entry of
+mel_sched_admit and its descriptor has landed without error, the scheduler
+asks mel_csr for the extension, naming the entry, ring and ring index of the
+first slot. The ask has no ready, because mel_csr answers it in the same
+cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 20 58
+
+   * - Port
+     - Direction
+     - Contents
+   * - ``ext_req_valid``, ``ext_req``
+     - mel_sched to mel_csr
+     - the ask, with the entry, ring and ring index of the first slot
+   * - ``ext_rsp_valid``, ``ext_rsp``
+     - mel_csr to mel_sched
+     - the answer in the cycle of the ask: the way and, for TAKE, the entry
+       taken over
+   * - ``drop_valid``, ``drop_job``
+     - mel_sched to mel_csr
+     - an entry taken over leaves the allocation order, and its completion
+       credit is returned
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - Way
+     - Slot i + 1 is
+     - Action
+   * - TAKE
+     - in the job table as the next entry allocated from the ring after
+       the first slot, or in the offer while the job table takes the offer
+       in this cycle
+     - its entry's descriptor becomes the extension, and the entry is later
+       dropped without admission or record
+   * - READ
+     - in the offer while no entry is free, or not yet fetched and covered
+       by SQ_TAIL
+     - mel_csr reads the slot into the entry of the first slot. A waiting
+       offer is withdrawn and its claim returned
+   * - MISSING
+     - not yet fetched and not covered by SQ_TAIL
+     - the first slot completes alone with BAD_DESC
+
+mel_csr_fetch finds a fetched slot i + 1 through a link per entry. Each
+ring keeps the last entry allocated to it, and every allocation of a ring
+descriptor links the new entry behind that one. The answer is formed from
+registers (the link of the first slot's entry, the offer, SQ_HEAD and
+SQ_TAIL), and no ring is fetched in the cycle of the ask, which keeps
+SQ_HEAD and the offer still while they are compared and leaves the round as
+it was.
+
+The extension read is one beat with the entry of the first slot as its
+destination and a beat offset of 1, which is how the job table tells it from
+a descriptor. It is registered in the cycle after the answer and pushed into
+the descriptor read queue, which is three deep. A ring is fetched only while
+fewer than two reads are queued, so a place is always left for the extension
+read, and the read never waits behind descriptor reads claimed after it. A
+READ at SQ_HEAD moves SQ_HEAD by one and clears the ring's work flag for a
+cycle, as a fetch does. The withdrawn offer of a READ gives the read its
+address, because SQ_HEAD has already moved past it. A quiesce waits for the
+read, because the fetch path reports busy while it is registered and not yet
+queued.
+
+The extension read takes no arbitration turn, completion credit or job-table
+entry, and it is issued whatever CTRL, SQ_CTRL.ENABLE or the completion ring
+say. A first slot that waited for any of them could deadlock admission. The
+held entry stops admission for every younger entry. A full job table then
+frees no entry, and the credits of the completion ring can all be claimed by
+entries behind it. A turn goes only to a ring with a credit, and to none
+while an offer waits for an entry or a quiesce is set. An offer that waits
+for an entry is withdrawn for the same reason, because the entry it waits
+for may be freed only after the pair is admitted.
+
+mel_sched_admit keeps the state of the held pair:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Pair state
+     - Meaning
+   * - NONE
+     - the held entry is no pair (a command, a failed descriptor read or
+       EXT clear)
+   * - ASK
+     - the ask is raised for one cycle and its answer registered. When
+       admission has seen the ring halted, no ask is made and the entry
+       records SQ_HALTED
+   * - WAIT
+     - waiting for the extension beat (READ) or for the descriptor of the
+       entry taken over (TAKE)
+   * - DONE
+     - the extension and its checks are registered, and the entry may be
+       admitted
+
+The ask is raised in the first cycle the entry is held. When the extension
+arrives, its reserved fields and opcode, the alignment of its scale bases
+and strides, and its read error are registered from the beat, and a TAKE
+copies the taken entry's descriptor into the extension register of the first
+entry in the same cycle. A TAKE of an entry whose descriptor has landed is
+admitted two cycles after the ask at the earliest. MISSING goes to DONE at
+once. A failed extension read sets the descriptor error flag of the entry,
+which gives the pair the record of a failed descriptor read and halts the
+ring. The test of EXT against FP8_IN and FP8_OUT uses the profile answer of
+the admission cycle, as BAD_PROFILE does.
+
+An entry taken over is marked absorbed. When it reaches the head of the
+allocation order with its descriptor landed, it is popped without
+admission and freed, and ``drop_valid`` names it to mel_csr, which returns
+its completion credit and counts it out of the ring's entries (the count a
+ring restart waits on). A withdrawn offer returns its credit in the cycle of
+the answer. A ring can therefore return two credits in one cycle.
+
 Scheduler
 ---------
 
@@ -149,8 +282,9 @@ into an adder or a table write.
      - Function
    * - mel_sched_admit
      - the allocation-order queue and one held entry whose descriptor or
-       command checks are done a cycle ahead. The profile answer of the
-       admission cycle only adds BAD_PROFILE
+       command checks are done a cycle ahead, and the extension ask of a
+       pair. The profile answer of the admission cycle only adds
+       BAD_PROFILE and the test of EXT against the E4M3 bits
    * - mel_sched_start
      - picks a runnable entry, names its cache line on ``ctx_read_cslot``
        for two cycles and uses the fields in the second, so a start takes
@@ -163,10 +297,11 @@ into an adder or a table write.
        Dispatch addresses). A task of a job that has stopped is dropped
        from the register
    * - mel_sched_pages
-     - page states, fills, the pass arbiter, spills and snapshots. A page's
-       output address steps by the token stride at each pass start in its
-       lower 32 bits, and a carry out of them is added to the upper half in
-       the next cycle, in which the page starts no pass
+     - page states, fills, the pass arbiter, spills and snapshots. At each
+       pass start a page's output address steps by the output's token
+       stride and its scale address by 4, both in their lower 32 bits, and
+       a carry out of either is added to the upper half in the next cycle,
+       in which the page starts no pass
    * - mel_sched_copy
      - the migration copy engine
    * - mel_sched_retire
@@ -192,7 +327,8 @@ other commands go from ORDER to UPDATE.
    * - FREE
      - not allocated
    * - DESC
-     - allocated, waiting for its descriptor and then for admission
+     - allocated, waiting for its descriptor and then for admission. An
+       entry taken over as an extension goes back to FREE from here
    * - LOOKUP
      - admitted, waiting for the cache line of its context
    * - ORDER
@@ -394,7 +530,11 @@ cycle.
    * - q, k, v and output
      - the descriptor address
      - the head offset of the job, which steps by the head stride at
-       each head
+       each head, or for an E4M3 tensor the E4M3 head offset, which steps
+       by the E4M3 head stride
+   * - row scales of q, k, v and output
+     - the scale base of the extension slot
+     - twice the gate offset, which is (h - h0) * T * 4 bytes
    * - gating
      - the descriptor address
      - the gate offset for scalar gating, otherwise the head offset
@@ -405,6 +545,12 @@ cycle.
    * - spill state and z
      - the spill area base
      - the spill area step, plus the head offset as for the fill
+
+The job's gate offset steps by 2T bytes at each head whatever the gating,
+so the scale offsets need no register of their own, and a scale sum adds
+only the carry to the upper half of its base. The task carries the input
+token stride for the rows of q, k and v and the descriptor's token stride
+for g (``g_token_stride``), and the page keeps the stride of the output.
 
 The fill reads area ``cur`` of the head and the first spill writes area
 ``cur+1`` modulo R. For a ring both area bases are the ring base, and the
@@ -429,17 +575,20 @@ Snapshots).
    * - Cycle
      - Registered
    * - 0 (pick)
-     - the descriptor, the head index, the head and gate offsets, the
-       area bases and numbers, the ring stride and W, and the other task
-       fields of the chosen entry
+     - the descriptor, the extension slot (zero without EXT), the head
+       index, the head, E4M3 head and gate offsets, the area bases and
+       numbers, the ring stride and W, and the other task fields of the
+       chosen entry
    * - 1
-     - the fill and spill area steps and R-1 strides
+     - the fill and spill area steps and R-1 strides, and the offset and
+       token stride of the inputs and of the output, each the E4M3 one
+       when FP8_IN or FP8_OUT of the entry's profile buffer is set
    * - 2
-     - the lower halves of the nine address sums and their carries, the
-       task fields and the ring fields of the page. The job's head and
-       gate offsets step to the next head
+     - the lower halves of the thirteen address sums and their carries,
+       the task fields and the ring fields of the page. The job's head,
+       E4M3 head and gate offsets step to the next head
    * - 3
-     - the upper halves of the nine sums
+     - the upper halves of the thirteen sums
    * - 4
      - the task is offered on ``disp_valid`` with its four record
        addresses
@@ -584,21 +733,97 @@ Token input fetch
 -----------------
 
 ``mel_fmap_fetch`` reads the token inputs of every page that holds a task
-into the page's raw buffer. A round-robin pick over the pages chooses a
-gate beat (scalar gating) or a token group. A group holds up to half the
-page's token slots when the rows are packed (a token stride of 2d bytes)
-and one token otherwise, and it issues one read per region (q, k, v, and g
-with vector gating) in turn.
+into the page's raw buffer. A round-robin pick over the pages chooses a gate
+beat (scalar gating), a scale beat (E4M3 inputs) or a token group. A page
+takes a wanted gate beat first, then its scale beats of q, k and v, and only
+then its next token group. A group holds up to half the page's token slots
+when the rows are packed and one token otherwise, and it issues one read per
+region (q, k, v, and g with vector gating) in turn. Rows are packed when the
+token stride equals the row size (2d bytes for BF16, d for E4M3) and, with
+vector gating, the g stride equals 2d.
 
 A read address is the region base plus the group's token offset, which is
-the issue count times 2d bytes for packed rows and a running sum of the
-token stride otherwise. The addresses run through a pipe two steps ahead of
-the reads. The first step selects the region base, and the second sums the
+the issue count times the row size for packed rows and a running sum of the
+token stride otherwise. g keeps an offset of its own, because its stride is
+the descriptor's while the rows of E4M3 tensors take the extension's. The
+addresses run through a pipe two steps ahead of the reads. The first step
+selects the region base and its offset, and the second sums the
 lower 32 bits of base and offset and registers the carry. The upper half of
 the base, the upper offset bits and the carry are added as the read is
 loaded. The pipe fills in two cycles before the q read of a group and then
 can load one read per cycle, of which the read engine takes one in two
 cycles at most (see Read and write arbitration).
+
+E4M3 inputs
+-----------
+
+A page of mel_fmap takes FP8_IN of its profile buffer at its task start, and
+its q, k and v rows are then d bytes, one beat at d = 64 and two at d = 128.
+The raw buffer keeps its slot layout (32 beats per region and page, 16 token
+slots at d = 64 and 8 at d = 128), and E4M3 rows fill half of it. A slot is
+complete at 3 beats at d = 64 or 6 at d = 128, plus the g row with vector
+gating, which stays BF16. mel_fmap is split as below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Function
+   * - mel_fmap_fetch
+     - token groups, gate beats and scale beats (section Token input fetch)
+   * - mel_fmap_prep
+     - the raw buffers, the quadratic table loads, the choice of the next
+       token and the step sequencer, which reads a raw beat and a scale
+       word per step
+   * - mel_fmap_scale
+     - the scale store
+   * - mel_fmap_map
+     - widening into the 16 lanes (``mel_fmap_lane``), each with its row
+       scale multiply, feature map and exponential, and the quadratic table
+       copies
+   * - mel_fmap_v
+     - widening and row scaling of v beside the lanes
+   * - mel_fmap_stream
+     - the operand slots and their stream into the array
+
+Scales are read in aligned beats of 16 words. Beat b of a tensor holds
+the words of the tokens t with ``(w + t) / 16 = b``, where w is the word
+offset of the head's first scale in its beat. For each of q, k and v a page
+has a ring of two scale entries, and mel_fmap_fetch reads beat b once b is
+at most the beat of the head's last token and less than two beats ahead of
+the oldest token that has not finished its steps. A scale read is one beat
+whose destination offset has bit 7 set, the tensor in bits 6 to 5 and the
+entry in bit 0. The pick of the read clears the entry's valid bit and the
+landing beat sets it. A token is taken for preparation only when its raw
+beats have landed and the entries that hold its three scale words are
+valid.
+
+The scale store is three RAMs of 16 by 512 bits behind ``mel_ram_1r1w``, one
+per tensor, with a word per page and entry. The q and k RAMs serve the lanes
+and the v RAM serves the v path. A read gives the beat one cycle after its
+address. The word is selected at the RAM output, and the scale reaches the
+lane inputs in the same cycle as the row's bytes. An entry is never written
+while a token reads it, because its next read is issued only after every
+token of its beat has finished its steps.
+
+A lane step takes 16 bytes, a quarter of a raw beat chosen by the low two
+bits of the tile. The input register of the lanes widens either format, an
+E4M3 byte to its exact FP32 pattern with a subnormal byte normalized.
+In front of each lane sits an FP32 multiplier (``mel_fp_mul``) for the row
+scale, and a register behind it takes the product for E4M3 q and k and
+otherwise the widened value, delayed by the same three stages. The lane
+latency is therefore 21 cycles for both formats, and an operand is written
+23 cycles after its raw read.
+
+mel_fmap_v widens a v tile per cycle, scales it in 16 multipliers of its own
+and selects as the lanes do, and it writes the v slot six cycles after the
+raw read. The v steps run beside the first d/16 lane steps of their token.
+A token takes d/16 lane steps each for q, k and a vector g (one step for a
+scalar g), and the next token starts in the cycle after its last step. The
+row scale adds latency and no steps, which keeps E4M3 inputs within the
+d = 64 budget of section Budgets. Through the lanes, v would add d/16 steps
+per token and fill the 16-cycle pass at d = 64 with no cycle to spare.
 
 Array and wavefront
 -------------------
@@ -621,6 +846,102 @@ d = 128 is registered from the tile tag one stage ahead of the sum stage,
 in a pair of kept registers per column. Each copy drives only the 32 select
 bits of its own column, because one select over all 16 columns would load
 512 bits ahead of the compare in the row-tile adders.
+
+E4M3 outputs
+------------
+
+mel_norm sends the tiles of a pass whose profile buffer has FP8_OUT to
+``mel_norm_fp8`` after the normalizing multiply, in place of the BF16
+narrowing. The non-finite flag of the record is taken from the same FP32
+tiles for both formats. mel_norm_fp8 buffers the tiles in a 16-entry queue
+of 512-bit tiles (two rows at d = 128, four at d = 64), because no element
+of a row can be converted before the row's largest magnitude is known.
+mel_norm takes a readout tile of an FP8 pass only when a place in that queue
+is free, counted from the readout pop.
+
+The row exponent depends only on the largest exponent and on whether the
+fraction under it exceeds 0.75, and the maximum is therefore taken over
+10-bit keys: a flag for a finite nonzero element, its biased exponent, and a
+bit for a fraction above 0.75 (1.f > 1.75). Zeros, infinities and NaNs give
+key 0. The maximum of four lanes is registered in the cycle after a tile
+enters, and the next cycle takes it across the four groups and into the
+running maximum of the row. With the row's last tile the key and the pass
+fields (page, job, row and scale addresses, last-token flag and rounding
+mode) go into a four-entry row queue. As a row is taken from it, its biased
+row exponent is formed from the key: 127 for key 0, otherwise the exponent
+plus the fraction bit minus 8, and at least 1.
+
+A sequencer takes one row at a time:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - State
+     - Action
+   * - IDLE
+     - takes the next row and its row exponent
+   * - PRE
+     - writes the page's open scale beat when it belongs to another 64-byte
+       line than the row's scale word, then merges the word into it
+   * - POST
+     - writes the open beat when one of the conditions below holds, and
+       counts the row's pass out of the page
+   * - ROW
+     - takes one tile per cycle into the conversion and queues the row's
+       write request with the first
+   * - DRAIN
+     - waits until the conversion is empty, because the row exponent is
+       held for the whole row
+
+A row holds the sequencer for d/16 + 7 cycles when no write waits for room,
+11 at d = 64 and 15 at d = 128, within the passes of 16 and 64 cycles. The
+conversion has three stages: the tile is registered, each element is split
+into its flags, exponent and fraction, and the E4M3 exponent field (the
+element's exponent less the row exponent plus 7) is formed, with a right
+shift of the significand by up to five places for a result below 2^-6.
+Rounding follows the third stage as one add of the increment (from the guard
+and sticky bits, none toward zero) to the 7-bit magnitude of exponent and
+kept bits, so a carry moves into the exponent. No clamp follows, because the
+row exponent keeps every result within 448. Three tiles of a beat are held
+and the fourth completes it, and a row is one full-strobe write of one beat
+at d = 64 or two at d = 128.
+
+Each page has one open scale beat in mel_norm_fp8: the line address, the
+job, a 16-bit word mask and the row exponents of the words gathered, from
+which the scale words are formed as the beat is written. The open beat is
+written when:
+
+* the row's scale word lies in another line (PRE, before the word is
+  merged),
+* every word of the beat is set,
+* the row is the head's last token, or
+* no later pass of the page is in flight.
+
+mel_norm_fp8 counts for each page the FP8 passes started and not yet
+through POST, and the last condition is a count below 2. A scale write is a
+one-beat request at the line address whose strobes enable only the words
+gathered, so the words of other heads, pages and jobs in the same line keep
+their values, and one line can be written in several beats with every word
+written once. mel_wr passes the strobes of a beat on unchanged, and an
+assertion checks that an output beat enables whole words. The scale
+request and beat enter the output queues of mel_norm ahead of the row's
+own request, marked as not ending a pass.
+
+A pass reports done only after its row request and last beat have left the
+output queues, and the scale write of its row leaves ahead of them. The
+last pass of a head, and of a page whose job stops, therefore reports done
+after its scale write has been handed to mel_wr, which counts it against
+the job. A scale word held past that point would not delay the job's
+drain. The record could then be written before the word, and the page could
+take a new head while its open beat still held words of the old one.
+
+FP8 rows queue their write requests only as they are converted, while a
+BF16 row queues its request at its first readout pop. A BF16 row therefore
+waits until mel_norm_fp8 holds no tile and is idle, because its request
+would otherwise pass those of the FP8 rows ahead of it. Both formats
+share the four-beat data queue and reserve a place in it for a beat before
+taking the tile that completes the beat.
 
 Floating-point add
 ------------------
@@ -888,7 +1209,7 @@ build with the models through ``dv/models/asap7/mel_asap7_sim.f``.
      - 8
      - 1,024
    * - Raw token inputs
-     - mel_fmap
+     - mel_fmap_prep
      - 256 x 512
      - 4
      - fakeregfile_64x64
@@ -901,6 +1222,13 @@ build with the models through ``dv/models/asap7/mel_asap7_sim.f``.
      - fakeregfile_64x64
      - 16
      - 64
+   * - Scale store
+     - mel_fmap_scale
+     - 16 x 512
+     - 3
+     - fakeregfile_32x46
+     - 12
+     - 36
    * - Quadratic table copies
      - mel_fmap_map
      - 512 x 96
@@ -922,6 +1250,13 @@ build with the models through ``dv/models/asap7/mel_asap7_sim.f``.
      - fakeregfile_32x46
      - 12
      - 12
+   * - FP8 row buffer
+     - mel_norm_fp8
+     - 16 x 512
+     - 1
+     - fakeregfile_32x46
+     - 12
+     - 12
    * - Context lines
      - mel_ctx
      - 64 x 501
@@ -930,7 +1265,7 @@ build with the models through ``dv/models/asap7/mel_asap7_sim.f``.
      - 22
      - 44
 
-The counts are those of the default configuration (eight pages), 1,576
+The counts are those of the default configuration (eight pages), 1,624
 macros in all. Each feature-map lane keeps its own copy of the page tables
 because all sixteen lanes look up a segment in the same cycle. A lane reads
 its copy one stage before the quadratic step, with the page of the step.
@@ -955,7 +1290,8 @@ Budgets
        cycles, so both data channels are the limit
    * - d = 64
      - 16 cycles per pass and 256 unpack and map operations, which 16 lanes
-       plus the separate v path finish in 12 cycles
+       plus the separate v path finish in 12 cycles, for BF16 and E4M3
+       inputs alike
    * - Commit
      - a role change within 32 cycles of the old buffer draining
    * - Array latency
