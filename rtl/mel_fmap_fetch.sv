@@ -187,16 +187,34 @@ module mel_fmap_fetch
   logic [MEL_ADDR_W-1:0] beat_addr[NumPages];
   logic [MEL_ADDR_W-1:0] beat_next_addr[NumPages];
 
-  // Each kind has its own sum, so that the choice of kind is a select after the adders.
+  // Each kind adds its beat count to the low base bits and takes the upper base bits or their
+  // increment on the carry, and the choice of kind is a select after these sums. The increments
+  // are kept, because synthesis otherwise folds the carry into them and puts the low sum ahead of
+  // the upper carry chain.
+  localparam int unsigned BeatLowTop = 6 + ScaleBeatW;
+
   for (genvar p = 0; p < NumPages; p++) begin : g_beat_addr
+    logic [MEL_ADDR_W-1:6] kind_base[4];
+    logic [ScaleBeatW-1:0] kind_index[4];
+    logic [BeatLowTop:6] kind_low[4];
+    (* keep *) logic [MEL_ADDR_W-1:BeatLowTop] kind_upper_inc[4];
+    logic [MEL_ADDR_W-1:BeatLowTop] kind_upper[4];
     logic [MEL_ADDR_W-1:0] kind_addr[4];
 
-    assign kind_addr[REGION_G] = {task_info[p].g_addr[MEL_ADDR_W-1:6], 6'd0} +
-        MEL_ADDR_W'({g_issue[p], 6'd0});
+    assign kind_base[REGION_G]  = task_info[p].g_addr[MEL_ADDR_W-1:6];
+    assign kind_index[REGION_G] = ScaleBeatW'(g_issue[p]);
 
     for (genvar tensor = 0; tensor < 3; tensor++) begin : g_scale
-      assign kind_addr[tensor] = {scale_base[p][tensor][MEL_ADDR_W-1:6], 6'd0} +
-          MEL_ADDR_W'({scale_issue[p][tensor], 6'd0});
+      assign kind_base[tensor]  = scale_base[p][tensor][MEL_ADDR_W-1:6];
+      assign kind_index[tensor] = scale_issue[p][tensor];
+    end
+
+    for (genvar kind = 0; kind < 4; kind++) begin : g_kind
+      assign kind_low[kind] = {1'b0, kind_base[kind][BeatLowTop-1:6]} + {1'b0, kind_index[kind]};
+      assign kind_upper_inc[kind] = kind_base[kind][MEL_ADDR_W-1:BeatLowTop] + 1'b1;
+      assign kind_upper[kind] = kind_low[kind][BeatLowTop] ? kind_upper_inc[kind] :
+          kind_base[kind][MEL_ADDR_W-1:BeatLowTop];
+      assign kind_addr[kind] = {kind_upper[kind], kind_low[kind][BeatLowTop-1:6], 6'd0};
     end
 
     assign beat_next_addr[p] = kind_addr[beat_kind_next[p]];
