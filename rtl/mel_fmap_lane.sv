@@ -57,53 +57,45 @@ module mel_fmap_lane
     end
   end
 
-  always_ff @(posedge clk) begin
-    x <= input_scaled[MEL_FP_MUL_LAT-1] ? input_product : input_raw[MEL_FP_MUL_LAT-1];
-    exp_op <= input_exp_op[MEL_FP_MUL_LAT-1];
-    fmap <= input_fmap[MEL_FP_MUL_LAT-1];
-  end
+  // The input is selected and decoded a cycle ahead of x, and its segment and offset operand are
+  // registered beside it, to keep the decode out of the first stage of the offset add.
+  fp32_t x_next;
+  logic  quad_next;
 
-  // input decode
-  logic x_nan;
-  logic x_positive;
-  logic quad_op;
-  logic elu_positive;
-
-  assign x_nan = (x[30:23] == 8'hFF) && (x[22:0] != 23'd0);
-  assign x_positive = !x[31] && (x[30:0] != 31'd0) && !x_nan;
-  assign quad_op = !exp_op && (fmap == MEL_FMAP_QUAD);
-  assign elu_positive = !exp_op && (fmap == MEL_FMAP_ELU1) && x_positive;
+  assign x_next = input_scaled[MEL_FP_MUL_LAT-1] ? input_product : input_raw[MEL_FP_MUL_LAT-1];
+  assign quad_next = !input_exp_op[MEL_FP_MUL_LAT-1] &&
+      (input_fmap[MEL_FP_MUL_LAT-1] == MEL_FMAP_QUAD);
 
   // quadratic segment
   logic [4:0] quarter_floor;
   logic quarter_sticky;
-  logic [5:0] segment;
+  logic [5:0] segment_next;
   logic [23:0] x_mantissa;
   logic [23:0] shifted_out;
   logic [4:0] shift_amount;
 
-  assign x_mantissa = {1'b1, x[22:0]};
+  assign x_mantissa = {1'b1, x_next[22:0]};
 
   always_comb begin
     quarter_floor = '0;
     quarter_sticky = 1'b0;
     shift_amount = '0;
     shifted_out = '0;
-    if (x[30:23] >= 8'd130) begin
-      segment = x[31] ? 6'd0 : 6'd63;
+    if (x_next[30:23] >= 8'd130) begin
+      segment_next = x_next[31] ? 6'd0 : 6'd63;
     end else begin
-      if (x[30:23] < 8'd125) begin
-        quarter_sticky = (x[30:0] != 31'd0);
+      if (x_next[30:23] < 8'd125) begin
+        quarter_sticky = (x_next[30:0] != 31'd0);
       end else begin
-        shift_amount = 5'(8'd148 - x[30:23]);
+        shift_amount = 5'(8'd148 - x_next[30:23]);
         quarter_floor = 5'(x_mantissa >> shift_amount);
         shifted_out = x_mantissa & ((24'd1 << shift_amount) - 24'd1);
         quarter_sticky = (shifted_out != 24'd0);
       end
-      if (x[31]) begin
-        segment = 6'(7'd32 - 7'(quarter_floor) - 7'(quarter_sticky));
+      if (x_next[31]) begin
+        segment_next = 6'(7'd32 - 7'(quarter_floor) - 7'(quarter_sticky));
       end else begin
-        segment = 6'(7'd32 + 7'(quarter_floor));
+        segment_next = 6'(7'd32 + 7'(quarter_floor));
       end
     end
   end
@@ -113,7 +105,8 @@ module mel_fmap_lane
   logic [2:0] offset_msb;
   fp32_t segment_offset;
 
-  assign offset_magnitude = (segment >= 6'd32) ? (segment - 6'd32) : (6'd32 - segment);
+  assign offset_magnitude = (segment_next >= 6'd32) ? (segment_next - 6'd32) :
+      (6'd32 - segment_next);
 
   always_comb begin
     offset_msb = '0;
@@ -123,11 +116,33 @@ module mel_fmap_lane
     if (offset_magnitude == '0) begin
       segment_offset = 32'd0;
     end else begin
-      segment_offset[31] = (segment > 6'd32);
+      segment_offset[31] = (segment_next > 6'd32);
       segment_offset[30:23] = 8'(8'd125 + 8'(offset_msb));
       segment_offset[22:0] = 23'(32'(offset_magnitude) << (5'd23 - 5'(offset_msb)));
     end
   end
+
+  logic quad_op;
+  logic [5:0] segment;
+  fp32_t offset_operand;
+
+  always_ff @(posedge clk) begin
+    x <= x_next;
+    exp_op <= input_exp_op[MEL_FP_MUL_LAT-1];
+    fmap <= input_fmap[MEL_FP_MUL_LAT-1];
+    quad_op <= quad_next;
+    segment <= segment_next;
+    offset_operand <= quad_next ? segment_offset : One;
+  end
+
+  // input decode
+  logic x_nan;
+  logic x_positive;
+  logic elu_positive;
+
+  assign x_nan = (x[30:23] == 8'hFF) && (x[22:0] != 23'd0);
+  assign x_positive = !x[31] && (x[30:0] != 31'd0) && !x_nan;
+  assign elu_positive = !exp_op && (fmap == MEL_FMAP_ELU1) && x_positive;
 
   // scale for exp, offset add for quad and elu
   fp32_t scaled;
@@ -143,7 +158,7 @@ module mel_fmap_lane
   mel_fp_add u_offset (
       .clk(clk),
       .a  (x),
-      .b  (quad_op ? segment_offset : One),
+      .b  (offset_operand),
       .y  (offset_sum)
   );
 
