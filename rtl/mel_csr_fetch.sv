@@ -67,7 +67,9 @@ module mel_csr_fetch
   localparam int unsigned IndexW = MEL_RING_W;
   localparam int unsigned EntryW = $clog2(NumJobs + 1);
   localparam int unsigned JobIdxW = $clog2(NumJobs);
-  localparam int unsigned DescDepth = 3;
+  localparam int unsigned DescFetches = 2;
+  // one place beyond the fetches for an extension read, rounded up to a power of two
+  localparam int unsigned DescDepth = 4;
   localparam logic [MEL_AXIL_ADDR_W-1:0] RegionBase = 16'h0100;
   localparam int unsigned LowW = 32;
 
@@ -149,7 +151,7 @@ module mel_csr_fetch
 
   // A fetch leaves room for one extension read, so an extension never waits on the
   // descriptor fetches that follow it.
-  assign desc_room  = 32'(desc_count) < DescDepth - 1;
+  assign desc_room  = 32'(desc_count) < DescFetches;
   assign offer_push = offer_fire && !offer.is_cmd;
   assign ext_push   = ext_rd_valid && !offer_push && desc_push_ready;
   assign queue_push = ext_push ? ext_rd : desc_push;
