@@ -144,7 +144,9 @@ watchdog fault is cleared.
 
 The engine must be reset together with the memory behind its AXI manager
 port, or after a quiesce: the host sets CTRL.QUIESCE, waits for
-STATUS.IDLE, and only then asserts ``rst_n``. A response that arrives for a
+STATUS.RD_IDLE and STATUS.WR_IDLE, and only then asserts ``rst_n``. Jobs
+in the table do not start new transactions while the quiesce holds, so
+STATUS.IDLE is set only when the table has emptied as well. A response that arrives for a
 transaction issued before the reset is not expected and must not occur.
 After a watchdog fault only the joint reset is safe.
 
@@ -620,9 +622,11 @@ finds opcode 0 with EXT set, it takes the extension in one of three ways:
 #. SQ_TAIL covers slot i + 1. The engine reads the slot as the extension
    and SQ_HEAD moves past it. This read takes no arbitration turn, no
    completion credit and no job-table entry, and it is issued whatever
-   CTRL, SQ_CTRL.ENABLE or the state of the completion ring say, so a
-   quiesce still reaches IDLE. It is not a descriptor fetch and does not
-   move the round of section Admission and order.
+   CTRL.ENABLE, SQ_CTRL.ENABLE or the state of the completion ring say.
+   Under CTRL.QUIESCE it waits as every new AXI transaction does, so the
+   quiesce still reaches RD_IDLE and WR_IDLE, and it is issued once the
+   quiesce is cleared. It is not a descriptor fetch and does not move the
+   round of section Admission and order.
 #. SQ_TAIL does not cover slot i + 1, so the pair was published half. The
    first slot completes alone with BAD_DESC and SQ_HEAD stays past it
    alone. The second slot, once published, is fetched as a descriptor and
@@ -1354,10 +1358,18 @@ Where requests meet
        with BAD_DESC; the host publishes both slots with one write
    * - A pair whose extension slot is slot 0 after the wrap
      - one job, as any pair
-   * - A quiesce, or SQ_CTRL.ENABLE cleared, between the two slots of a
+   * - A quiesce between the two slots of a pair
+     - the extension read waits with every other transaction, the quiesce
+       reaches RD_IDLE and WR_IDLE, and the pair runs once the quiesce is
+       cleared
+   * - CTRL.ENABLE or SQ_CTRL.ENABLE cleared between the two slots of a
        pair
      - the extension is still read, and the pair runs and completes
-       before STATUS.IDLE is set
+   * - A ring whose next slot is the extension of a first slot that the
+       engine has admitted
+     - the ring is not eligible for the round until the extension is
+       read; before the admission the slot may be fetched as a descriptor,
+       and it is then taken over
    * - An SQ_HEAD write while the first slot of a pair is in the job
        table
      - not allowed, because the extension read may move SQ_HEAD after the
