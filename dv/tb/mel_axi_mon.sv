@@ -95,6 +95,11 @@ module mel_axi_mon (
   longint unsigned shared_hi[$];
   int unsigned shared_hits = 0;
 
+  // output scale words of E4M3 jobs, which are written with word strobes
+  longint unsigned scale_lo[$];
+  longint unsigned scale_hi[$];
+  int unsigned scale_beats = 0;
+
   // results
   int unsigned violations = 0;
   int unsigned table_checks = 0;
@@ -164,6 +169,35 @@ module mel_axi_mon (
     shared_lo.delete();
     shared_hi.delete();
   endtask
+
+  function automatic void add_scale_range(input longint unsigned lo, input longint unsigned hi);
+    scale_lo.push_back(lo);
+    scale_hi.push_back(hi);
+  endfunction
+
+  function automatic bit in_scales(input longint unsigned lo, input longint unsigned hi);
+    foreach (scale_lo[i]) if (lo < scale_hi[i] && scale_lo[i] < hi) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // every enabled byte lies in a whole enabled word of some job's output scales
+  function automatic void check_scale_strobes(input longint unsigned addr,
+                                              input bit [63:0] strobes);
+    scale_beats++;
+    for (int w = 0; w < 16; w++) begin
+      bit [3:0] word = strobes[4*w+:4];
+      if (word != 4'h0 && word != 4'hF) begin
+        violation($sformatf("output scale write at %h strobes %h, part of word %0d", addr, strobes,
+                            w));
+        return;
+      end
+      if (word == 4'hF && !in_scales(addr + 4 * w, addr + 4 * w + 4)) begin
+        violation($sformatf("output scale write at %h strobes %h, word %0d is no scale word", addr,
+                            strobes, w));
+        return;
+      end
+    end
+  endfunction
 
   // the bytes two overlapping bursts have in common lie in one allowed range
   function automatic bit shared_ok(input longint unsigned a, input int unsigned alen,
@@ -342,7 +376,8 @@ module mel_axi_mon (
       if (strobes != 64'hFFFF && strobes != 64'hFFFF << 16 && strobes != 64'hFFFF << 32 &&
           strobes != 64'hFFFF << 48)
         violation($sformatf("record write at %h strobes %h", write.addr, strobes));
-    end else if (strobes != '1) violation($sformatf("write at %h strobes %h", addr, strobes));
+    end else if (in_scales(addr, addr + LineBytes)) check_scale_strobes(addr, strobes);
+    else if (strobes != '1) violation($sformatf("write at %h strobes %h", addr, strobes));
     if (last != (write.beats_seen == write.len))
       violation($sformatf("wlast %0d on beat %0d of write at %h", last, write.beats_seen, write.addr
                 ));

@@ -149,6 +149,17 @@ module mel_fetch_mon (
   // descriptor bursts in flight, by ID: the ring, or -1, and whether a beat failed
   int burst_ring[16][$];
   bit burst_failed[16];
+  int unsigned burst_index[16][$];
+  int unsigned burst_beat[16];
+
+  // Pairs. A slot after a fetched job slot with EXT may be read as its extension, with no turn
+  // and no credit, once that slot's data has arrived. Until then it can only be a fetch, whose
+  // credit the pair gives back at admission, so its credit counts as unknown.
+  bit follows_ext[int unsigned];
+  bit extension_due[int unsigned];
+  int unsigned unknown_claims[NumRings];
+  int unsigned extension_reads = 0;
+  int unsigned extension_outside = 0;
 
   function automatic void violation(input string what);
     violations++;
@@ -183,7 +194,12 @@ module mel_fetch_mon (
     for (int id = 0; id < 16; id++) begin
       burst_ring[id].delete();
       burst_failed[id] = 1'b0;
+      burst_index[id].delete();
+      burst_beat[id] = 0;
     end
+    follows_ext.delete();
+    extension_due.delete();
+    for (int n = 0; n < NumRings; n++) unknown_claims[n] = 0;
     views.delete();
     view_start.delete();
     rounds.delete();
@@ -261,7 +277,7 @@ module mel_fetch_mon (
     if ((recorded > taken ? recorded : taken) - given_back - failed >= slots &&
         !view.drops_unknown[n])
       return No;
-    if (taken + posted - given_back < slots && view.halt[n] == No) return Yes;
+    if (taken + unknown_claims[n] + posted - given_back < slots && view.halt[n] == No) return Yes;
     return Maybe;
   endfunction
 
@@ -341,7 +357,8 @@ module mel_fetch_mon (
 
   // The round moves only when a descriptor is chosen, since a full job table holds the round
   // where it is, so a time with no eligible ring ends no round. Commands only delay a choice.
-  function automatic void check_turn(input int n, input bit same_read);
+  function automatic void check_turn(input int n, input bit same_read,
+                                     input bit may_be_extension = 1'b0);
     bit [NumRings-1:0] allowed = '0;
     longint unsigned earliest;
     next_rounds.delete();
@@ -394,8 +411,14 @@ module mel_fetch_mon (
       end
     end
 
-    checked++;
-    if ($countones(allowed) == 1) single_choice++;
+    // a read that may be an extension leaves the round as it was, as well
+    if (may_be_extension) begin
+      if (next_rounds.size() == 0) extension_outside++;
+      foreach (rounds[c]) keep(rounds[c], chosen_after[c]);
+    end else begin
+      checked++;
+      if ($countones(allowed) == 1) single_choice++;
+    end
     // after a wrong fetch, the round goes on from it, either within the round or as a new one
     if (next_rounds.size() == 0) begin
       string rings = "";
@@ -495,18 +518,46 @@ module mel_fetch_mon (
 
   // one fetched descriptor: the ring the round allows, in ring order, never past the doorbell,
   // and with a credit
+  function automatic bit job_with_ext(input int n, input int unsigned index);
+    bit [31:0] word = tb_top.mem.read32(sq_base[n] + DescBytes * index + 12);
+    return word[4] && word[3:0] == 4'd0;
+  endfunction
+
+  function automatic int unsigned slot_key(input int n, input int unsigned index);
+    return n * 65536 + index;
+  endfunction
+
+  // a read of the slot after a job with EXT whose data has arrived: a fetch or the extension
+  function automatic void extension_read(input int n, input int unsigned index,
+                                         input bit same_read);
+    int unsigned size = ring_size(sq_log2[n]);
+    extension_reads++;
+    check_turn(n, same_read, 1'b1);
+    if (pending(n) == 0)
+      violation($sformatf("ring %0d read extension slot %0d at the doorbell %0d", n, index,
+                          sq_tail[n]));
+    sq_head[n] = index + 1;
+    unknown_claims[n]++;
+    follows_ext.delete(slot_key(n, index % size));
+  endfunction
+
   function automatic void fetched_one(input int n, input longint unsigned addr,
                                       input bit same_read);
     int unsigned size = ring_size(sq_log2[n]);
     int unsigned index = (addr - sq_base[n]) / DescBytes;
     int unsigned cq_size = ring_size(cq_log2[n]);
+    bit take_over = follows_ext.exists(slot_key(n, index));
     check_turn(n, same_read);
     if (index != sq_head[n] % size)
       violation($sformatf("ring %0d fetched index %0d, next is %0d", n, index, sq_head[n] % size));
     else if (pending(n) == 0)
       violation($sformatf("ring %0d fetched index %0d at the doorbell %0d", n, index, sq_tail[n]));
     sq_head[n] = index + 1;
-    fetched[n]++;
+    follows_ext.delete(slot_key(n, index));
+    extension_due.delete(slot_key(n, index));
+    if (job_with_ext(n, index)) follows_ext[slot_key(n, (index + 1) % size)] = 1'b1;
+    if (take_over) unknown_claims[n]++;
+    else fetched[n]++;
     fetched_total[n]++;
     if (halt[n] == Maybe) halt[n] = No;
     if (dropped_known[n] && claims_at_least(n) > int'(cq_size) - 1)
@@ -520,6 +571,24 @@ module mel_fetch_mon (
                 cq_size
                 ));
     fetch_ring.push_back(n);
+  endfunction
+
+  // a descriptor beat read: the extension of the slot before it, or a fetch
+  function automatic void descriptor_read(input int n, input longint unsigned addr,
+                                          input bit same_read);
+    int unsigned index = (addr - sq_base[n]) / DescBytes;
+    if (extension_due.exists(slot_key(n, index)) && index == sq_head[n] % ring_size(sq_log2[n])) begin
+      extension_due.delete(slot_key(n, index));
+      extension_read(n, index, same_read);
+    end else fetched_one(n, addr, same_read);
+  endfunction
+
+  // a job with EXT whose data arrived OKAY makes the next slot, if not yet fetched, due
+  function automatic void descriptor_arrived(input int n, input int unsigned position);
+    int unsigned size = ring_size(sq_log2[n]);
+    int unsigned next = (position + 1) % size;
+    if (follows_ext.exists(slot_key(n, next)) && next == sq_head[n] % size)
+      extension_due[slot_key(n, next)] = 1'b1;
   endfunction
 
   view_t view;
@@ -541,9 +610,11 @@ module mel_fetch_mon (
       if (arvalid && arready) begin
         for (int beat = 0; beat <= arlen; beat++)
         if (descriptor_ring(araddr + DescBytes * beat) >= 0)
-          fetched_one(descriptor_ring(araddr + DescBytes * beat), araddr + DescBytes * beat,
-                      beat != 0);
+          descriptor_read(descriptor_ring(araddr + DescBytes * beat), araddr + DescBytes * beat,
+                          beat != 0);
         burst_ring[arid].push_back(descriptor_ring(araddr));
+        burst_index[arid].push_back(descriptor_ring(araddr) >= 0 ?
+                                    (araddr - sq_base[descriptor_ring(araddr)]) / DescBytes : 0);
       end
 
       // register writes and reads
@@ -569,16 +640,22 @@ module mel_fetch_mon (
       // descriptor read responses: a failed one halts its ring
       if (rvalid && rready && burst_ring[rid].size() != 0) begin
         if (rresp != 2'b00) burst_failed[rid] = 1'b1;
+        if (burst_ring[rid][0] >= 0 && rresp == 2'b00)
+          descriptor_arrived(burst_ring[rid][0], burst_index[rid][0] + burst_beat[rid]);
+        burst_beat[rid]++;
         if (rlast) begin
           if (burst_ring[rid][0] >= 0 && burst_failed[rid]) halt[burst_ring[rid][0]] = Yes;
           void'(burst_ring[rid].pop_front());
+          void'(burst_index[rid].pop_front());
           burst_failed[rid] = 1'b0;
+          burst_beat[rid] = 0;
         end
       end
 
       // record writes: an error faults the ring, and its dropped count is known once read
       if (bvalid && bready && bid < NumRings) begin
         records[bid]++;
+        if (unknown_claims[bid] != 0) unknown_claims[bid]--;
         if (bresp != 2'b00) begin
           record_errors[bid]++;
           cq_faulted[bid] = 1'b1;
@@ -593,6 +670,9 @@ module mel_fetch_mon (
     $display("%s: ring %0d: %0d fetches", name, n, fetched_total[n]);
     $display("%s: %0d fetches checked against the round, %0d with one ring allowed, %0d states at most",
              name, checked, single_choice, most_rounds);
+    if (extension_reads != 0)
+      $display("%s: %0d reads of an extension slot after its job's data, %0d outside the round",
+               name, extension_reads, extension_outside);
   endfunction
 
 endmodule

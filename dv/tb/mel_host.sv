@@ -54,6 +54,12 @@ module mel_host;
   int unsigned decay_exp_lo = 117;
   int unsigned decay_exp_hi = 122;
 
+  // E4M3 exponent fields and FP32 exponents of the row scales
+  int unsigned e4m3_exp_lo = 4;
+  int unsigned e4m3_exp_hi = 9;
+  int unsigned scale_exp_lo = 123;
+  int unsigned scale_exp_hi = 126;
+
   longint unsigned next_free = 64'h0000_0001_0000_0000;
   longint unsigned table_base = 0;
   int unsigned num_ctx = 0;
@@ -63,6 +69,7 @@ module mel_host;
   int unsigned ring_log2[NumRings];
   int unsigned sq_count[NumRings];
   int unsigned cq_count[NumRings];
+  int unsigned cq_log2[NumRings];
   bit ring_on[NumRings];
   bit ring_held[NumRings];
   bit [31:0] sq_weight[NumRings];
@@ -75,6 +82,7 @@ module mel_host;
   int unsigned prof_pending[NumSlots];
   int unsigned prof_superseded[NumSlots];
   longint unsigned last_commit_cycle = 0;
+  bit [31:0] version_param0[longint unsigned];
 
   job_t outstanding[int unsigned];
   int unsigned ctx_jobs[int][$];
@@ -96,6 +104,9 @@ module mel_host;
   int unsigned errors = 0;
   int unsigned mismatch_print_limit = 200;
   int unsigned ahead_settled = 0;
+  int unsigned pairs_queued = 0;
+  int unsigned pairs_wrapped = 0;
+  int unsigned pairs_split = 0;
   longint unsigned cycle = 0;
 
   always @(posedge tb_top.clk) cycle++;
@@ -196,30 +207,32 @@ module mel_host;
   endtask
 
   task automatic ring_setup(input int n, input int unsigned log2_size,
-                            input bit [7:0] weight = 8'd1);
+                            input bit [7:0] weight = 8'd1, input int unsigned cq_log2_size = 0);
     bit [15:0] sq = RegSqBase + 16'(32 * n);
     bit [15:0] cq = RegCqBase + 16'(32 * n);
-    if (!ring_on[n] || ring_log2[n] != log2_size) begin
+    int unsigned cq_size = cq_log2_size == 0 ? log2_size : cq_log2_size;
+    if (!ring_on[n] || ring_log2[n] != log2_size || cq_log2[n] != cq_size) begin
       sq_base[n] = alloc(64 << log2_size, 4096);
-      cq_base[n] = alloc(16 << log2_size, 4096);
+      cq_base[n] = alloc(16 << cq_size, 4096);
     end
     ring_log2[n] = log2_size;
+    cq_log2[n] = cq_size;
     sq_count[n]  = 0;
     cq_count[n]  = 0;
     sq_weight[n] = {24'd0, weight};
-    tb_top.mem.fill(cq_base[n], 16 << log2_size, 8'h00);
+    tb_top.mem.fill(cq_base[n], 16 << cq_size, 8'h00);
     reg_write(sq + SqBaseLo, sq_base[n][31:0]);
     reg_write(sq + SqBaseHi, sq_base[n][63:32]);
     reg_write(sq + SqSize, log2_size);
     reg_write(sq + SqWeight, sq_weight[n]);
     reg_write(cq + CqBaseLo, cq_base[n][31:0]);
     reg_write(cq + CqBaseHi, cq_base[n][63:32]);
-    reg_write(cq + CqSize, log2_size);
+    reg_write(cq + CqSize, cq_size);
     reg_write(cq + CqIrqCount, 1);
     reg_write(cq + CqIrqTimer, 32'h8000_0000);
     reg_write(sq + SqCtrl, 1);
     tb_top.mon.set_sq(n, sq_base[n], 1 << log2_size);
-    tb_top.mon.set_cq(n, cq_base[n], 1 << log2_size);
+    tb_top.mon.set_cq(n, cq_base[n], 1 << cq_size);
     ring_on[n] = 1'b1;
   endtask
 
@@ -316,8 +329,14 @@ module mel_host;
 
   // profiles
   function automatic bit [31:0] param0(input bit dim128, input int fmap, input int gating,
-                                       input bit normalize, input bit round_tz = 1'b0);
-    return {24'd0, round_tz, normalize, 2'(gating), 2'(fmap), 1'b0, dim128};
+                                       input bit normalize, input bit round_tz = 1'b0,
+                                       input bit fp8_in = 1'b0, input bit fp8_out = 1'b0);
+    return {22'd0, fp8_out, fp8_in, round_tz, normalize, 2'(gating), 2'(fmap), 1'b0, dim128};
+  endfunction
+
+  function automatic bit [31:0] param0_of(input int slot, input int unsigned version);
+    longint unsigned key = {32'(slot), 32'(version)};
+    return version_param0.exists(key) ? version_param0[key] : '0;
   endfunction
 
   task automatic refresh_profile(input int slot);
@@ -372,6 +391,7 @@ module mel_host;
            ));
     if (status[15:0] > prof_current[slot]) prof_current[slot] = status[15:0];
     mel_model_profile_set(slot, version, profile.param0, profile.eps);
+    version_param0[{32'(slot), 32'(version)}] = profile.param0;
     for (int i = 0; i < TableWords; i++)
       mel_model_profile_set_table(slot, version, i, profile.table_words[i]);
     latest_profile[slot] = profile;
@@ -436,23 +456,119 @@ module mel_host;
     return {job.words[word+1], job.words[word]};
   endfunction
 
+  // E4M3 tensors and row scales
+  function automatic bit [7:0] random_e4m3(input int unsigned exp_lo, input int unsigned exp_hi);
+    return {1'($urandom_range(1)), 4'($urandom_range(exp_hi, exp_lo)), 3'($urandom_range(7))};
+  endfunction
+
+  function automatic void fill_e4m3(input longint unsigned base, input longint unsigned bytes);
+    for (longint unsigned offset = 0; offset < bytes; offset += 64) begin
+      bit [511:0] line;
+      for (int e = 0; e < 64; e++) line[8*e+:8] = random_e4m3(e4m3_exp_lo, e4m3_exp_hi);
+      put_line(base + offset, line);
+    end
+  endfunction
+
+  function automatic void fill_scales(input longint unsigned base, input int unsigned count,
+                                      input bit [31:0] marker = '0);
+    for (int unsigned i = 0; i < count; i++)
+      put32(base + 4 * i, marker != 0 ? marker :
+          {1'b0, 8'($urandom_range(scale_exp_hi, scale_exp_lo)), 23'($urandom())});
+  endfunction
+
+  function automatic longint unsigned ext_addr(input job_t job, input int word);
+    return {job.ext[word+1], job.ext[word]};
+  endfunction
+
+  // A job with E4M3 tensors and its extension slot. Dense tensors are laid out as [T][H][d], so
+  // the E4M3 and BF16 tensors each take strides of their own.
+  function automatic job_t make_fp8_job(input int ctx, input int slot, input int h0,
+                                        input int heads, input int tokens, input bit fp8_in,
+                                        input bit fp8_out, input bit dense = 1'b0);
+    job_t job;
+    int unsigned dim = contexts[ctx].dim128 ? 128 : 64;
+    longint unsigned wide_bytes = longint'(heads) * tokens * 2 * dim;
+    longint unsigned narrow_bytes = longint'(heads) * tokens * dim;
+    int unsigned scale_words = heads * tokens;
+    longint unsigned tensor[5];
+    longint unsigned scale[4];
+    for (int i = 0; i < 3; i++) begin
+      tensor[i] = alloc(fp8_in ? narrow_bytes : wide_bytes, 4096);
+      if (fp8_in) fill_e4m3(tensor[i], narrow_bytes);
+      else fill_tensor(tensor[i], heads, tokens, 2 * dim, value_exp_lo, value_exp_hi, 1'b0);
+    end
+    tensor[3] = alloc(wide_bytes, 4096);
+    fill_tensor(tensor[3], heads, tokens, 2 * dim, decay_exp_lo, decay_exp_hi, 1'b1);
+    tensor[4] = alloc(fp8_out ? narrow_bytes : wide_bytes, 4096);
+    for (int i = 0; i < 4; i++) begin
+      scale[i] = alloc(4 * scale_words, 64);
+      if (i < 3 && fp8_in) fill_scales(scale[i], scale_words);
+    end
+
+    // output scale words start from a marker, so a word the engine never writes shows
+    fill_scales(scale[3], scale_words, 32'h7FA5_5A5A);
+    tb_top.mon.add_scale_range(scale[3], scale[3] + 4 * scale_words);
+
+    job.is_cmd = 1'b0;
+    job.from_ring = 1'b0;
+    job.data_undefined = 1'b0;
+    job.has_ext = 1'b1;
+    foreach (job.words[i]) job.words[i] = 0;
+    foreach (job.ext[i]) job.ext[i] = 0;
+    job.words[0] = {13'd0, 3'(slot), 16'(ctx)};
+    job.words[1] = {3'd0, 13'(tokens), 2'd0, 6'(heads), 3'd0, 5'(h0)};
+    job.words[3] = 32'h10;
+    for (int i = 0; i < 5; i++) begin
+      job.words[4+2*i] = tensor[i][31:0];
+      job.words[5+2*i] = tensor[i][63:32];
+    end
+    job.words[14] = dense ? 2 * dim : tokens * 2 * dim;
+    job.words[15] = dense ? heads * 2 * dim : 2 * dim;
+    job.ext[3] = {28'd0, OpcodeExt};
+    for (int i = 0; i < 4; i++) begin
+      job.ext[4+2*i] = scale[i][31:0];
+      job.ext[5+2*i] = scale[i][63:32];
+    end
+    job.ext[12] = dense ? dim : tokens * dim;
+    job.ext[13] = dense ? heads * dim : dim;
+    job.ctx = ctx;
+    job.slot = slot;
+    job.may_abort = 1'b0;
+    job.expect_code = -1;
+    job.skip_entry = 1'b0;
+    job.unchecked = 1'b0;
+    return job;
+  endfunction
+
+  // the extension slot of a pair, queued as a descriptor of its own
+  function automatic job_t stray_of(input job_t pair);
+    job_t job = pair;
+    job.words = pair.ext;
+    job.has_ext = 1'b0;
+    job.stray = 1'b1;
+    job.split_ok = 1'b0;
+    job.bad_desc_ok = 1'b0;
+    job.expect_code = CodeBadDesc;
+    return job;
+  endfunction
+
   // submission
-  task automatic wait_ring_room(input int ring);
+  task automatic wait_ring_room(input int ring, input int unsigned slots = 1);
     int unsigned in_ring;
     do begin
       in_ring = 0;
       foreach (outstanding[tag])
       if ((!outstanding[tag].is_cmd || outstanding[tag].from_ring) && outstanding[tag].ring == ring)
-        in_ring++;
-      if (in_ring + 1 >= (1 << ring_log2[ring])) @(posedge tb_top.clk);
-    end while (in_ring + 1 >= (1 << ring_log2[ring]));
+        in_ring += outstanding[tag].has_ext ? 2 : 1;
+      if (in_ring + slots >= (1 << ring_log2[ring])) @(posedge tb_top.clk);
+    end while (in_ring + slots >= (1 << ring_log2[ring]));
   endtask
 
   task automatic queue_job(inout job_t job, input int ring);
     int unsigned size = 1 << ring_log2[ring];
-    wait_ring_room(ring);
+    wait_ring_room(ring, job.has_ext ? 2 : 1);
     job.tag = next_tag++;
-    job.words[2] = job.tag;
+    if (!job.stray) job.words[2] = job.tag;
     job.ring = ring;
     job.index = sq_count[ring] % size;
     job.version_lo = prof_current[job.slot];
@@ -460,6 +576,16 @@ module mel_host;
     for (int i = 0; i < 16; i++)
       tb_top.mem.write32(sq_base[ring] + 64 * job.index + 4 * i, job.words[i]);
     sq_count[ring]++;
+
+    // the extension slot follows in the next slot, slot 0 after the wrap
+    if (job.has_ext) begin
+      int unsigned ext_index = sq_count[ring] % size;
+      for (int i = 0; i < 16; i++)
+        tb_top.mem.write32(sq_base[ring] + 64 * ext_index + 4 * i, job.ext[i]);
+      sq_count[ring]++;
+      pairs_queued++;
+      if (ext_index == 0) pairs_wrapped++;
+    end
     outstanding[job.tag] = job;
     ctx_jobs[job.ctx].push_back(job.tag);
   endtask
@@ -614,6 +740,23 @@ module mel_host;
   endtask
 
   // scoreboard
+  function automatic int run_model(input job_t job, input int version, output int unsigned record[4]);
+    int unsigned desc[16];
+    int unsigned ext[16];
+    for (int i = 0; i < 16; i++) begin
+      desc[i] = job.words[i];
+      ext[i]  = job.ext[i];
+    end
+    if (job.has_ext) return mel_model_run_job_ext(desc, ext, version, record);
+    return mel_model_run_job(desc, version, record);
+  endfunction
+
+  function automatic bit fp8_out_of(input job_t job);
+    int unsigned version = record_version.exists(job.tag) ? record_version[job.tag] : job.version_lo;
+    bit [31:0] value = param0_of(job.slot, version);
+    return value[9];
+  endfunction
+
   function automatic bit [511:0] shadow_line(input int ctx);
     bit [511:0] line;
     for (int w = 0; w < 16; w++) line[32*w+:32] = mel_model_mem_read32(table_base + 64 * ctx + 4 * w);
@@ -648,7 +791,13 @@ module mel_host;
     if (job.data_undefined) return;
     for (int h = h0; h < h0 + heads && h < 32; h++) begin
       if (compare_state) compare_named(tag, line, h);
-      if (outputs)
+      if (outputs && job.has_ext && fp8_out_of(job)) begin
+        for (int t = 0; t < tokens; t++)
+        compare($sformatf("%s head %0d token %0d E4M3 output", tag, h, t), job_addr(job, 12) +
+                (h - h0) * job.ext[12] + t * job.ext[13], dim);
+        compare($sformatf("%s head %0d output scales", tag, h), ext_addr(job, 10) +
+                (h - h0) * tokens * 4, tokens * 4);
+      end else if (outputs)
         for (int t = 0; t < tokens; t++)
         compare($sformatf("%s head %0d token %0d output", tag, h, t), job_addr(job, 12
                 ) + (h - h0) * job.words[14] + t * job.words[15], 2 * dim);
@@ -705,7 +854,10 @@ module mel_host;
              ));
       return;
     end
-    if (record[0] != job.tag) fail($sformatf("tag %0d record names tag %0d", job.tag, record[0]));
+    if (record[0] != (job.stray ? 0 : job.tag))
+      fail($sformatf("tag %0d record names tag %0d", job.tag, record[0]));
+    if (code == CodeBadDesc && record[3][15:0] != 0)
+      fail($sformatf("tag %0d BAD_DESC record has version %0d", job.tag, record[3][15:0]));
     if (job.is_cmd) begin
       if (record[2] != 32'(job.ctx) || record[3] != 0)
         fail($sformatf("cmd %0d record fields %h %h", job.tag, record[2], record[3]));
@@ -714,7 +866,7 @@ module mel_host;
         fail($sformatf("tag %0d record fields %h, expected %h", job.tag, record[2], fields));
       if (record[3][28:16] != job.words[1][28:16])
         fail($sformatf("tag %0d record token count %0d", job.tag, record[3][28:16]));
-      compare_heads(job, 1'b0);
+      if (!job.stray) compare_heads(job, 1'b0);
     end
   endfunction
 
@@ -727,6 +879,7 @@ module mel_host;
     int status;
     jobs_checked++;
     if (code != 0) jobs_failed++;
+    if ((job.split_ok || job.bad_desc_ok) && code == CodeBadDesc) job.expect_code = CodeBadDesc;
     if (job.expect_code >= 0) begin
       check_fixed_record(job, record);
       return;
@@ -767,8 +920,7 @@ module mel_host;
              job.version_lo,
              prof_version[job.slot]
              ));
-      for (int i = 0; i < 16; i++) desc[i] = job.words[i];
-      status = mel_model_run_job(desc, int'(version), expected);
+      status = run_model(job, int'(version), expected);
     end
     for (int i = 0; i < 4; i++) begin
       bit [31:0] mask = (i == 1) ? RecordPositionMask : '1;
@@ -784,7 +936,7 @@ module mel_host;
 
   // records between the host's head and the ring's tail
   function automatic void take_record(input int ring, input bit [31:0] record[4]);
-    int unsigned size = 1 << ring_log2[ring];
+    int unsigned size = 1 << cq_log2[ring];
     bit phase = ((cq_count[ring] / size) % 2) == 0;
     bit [1:0] kind = record[1][13:12];
     int unsigned tag = record[0];
@@ -795,7 +947,7 @@ module mel_host;
     if (record[1][9] != phase)
       fail($sformatf(
            "ring %0d record %0d has phase %0d, a stale slot", ring, cq_count[ring], record[1][9]));
-    if (kind == 0 && record[1][7:0] == CodeDescRead) begin
+    if (kind == 0 && (record[1][7:0] == CodeDescRead || tag == 0)) begin
       bit found = 1'b0;
       foreach (outstanding[t])
       if (!found && (!outstanding[t].is_cmd || outstanding[t].from_ring) && outstanding[t].ring == sq &&
@@ -851,6 +1003,23 @@ module mel_host;
              job.ring,
              job.index
              ));
+      if (job.has_ext) begin
+        int unsigned ext_index = (job.index + 1) % (1 << ring_log2[job.ring]);
+        bit alone = job.split_ok && (record[1][7:0] == CodeBadDesc ||
+                                     (record[1][7:0] == CodeDescRead && job.expect_code >= 0));
+        if (alone) begin
+          // the extension slot comes later as a descriptor of its own
+          job_t stray = stray_of(job);
+          stray.tag = next_tag++;
+          stray.index = ext_index;
+          stray.submitted = cycle;
+          outstanding[stray.tag] = stray;
+          ctx_jobs[stray.ctx].push_back(stray.tag);
+          pairs_split++;
+        end else if (!tb_top.mon.claim_descriptor(job.ring, ext_index))
+          fail($sformatf("pair tag %0d record without a read of its extension slot %0d", tag,
+                         ext_index));
+      end
       for (int i = 0; i < ctx_jobs[job.ctx].size(); i++)
       if (ctx_jobs[job.ctx][i] == tag) begin
         ctx_jobs[job.ctx].delete(i);
@@ -867,7 +1036,7 @@ module mel_host;
     for (int n = 0; n < NumRings; n++) begin
       int unsigned size;
       if (!ring_on[n] || ring_held[n]) continue;
-      size = 1 << ring_log2[n];
+      size = 1 << cq_log2[n];
       reg_read(RegCqBase + 16'(32 * n) + CqTail, tail);
       if (tail[11:0] == cq_count[n] % size) continue;
       while (cq_count[n] % size != tail[11:0]) begin
@@ -938,7 +1107,7 @@ module mel_host;
             void'(mel_model_run_cmd_desc(desc, job.ring, int'(job.index), expected));
             if (compare_state) compare_ctx($sformatf("cmd %0d", job.tag), ctx);
           end else begin
-            void'(mel_model_run_job(desc, int'(job.version_lo), expected));
+            void'(run_model(job, int'(job.version_lo), expected));
             compare_heads(job, 1'b1);
           end
           jobs_checked++;
@@ -1011,8 +1180,7 @@ module mel_host;
     job_t job = outstanding[tag];
     int unsigned desc[16];
     int unsigned expected[4];
-    for (int w = 0; w < 16; w++) desc[w] = job.words[w];
-    void'(mel_model_run_job(desc, int'(prof_current[job.slot]), expected));
+    void'(run_model(job, int'(prof_current[job.slot]), expected));
     if (check) compare_heads(job, 1'b1);
     jobs_checked++;
     void'(tb_top.mon.claim_descriptor(job.ring, job.index));
@@ -1046,6 +1214,9 @@ module mel_host;
     $display("%s: read busy %0d, write busy %0d of %0d cycles", name, tb_top.mem.r_busy_cycles,
              tb_top.mem.w_busy_cycles, tb_top.mem.stat_cycles);
     tb_top.fetch_mon.report(name);
+    if (pairs_queued != 0)
+      $display("%s: %0d pairs, %0d across the wrap, %0d split, %0d output scale beats checked",
+               name, pairs_queued, pairs_wrapped, pairs_split, tb_top.mon.scale_beats);
     if (errors == 0 && mismatches == 0 && tb_top.mon.violations == 0 &&
         tb_top.fetch_mon.violations == 0 && tb_top.mem.protocol_errors == 0 &&
         tb_top.axil.errors == 0) begin

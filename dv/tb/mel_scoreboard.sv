@@ -752,7 +752,6 @@ module mel_scoreboard;
   // the model runs the job on the version in its record, so a job that mixed versions mismatches
   function automatic void run_job(input job_t job, input bit [31:0] record[4],
                                   input bit lost_record);
-    int unsigned desc[16];
     int unsigned want[4];
     int unsigned version = lost_record ? host.prof_current[job.slot] : record[3][15:0];
     int unsigned key_index = job.ring * 65536 + job.index;
@@ -772,8 +771,7 @@ module mel_scoreboard;
                   host.prof_version[job.slot]
                   ));
     end
-    for (int i = 0; i < 16; i++) desc[i] = job.words[i];
-    status = mel_model_run_job(desc, int'(version), want);
+    status = host.run_model(job, int'(version), want);
     model_runs++;
     if (!lost_record) check_fields(job, record, want);
     if (!entry_stale.exists(job.ctx)) entry_stale[job.ctx] = 1'b0;
