@@ -510,7 +510,7 @@ module mel_tests;
                        "ab_overlap",
                        "invalidate_younger", "invalidate_evict", "invalidate_all_commit",
                        "profile_supersede", "irq", "case", "ring_fair", "ring_first",
-                       "stress", "cache_churn", "ring", "target_rollback"})) begin
+                       "stress", "cache_churn", "ring", "target_rollback", "fp8"})) begin
       $display("TEST FAILED");
       $fatal(1, "unknown test '%s'", name);
     end

@@ -17,3 +17,4 @@ dv/tb/tb_top.sv
 dv/tb/mel_tests_case.sv
 dv/tb/mel_spill_check.sv
 dv/tb/mel_tests_ring.sv
+dv/tb/mel_tests_fp8.sv

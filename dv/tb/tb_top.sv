@@ -273,6 +273,7 @@ module tb_top;
   mel_tests_stress tests_stress ();
   mel_tests_cache tests_cache ();
   mel_tests_ring tests_ring ();
+  mel_tests_fp8 tests_fp8 ();
 
   // rising edges since the last reset release, and the first AXI4-Lite transfer
   int unsigned edges_since_reset = 0;
