@@ -8,7 +8,8 @@ models, and C1 to C3 come from the review of the migration copy buffer.
 RB1 to RB4 come from the review of ring contexts and rollback, and M3 to
 M6, P2 and P3 were found by the ring models. Their rows are covered by the
 model runs and by the top-level ring tests, and M5 and M6, which hold for
-A/B contexts as well, by top-level tests on A/B contexts.
+A/B contexts as well, by top-level tests on A/B contexts. F1 to F5 come from
+the review of E4M3 tensors and job pairs.
 A name marked "model" in the last column is a Murphi model in
 ``dv/protocol``, which ``make model`` runs, and not a test of ``make
 test``. The models are described in the consistency protocol page, and the
@@ -286,3 +287,51 @@ tests are specified in the test plan.
      - mel_sched holds a spill into the run until the write-ahead is
        answered with OKAY.
      - ctx_ring_pipe model
+   * - F1
+     - A host packs E4M3 q, k and v densely as ``[T][H][d]`` beside BF16 g
+       and a BF16 output. If g is read with the token stride of the E4M3
+       tensors, vector and scalar gating take the decays of other heads and
+       tokens.
+     - high
+     - The descriptor's strides serve g and every tensor kept in BF16, and
+       the extension slot's strides serve the E4M3 tensors. The head task
+       carries the token stride of g on its own.
+     - fp8_dense_f1, fp8_dense_f1_d128
+   * - F2
+     - The first slot of a pair takes the last completion credit of its
+       ring or the last free job-table entry, or a quiesce arrives between
+       the two slots. An extension read that waits for a credit, an entry,
+       the round or CTRL.ENABLE never comes, so the pair never completes
+       and STATUS.IDLE is never set.
+     - high
+     - The extension read takes no turn, credit or entry and is issued
+       whatever CTRL, SQ_CTRL.ENABLE or the completion ring say. A pair
+       whose extension slot is not published when the first slot is
+       admitted completes with BAD_DESC at once.
+     - fp8_pair_last_credit_f2, fp8_pair_quiesce_f2,
+       fp8_pair_tail_split_f2
+   * - F3
+     - The read of a pair's first slot returns SLVERR, so EXT is not seen.
+       After a restart that keeps SQ_HEAD, the extension slot is fetched as
+       a descriptor of its own, and its scale bases would be taken as the
+       fields of a job or a command.
+     - high
+     - Opcode 15 marks an extension slot. Such a slot fetched as a
+       descriptor completes with BAD_DESC and changes nothing.
+     - fp8_first_slot_error_f3
+   * - F4
+     - With E4M3 inputs a token row of a d = 64 prefill is one beat instead
+       of two, and the array busy figure of that load was not known.
+     - low
+     - None. The figure is measured for information beside the d = 128
+       target.
+     - target_prefill_fp8_d64 in ``make targets``
+   * - F5
+     - A ring of two slots holds at most one published slot, so the
+       extension slot of a pair is never covered by SQ_TAIL when the first
+       slot is admitted.
+     - medium
+     - Every pair on such a ring completes with BAD_DESC, and its extension
+       slot does too once published. A ring that carries pairs has at least
+       4 slots.
+     - fp8_two_slot_ring_f5

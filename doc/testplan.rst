@@ -549,6 +549,142 @@ it is counted only when it is resubmitted and runs again.
 ring_random_1 is the only row of the random ring loop in the test lists,
 so ``make test`` runs it on one seed.
 
+E4M3 tensors and job pairs
+--------------------------
+
+The host writes a job with EXT and its extension slot into consecutive
+slots of a ring, slot 0 being the one after the last, and publishes both
+with one SQ_TAIL write unless a test says otherwise. E4M3 tensors are
+filled with random patterns of exponent fields 4 to 9 and scales of 2^-4
+to 1, and every output scale word starts from a marker value, so that a
+word the engine never writes differs from the model's. The reference model
+runs each pair with both slots. When the profile version in the record has
+FP8_OUT, the d bytes of every output row and the scale words of every head
+are compared, with the strides of the extension slot. A pair's record must
+be matched by a read of its extension slot. Where the extension may come
+alone (a pair split by SQ_TAIL, or a failed first slot), a BAD_DESC record
+with host tag 0 and the ring index of the extension slot is expected for
+it.
+
+The fetch monitor takes a read of the slot after a fetched job with EXT, at
+the fetch position and once that job's data has arrived OKAY, as either a
+fetch or the extension read. It keeps the round as it was for the second
+case, so a read that the round does not allow passes as an extension read,
+and a later fetch fails if the engine took a turn for it. The completion
+credit of such a slot, and of a slot after a job with EXT fetched before
+that job's data, counts as unknown until the next record of the ring. The
+AXI monitor lets a write beat that touches the output scale words of a job
+enable whole 4-byte words only, each of them a scale word. Every other
+write except a record has all strobes set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - fp8_decode_d64, fp8_decode_d128
+     - One-token jobs of 4 heads with FP8_IN, FP8_OUT and both, beside a
+       BF16 job, three rounds on two rings of 8 slots.
+     - States, outputs, scale words and records match the model, and at
+       least one pair has its extension slot after the wrap.
+   * - fp8_prefill_d64, fp8_prefill_d128
+     - Jobs of 48 (d = 64) or 32 (d = 128) tokens and 2 heads in the same
+       three mixes, the FP8_OUT profile rounding toward zero and the
+       profile with both bits using the quadratic map.
+     - As above.
+   * - fp8_dense_f1, fp8_dense_f1_d128
+     - E4M3 q, k and v packed as ``[T][H][d]`` beside BF16 g and output
+       packed as ``[T][H][2d]``, in vector and in scalar gating, and once
+       with an E4M3 output. Each context also runs a job with the usual
+       layout.
+     - States and outputs match the model.
+   * - fp8_input_edges, fp8_input_edges_d128
+     - Every other byte of the q, k and v rows is one of 0x00, 0x80, 0x01,
+       0x81, 0x07, 0x08, 0x7E, 0xFE, 0x7F, 0xFF, 0x38 and 0xB8, and every
+       other row scale one of +0, -0, the smallest and largest subnormals,
+       -1, -2, +inf, -inf, a quiet and a signalling NaN, 2^-126 and 1, under
+       the identity, ReLU, ELU+1 and quadratic maps.
+     - States, outputs, NONFINITE and records match the model.
+   * - fp8_output_rows, fp8_output_rows_d128
+     - One-token jobs with the identity map, no gating and no normalizer,
+       to nearest and toward zero, giving a row of zeros (q = 0), a row
+       with one NaN (one v element 0x7F), a row with one infinity (one v
+       element 448 with scale 2^120) and a row of magnitude below 2^-124.
+     - Outputs match the model, and the model's rows are the ones aimed
+       at: all bytes zero with scale 1.0, exactly one byte 0x7F or 0xFF in
+       the NaN and infinity rows, and the scale word 2^-126 of a row
+       exponent clamped at -126.
+   * - fp8_interleave
+     - Four contexts of each head dimension on two rings of 8 slots, two
+       jobs each of 4 to 30 tokens under two BF16 and three E4M3 profiles,
+       queued before the doorbells.
+     - States and outputs match the model, and a pair crosses the wrap.
+   * - fp8_profile_flip
+     - A 384-token job holds each of two slots while FP8_IN and FP8_OUT
+       are flipped on both. One job of each kind is queued while the
+       commits are pending and two more once the new buffers are current.
+     - Both commits are pending while the long jobs run, which report
+       version 1. A job queued during the pending commit runs on either
+       buffer or completes with BAD_DESC. Jobs queued after the flip with
+       the old EXT setting complete with BAD_DESC and version 0, and jobs
+       with the new one run on version 2.
+   * - fp8_ring_rollback
+     - A ring of 4 areas and a ring of 5 set up by RESET in the submission
+       ring, E4M3 jobs of 1 to 5 tokens, ROLLBACKs of 1 and 2 positions and
+       a MIGRATE to a ring of 4, all in one submission ring.
+     - Entries, every area they name, outputs and records match the model.
+   * - fp8_bad_desc
+     - Pairs with EXT against a profile with neither bit, and jobs without
+       EXT against FP8_IN and against FP8_OUT. Reserved bits in each slot,
+       extension opcodes 0 and 14, a lone extension slot and a command
+       descriptor with EXT. Misaligned q and o scale bases and E4M3
+       strides, and a pair with both a reserved bit and a misaligned
+       stride.
+     - Each completes with BAD_DESC or BAD_ALIGN (BAD_DESC where both
+       apply), version 0 for BAD_DESC, and changes nothing. A pair on each
+       profile then runs.
+   * - fp8_scale_errors
+     - SLVERR on a beat of k scales of an FP8_IN job, on the output scale
+       beat of an FP8_OUT job, and on the q scales of an FP8_OUT job, which
+       never reads them.
+     - INPUT_READ, OUTPUT_WRITE and OK, as the model gives. Both failed
+       contexts complete their next job with CTX_FAULTED and run again
+       after RESUME.
+   * - fp8_pair_last_credit_f2
+     - Two records of ring 0 are left unread in a completion ring of 4, so
+       a pair takes its last credit, while 18 jobs of 48 tokens on the
+       other three rings fill the job table.
+     - The pair's record is written before the host releases a slot, and
+       the fetch monitor saw at least one extension read outside the
+       round.
+   * - fp8_pair_quiesce_f2
+     - CTRL.QUIESCE is written as soon as the first slot of a pair is read,
+       once on the last credit of its completion ring and once with free
+       credits, with a memory latency of 100 cycles.
+     - STATUS.IDLE is set and the pair's record has been written by then.
+       On the last credit the extension read is seen outside the round.
+   * - fp8_pair_tail_split_f2
+     - Nine pairs, each published by an SQ_TAIL write that covers the first
+       slot and a second one 0 to 320 cycles later, while the other three
+       rings run BF16 jobs.
+     - Each pair either runs and matches the model or completes with
+       BAD_DESC, its extension slot then giving a BAD_DESC record of its
+       own. The test prints how many pairs were split.
+   * - fp8_first_slot_error_f3
+     - SLVERR on the first slot of a pair that takes the last credit, then
+       SQ_CTRL.RESTART without an SQ_HEAD write.
+     - One DESC_READ record, HALTED set, no record for the extension slot
+       before the restart, one BAD_DESC after it, and every table entry
+       unchanged. A pair then runs on the ring.
+   * - fp8_two_slot_ring_f5
+     - Pairs on a ring of 2 slots, each first slot published alone and its
+       extension slot after the first slot's record, at both slot
+       positions.
+     - The first slot and the extension slot each complete with BAD_DESC,
+       and the context is unchanged. A pair on a larger ring then runs.
+
 Random stress
 -------------
 
@@ -1162,6 +1298,22 @@ Target runs
      - The prefill load at d = 64.
      - Array busy is reported for information, because the 85% target is
        set for d = 128. The sampled context matches the model.
+   * - target_prefill_fp8, target_decode_fp8
+     - The prefill and decode loads with FP8_IN and FP8_OUT set.
+     - Array busy at least 85% in prefill and R channel busy at least 80%
+       in decode. The sampled context matches the model.
+   * - target_prefill_fp8_d64
+     - The E4M3 prefill load at d = 64 (review finding F4).
+     - Array busy is reported for information.
+   * - target_long_2048_fp8_in, target_long_2048_fp8_out
+     - One 2,048-token job in each E4M3 configuration of the NumPy accuracy
+       check, quantized the same way: d = 64 with FP8_IN and d = 128 with
+       both in the first run, d = 64 with FP8_OUT in the second.
+     - States, ``z``, outputs and scale words match the model bit for bit,
+       so the model's accuracy figures hold for the block.
+   * - target_numpy_fp8
+     - The NumPy accuracy check of the model, E4M3 configurations included.
+     - At least 99.9% of outputs within 1 ulp in each configuration.
 
 Time limits
 -----------
