@@ -562,9 +562,9 @@ runs each pair with both slots. When the profile version in the record has
 FP8_OUT, the d bytes of every output row and the scale words of every head
 are compared, with the strides of the extension slot. A pair's record must
 be matched by a read of its extension slot. Where the extension may come
-alone (a pair split by SQ_TAIL, or a failed first slot), a BAD_DESC record
-with host tag 0 and the ring index of the extension slot is expected for
-it.
+alone (a pair split by SQ_TAIL, or a failed first slot), a BAD_DESC command
+record (kind 1) with host tag 0, context 0 and the ring index of the
+extension slot is expected for it.
 
 The fetch monitor takes a read of the slot after a fetched job with EXT, at
 the fetch position and once that job's data has arrived OKAY, as either a

@@ -540,10 +540,13 @@ module mel_host;
     return job;
   endfunction
 
-  // the extension slot of a pair, queued as a descriptor of its own
+  // the extension slot of a pair, queued as a descriptor of its own, which completes in a
+  // command record
   function automatic job_t stray_of(input job_t pair);
     job_t job = pair;
     job.words = pair.ext;
+    job.is_cmd = 1'b1;
+    job.from_ring = 1'b1;
     job.has_ext = 1'b0;
     job.stray = 1'b1;
     job.split_ok = 1'b0;
@@ -859,7 +862,7 @@ module mel_host;
     if (code == CodeBadDesc && record[3][15:0] != 0)
       fail($sformatf("tag %0d BAD_DESC record has version %0d", job.tag, record[3][15:0]));
     if (job.is_cmd) begin
-      if (record[2] != 32'(job.ctx) || record[3] != 0)
+      if (record[2] != (job.stray ? {16'd0, job.words[0][15:0]} : 32'(job.ctx)) || record[3] != 0)
         fail($sformatf("cmd %0d record fields %h %h", job.tag, record[2], record[3]));
     end else begin
       if (record[2] != fields)
@@ -947,7 +950,7 @@ module mel_host;
     if (record[1][9] != phase)
       fail($sformatf(
            "ring %0d record %0d has phase %0d, a stale slot", ring, cq_count[ring], record[1][9]));
-    if (kind == 0 && (record[1][7:0] == CodeDescRead || tag == 0)) begin
+    if ((kind == 0 && record[1][7:0] == CodeDescRead) || tag == 0) begin
       bit found = 1'b0;
       foreach (outstanding[t])
       if (!found && (!outstanding[t].is_cmd || outstanding[t].from_ring) && outstanding[t].ring == sq &&
