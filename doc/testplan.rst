@@ -622,14 +622,15 @@ write except a record has all strobes set.
        queued before the doorbells.
      - States and outputs match the model, and a pair crosses the wrap.
    * - fp8_profile_flip
-     - A 384-token job holds each of two slots while FP8_IN and FP8_OUT
-       are flipped on both. One job of each kind is queued while the
-       commits are pending and two more once the new buffers are current.
-     - Both commits are pending while the long jobs run, which report
-       version 1. A job queued during the pending commit runs on either
-       buffer or completes with BAD_DESC. Jobs queued after the flip with
-       the old EXT setting complete with BAD_DESC and version 0, and jobs
-       with the new one run on version 2.
+     - A 1,024-token job holds version 1 of each of two slots while FP8_IN
+       and FP8_OUT are flipped on both, then flipped back. Jobs with the
+       old and the new EXT setting follow each flip, and two run while the
+       second flip waits.
+     - The first flip is current at once with the old buffer held once,
+       and the second is pending until the long jobs end, which report
+       version 1. Jobs with the EXT setting of the current buffer run on
+       it, those with the other setting complete with BAD_DESC and version
+       0, and the jobs during the pending flip run on version 2.
    * - fp8_ring_rollback
      - A ring of 4 areas and a ring of 5 set up by RESET in the submission
        ring, E4M3 jobs of 1 to 5 tokens, ROLLBACKs of 1 and 2 positions and

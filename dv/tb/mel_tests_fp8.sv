@@ -352,59 +352,80 @@ module mel_tests_fp8;
     close_with_wrap();
   endtask
 
-  // FP8_IN flips on both slots while a long job holds each old buffer. Jobs queued during the
-  // pending commit take either buffer, and jobs queued once the new one is current and still
-  // carry the old EXT setting complete with BAD_DESC.
+  // FP8_IN and FP8_OUT flip on two slots while a long job holds each old buffer. The first
+  // flip becomes current at once, and the second waits for the long jobs. Every job carries the
+  // EXT setting of the buffer it is expected to take, or of the one before it.
+  task automatic expect_status(input string what, input int slot, input int unsigned version,
+                               input bit pending, input int unsigned old_count);
+    bit [31:0] status;
+    host.reg_read(RegProfStatus + 16'(4 * slot), status);
+    if (status[15:0] != version || status[16] != pending || status[31:24] != old_count)
+      host.fail($sformatf("%s: slot %0d PROF_STATUS %h, expected version %0d pending %0d old count %0d",
+                          what, slot, status, version, pending, old_count));
+  endtask
+
+  task automatic flip_job(input int ctx, input int slot, input bit fp8_in, input bit fp8_out,
+                          input int expected, output int unsigned tag);
+    job_t job = fp8_in || fp8_out ? host.make_fp8_job(ctx, slot, 0, 2, 2, fp8_in, fp8_out) :
+        host.make_job(ctx, slot, 0, 2, 2);
+    if (expected < 0) job.expect_code = CodeBadDesc;
+    host.submit(job, slot);
+    tag = job.tag;
+  endtask
+
   task automatic test_profile_flip();
     int unsigned long_tags[2];
-    int unsigned tag;
+    int unsigned tags[8];
     bit [31:0] status[2];
     longint unsigned start;
-    job_t job;
     tests.bring_up(2, 4);
     commit(0, 1'b0, FmapElu1, GateScalar, 1'b1, 1'b1, 1'b0);
     commit(1, 1'b0, FmapElu1, GateScalar, 1'b1, 1'b0, 1'b0);
     for (int c = 0; c < 6; c++) host.ctx_create(c, 2, 1'b0, c % 2, '0);
-    submit_fp8(0, 0, 2, 384, 1'b1, 1'b0, 0, long_tags[0]);
-    submit_bf16(1, 1, 2, 384, 1, long_tags[1]);
-    repeat (1500) @(posedge tb_top.clk);
+    submit_fp8(0, 0, 2, 1024, 1'b1, 1'b0, 0, long_tags[0]);
+    submit_bf16(1, 1, 2, 1024, 1, long_tags[1]);
+    while (tb_top.mon.desc_fetched[0] < 2 || tb_top.mon.desc_fetched[1] < 1) @(posedge tb_top.clk);
+    repeat (300) @(posedge tb_top.clk);
 
+    // the held buffer becomes the old one
     commit(0, 1'b0, FmapElu1, GateScalar, 1'b1, 1'b0, 1'b0);
     commit(1, 1'b0, FmapElu1, GateScalar, 1'b1, 1'b1, 1'b1);
-    for (int slot = 0; slot < 2; slot++) begin
-      host.reg_read(RegProfStatus + 16'(4 * slot), status[slot]);
-      if (!status[slot][16] || status[slot][15:0] != 1)
-        host.fail($sformatf("slot %0d: PROF_STATUS %h, the commit did not wait for the old buffer",
-                            slot, status[slot]));
-    end
+    for (int slot = 0; slot < 2; slot++) expect_status("first flip", slot, 2, 1'b0, 1);
+    flip_job(2, 0, 1'b1, 1'b0, -1, tags[0]);
+    flip_job(3, 1, 1'b0, 1'b0, -1, tags[1]);
+    flip_job(2, 0, 1'b0, 1'b0, 2, tags[2]);
+    flip_job(3, 1, 1'b1, 1'b1, 2, tags[3]);
+    for (int i = 0; i < 4; i++) host.wait_tag(tags[i]);
+    expect_version(tags[2], 2, "BF16 job after the first flip");
+    expect_version(tags[3], 2, "E4M3 job after the first flip");
 
-    // during the pending commit
-    job = host.make_fp8_job(2, 0, 0, 2, 3, 1'b1, 1'b0);
-    job.bad_desc_ok = 1'b1;
-    host.submit(job, 0);
-    job = host.make_job(3, 1, 0, 2, 3);
-    job.bad_desc_ok = 1'b1;
-    host.submit(job, 1);
+    // the second flip waits for the old buffer, and jobs meanwhile take the current one
+    commit(0, 1'b0, FmapElu1, GateScalar, 1'b1, 1'b1, 1'b1);
+    commit(1, 1'b0, FmapElu1, GateScalar, 1'b1, 1'b0, 1'b0);
+    for (int slot = 0; slot < 2; slot++) expect_status("second flip", slot, 2, 1'b1, 1);
+    flip_job(4, 0, 1'b0, 1'b0, 2, tags[4]);
+    flip_job(5, 1, 1'b1, 1'b1, 2, tags[5]);
+    for (int i = 4; i < 6; i++) host.wait_tag(tags[i]);
+    expect_version(tags[4], 2, "BF16 job during the pending flip");
+    expect_version(tags[5], 2, "E4M3 job during the pending flip");
+    if (!host.outstanding.exists(long_tags[0]) || !host.outstanding.exists(long_tags[1]))
+      host.fail("a long job ended before the second flip was checked");
 
     start = tb_top.cycle;
     do begin
       repeat (50) @(posedge tb_top.clk);
       for (int slot = 0; slot < 2; slot++)
         host.reg_read(RegProfStatus + 16'(4 * slot), status[slot]);
-    end while ((status[0][15:0] != 2 || status[1][15:0] != 2) && tb_top.cycle - start < 400_000);
-    if (status[0][15:0] != 2 || status[1][15:0] != 2)
-      host.fail($sformatf("new buffers not current: PROF_STATUS %h %h", status[0], status[1]));
-
-    // after the flip
-    job = host.make_fp8_job(4, 0, 0, 2, 2, 1'b1, 1'b0);
-    job.expect_code = CodeBadDesc;
-    host.submit(job, 0);
-    job = host.make_job(5, 1, 0, 2, 2);
-    job.expect_code = CodeBadDesc;
-    host.submit(job, 1);
-    submit_bf16(4, 0, 2, 2, 0, tag);
-    submit_fp8(5, 1, 2, 2, 1'b1, 1'b1, 1, tag);
+    end while ((status[0][15:0] != 3 || status[1][15:0] != 3) && tb_top.cycle - start < 2_000_000);
+    if (status[0][15:0] != 3 || status[1][15:0] != 3)
+      host.fail($sformatf("second flip not current: PROF_STATUS %h %h", status[0], status[1]));
+    flip_job(4, 0, 1'b0, 1'b0, -1, tags[6]);
+    flip_job(5, 1, 1'b1, 1'b1, -1, tags[7]);
+    flip_job(4, 0, 1'b1, 1'b1, 3, tags[0]);
+    flip_job(5, 1, 1'b0, 1'b0, 3, tags[1]);
     host.wait_done();
+    expect_version(tags[0], 3, "E4M3 job after the second flip");
+    expect_version(tags[1], 3, "BF16 job after the second flip");
     expect_version(long_tags[0], 1, "E4M3 job on the old buffer");
     expect_version(long_tags[1], 1, "BF16 job on the old buffer");
     close();
