@@ -36,6 +36,7 @@ module mel_sched_jobs
     input acq_t prof_acq,
     output logic prof_rel_valid,
     output logic [MEL_BUF_W-1:0] prof_rel_buf,
+    input mel_prof_params_t prof_params[MEL_NUM_BUFS],
     // context cache
     output logic ctx_lookup_valid,
     input logic ctx_lookup_ready,
@@ -63,11 +64,14 @@ module mel_sched_jobs
     output logic [MEL_ADDR_W-1:0] disp_spill_state_addr,
     output logic [MEL_ADDR_W-1:0] disp_spill_z_addr,
     output logic [MEL_ADDR_W-1:0] disp_out_addr,
+    output logic [31:0] disp_out_stride,
+    output logic [MEL_ADDR_W-1:0] disp_scale_addr,
     output logic [MEL_AREA_W-1:0] disp_area,
     output logic [MEL_AREA_W-1:0] disp_areas,
     output logic [MEL_AREA_W-1:0] disp_writes,
     output logic [31:0] disp_stride,
     output logic [MEL_AREA_W+31:0] disp_span,
+    output mel_ext_desc_t ext_q[CFG.num_jobs],
     output logic [CFG.num_jobs-1:0] job_stop,
     input logic [CFG.num_jobs-1:0] job_holds,
     output logic [CFG.num_jobs-1:0] ahead_wait,
@@ -347,8 +351,10 @@ module mel_sched_jobs
       .prof_dim128          (prof_dim128_q),
       .gating               (gating_q),
       .buf_idx              (buf_q),
+      .prof_params          (prof_params),
       .desc_q               (desc_q),
       .fields_q             (fields_q),
+      .ext_q                (ext_q),
       .heads_done           (heads_done),
       .pending              (disp_pending),
       .disp_valid           (disp_valid),
@@ -361,6 +367,8 @@ module mel_sched_jobs
       .disp_spill_state_addr(disp_spill_state_addr),
       .disp_spill_z_addr    (disp_spill_z_addr),
       .disp_out_addr        (disp_out_addr),
+      .disp_out_stride      (disp_out_stride),
+      .disp_scale_addr      (disp_scale_addr),
       .disp_area            (disp_area),
       .disp_areas           (disp_areas),
       .disp_writes          (disp_writes),
@@ -778,6 +786,10 @@ module mel_sched_jobs
       end
       if (alloc_fire && alloc_idx == MEL_JOB_W'(j) && alloc.is_cmd) begin
         desc_q[j] <= '0;
+      end
+      if (rd_beat_valid && rd_beat.dst == MEL_RD_DESC && rd_beat.dst_idx == MEL_DSTIDX_W'(j) &&
+          rd_beat.dst_off == MEL_DSTOFF_W'(1)) begin
+        ext_q[j] <= mel_ext_desc_t'(rd_beat.data);
       end
       if (rd_beat_valid && rd_beat.dst == MEL_RD_DESC && rd_beat.dst_idx == MEL_DSTIDX_W'(j) &&
           state_q[j] == E_DESC && !landed_q[j] && beat_is_cmd) begin
