@@ -619,7 +619,7 @@ write except a record has all strobes set.
    * - fp8_interleave
      - Four contexts of each head dimension on two rings of 8 slots, two
        jobs each of 4 to 30 tokens under two BF16 and three E4M3 profiles,
-       queued before the doorbells.
+       queued four contexts at a time before the doorbells.
      - States and outputs match the model, and a pair crosses the wrap.
    * - fp8_profile_flip
      - A 1,024-token job holds version 1 of each of two slots while FP8_IN
@@ -663,9 +663,13 @@ write except a record has all strobes set.
    * - fp8_pair_quiesce_f2
      - CTRL.QUIESCE is written as soon as the first slot of a pair is read,
        once on the last credit of its completion ring and once with free
-       credits, with a memory latency of 100 cycles.
-     - STATUS.IDLE is set and the pair's record has been written by then.
-       On the last credit the extension read is seen outside the round.
+       credits, with a memory latency of 100 cycles. The quiesce is cleared
+       2,000 cycles after STATUS shows RD_IDLE and WR_IDLE.
+     - The extension slot has been read by then (as a fetch before the
+       quiesce or as the extension read under it), STATUS.IDLE is not set
+       without the pair's record, and the pair completes after the quiesce
+       and matches the model. On the last credit the extension read is seen
+       outside the round.
    * - fp8_pair_tail_split_f2
      - Nine pairs, each published by an SQ_TAIL write that covers the first
        slot and a second one 0 to 320 cycles later, while the other three

@@ -328,7 +328,8 @@ module mel_tests_fp8;
     close();
   endtask
 
-  // E4M3 and BF16 jobs of both head dimensions, queued on two rings before the doorbells
+  // E4M3 and BF16 jobs of both head dimensions on two rings, each group of four contexts queued
+  // before the doorbells, since a ring of 8 slots holds four pairs at most
   task automatic test_interleave();
     tests.bring_up(2, 3);
     commit(0, 1'b0, FmapElu1, GateScalar, 1'b1, 1'b0, 1'b0);
@@ -346,9 +347,11 @@ module mel_tests_fp8;
         if (value[9:8] == 0) job = host.make_job(c, slot, 0, 2, tokens);
         else job = host.make_fp8_job(c, slot, 0, 2, tokens, value[8], value[9]);
         host.queue_job(job, c % 2);
+        if (c % 4 == 3) begin
+          host.doorbell(0);
+          host.doorbell(1);
+        end
       end
-    host.doorbell(0);
-    host.doorbell(1);
     close_with_wrap();
   endtask
 
@@ -588,29 +591,59 @@ module mel_tests_fp8;
     close();
   endtask
 
-  // review finding F2: a quiesce right after the first slot of a pair, with the last credit
-  // and with free credits; the pair completes before STATUS.IDLE
+  // Review finding F2: a quiesce right after the first slot of a pair, with the last credit
+  // and with free credits. A quiesce holds every other transaction of the pair, so the
+  // extension slot must have been read by the time no read or write is outstanding, and the
+  // pair completes once the quiesce is cleared.
+  function automatic bit read_covers(input longint unsigned addr);
+    return tb_top.m_axi_arvalid && tb_top.m_axi_arready && tb_top.m_axi_araddr <= addr &&
+        addr < tb_top.m_axi_araddr + 64 * (tb_top.m_axi_arlen + 1);
+  endfunction
+
   task automatic quiesce_after_first(input int ring, input int ctx, input int unsigned tail);
-    int unsigned index = host.sq_count[ring] % (1 << host.ring_log2[ring]);
+    int unsigned size = 1 << host.ring_log2[ring];
+    int unsigned index = host.sq_count[ring] % size;
     longint unsigned first = host.sq_base[ring] + 64 * index;
+    longint unsigned second = host.sq_base[ring] + 64 * ((index + 1) % size);
     longint unsigned start;
     int unsigned tag;
     bit [31:0] status;
+    bit [31:0] cq_tail;
+    bit quiesced = 1'b0;
+    bit watching = 1'b1;
+    bit second_read = 1'b0;
+    fork
+      while (watching) begin
+        @(posedge tb_top.clk);
+        if (read_covers(second)) second_read = 1'b1;
+      end
+    join_none
     fork
       begin
-        do @(posedge tb_top.clk);
-        while (!(tb_top.m_axi_arvalid && tb_top.m_axi_arready && tb_top.m_axi_araddr <= first &&
-                 first < tb_top.m_axi_araddr + 64 * (tb_top.m_axi_arlen + 1)));
+        do @(posedge tb_top.clk); while (!read_covers(first));
         host.reg_write(RegCtrl, 32'h3);
+        quiesced = 1'b1;
       end
       submit_fp8(ctx, 0, 2, 2, 1'b1, 1'b1, ring, tag);
     join
+
+    // the first slot's data and the extension read may follow the first idle reading
     start = tb_top.cycle;
-    do host.reg_read(RegStatus, status);
-    while (!status[0] && tb_top.cycle - start < 200_000);
-    if (!status[0]) host.fail("STATUS.IDLE not set after a quiesce between the slots of a pair");
-    wait_records(ring, tail, "pair under quiesce", 100);
+    do begin
+      repeat (500) @(posedge tb_top.clk);
+      host.reg_read(RegStatus, status);
+    end while (status[3:2] != 2'b11 && tb_top.cycle - start < 200_000);
+    repeat (2000) @(posedge tb_top.clk);
+    host.reg_read(RegStatus, status);
+    host.reg_read(RegCqBase + 16'(32 * ring) + CqTail, cq_tail);
+    if (status[3:2] != 2'b11) host.fail($sformatf("STATUS %h long after the quiesce", status));
+    if (!second_read)
+      host.fail("the extension slot of a pair was not read under a quiesce after its first slot");
+    if (status[0] && cq_tail[11:0] != tail % (1 << host.cq_log2[ring]))
+      host.fail("STATUS.IDLE set before the pair under the quiesce completed");
     host.reg_write(RegCtrl, 32'h1);
+    watching = 1'b0;
+    wait_records(ring, tail, "pair after the quiesce");
   endtask
 
   task automatic test_quiesce();
