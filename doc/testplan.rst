@@ -572,7 +572,10 @@ fetch or the extension read. It keeps the round as it was for the second
 case, so a read that the round does not allow passes as an extension read,
 and a later fetch fails if the engine took a turn for it. The completion
 credit of such a slot, and of a slot after a job with EXT fetched before
-that job's data, counts as unknown until the next record of the ring. The
+that job's data, counts as unknown until the next record of the ring. A
+ring whose next slot is such an extension counts as either eligible or not,
+because the interface does not say whether that slot is still a descriptor
+for the round once the engine has seen EXT. The
 AXI monitor lets a write beat that touches the output scale words of a job
 enable whole 4-byte words only, each of them a scale word. Every other
 write except a record has all strobes set.

@@ -277,6 +277,9 @@ module mel_fetch_mon (
     if ((recorded > taken ? recorded : taken) - given_back - failed >= slots &&
         !view.drops_unknown[n])
       return No;
+    // a next slot known to be an extension is no descriptor once the engine has seen its EXT,
+    // and when that happens is not seen here
+    if (extension_due.exists(slot_key(n, sq_head[n] % size))) return Maybe;
     if (taken + unknown_claims[n] + posted - given_back < slots && view.halt[n] == No) return Yes;
     return Maybe;
   endfunction
