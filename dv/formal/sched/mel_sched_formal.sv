@@ -116,6 +116,9 @@ module mel_sched_formal
   logic rec_valid;
   mel_rec_req_t rec;
 
+  // every pair is answered as published half, so it completes with BAD_DESC and drops nothing
+  logic ext_req_valid;
+
   mel_sched #(
       .CFG(Cfg)
   ) dut (
@@ -128,6 +131,12 @@ module mel_sched_formal
       .alloc_idx(alloc_idx),
       .alloc_valid(alloc_valid),
       .alloc(alloc),
+      .ext_req_valid(ext_req_valid),
+      .ext_req(),
+      .ext_rsp_valid(ext_req_valid),
+      .ext_rsp('{way: MEL_EXT_MISSING, job: '0}),
+      .drop_valid(),
+      .drop_job(),
       .sq_halted(sq_halted),
       .rd_beat_valid(rd_beat_valid),
       .rd_beat(rd_beat),

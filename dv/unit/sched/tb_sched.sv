@@ -107,9 +107,20 @@ module tb_sched;
     if (tb_code[j] == MEL_ERR_OK) tb_code[j] = code;
     job_failed[j] <= 1'b1;
   endfunction
+  // the fetch side of a pair, answered by the admission tests
+  logic ext_req_valid;
+  mel_ext_req_t ext_req;
+  logic ext_rsp_valid;
+  mel_ext_rsp_t ext_rsp;
+  logic drop_valid;
+  logic [MEL_JOB_W-1:0] drop_job;
   logic rec_valid;
   logic rec_ready;
   mel_rec_req_t rec;
+
+  // every extension is read at SQ_HEAD, with good contents
+  assign ext_rsp_valid = ext_req_valid;
+  assign ext_rsp       = '{way: MEL_EXT_READ, job: '0};
   logic rec_done_valid;
   mel_rec_done_t rec_done;
 
@@ -126,6 +137,12 @@ module tb_sched;
       .alloc_valid          (alloc_valid),
       .alloc                (alloc),
       .sq_halted            (sq_halted),
+      .ext_req_valid        (ext_req_valid),
+      .ext_req              (ext_req),
+      .ext_rsp_valid        (ext_rsp_valid),
+      .ext_rsp              (ext_rsp),
+      .drop_valid           (drop_valid),
+      .drop_job             (drop_job),
       .rd_beat_valid        (rd_beat_valid),
       .rd_beat              (rd_beat),
       .rd_done_valid        (rd_done_valid),
@@ -441,6 +458,9 @@ module tb_sched;
         u.exp_code = MEL_ERR_SQ_HALTED;
       end else if (u.ring_cmd && u.rsvd_bits != 0) begin
         u.exp_code = MEL_ERR_BAD_DESC;
+      end else if (u.ring_cmd && u.cmd.op == mel_cmd_op_e'(MEL_OPCODE_EXT)) begin
+        // an extension slot fetched as a descriptor of its own
+        u.exp_code = MEL_ERR_BAD_DESC;
       end else if (!(u.cmd.op inside {MEL_CMD_RESET, MEL_CMD_DELETE, MEL_CMD_SUSPEND,
                                       MEL_CMD_RESUME, MEL_CMD_MIGRATE, MEL_CMD_INVALIDATE,
                                       MEL_CMD_ROLLBACK})) begin
@@ -550,7 +570,9 @@ module tb_sched;
       return;
     end
     u.exp_code = desc_check(u.desc);
-    u.dim128   = slot_dim128[u.desc.slot];
+    // every profile of this bench is BF16, so a pair fails the profile check
+    if (u.exp_code == MEL_ERR_OK && u.desc.ext) u.exp_code = MEL_ERR_BAD_DESC;
+    u.dim128 = slot_dim128[u.desc.slot];
     if (u.exp_code == MEL_ERR_OK) begin
       c = int'(u.desc.ctx);
       u.start = ref_ctx[c];
@@ -748,6 +770,22 @@ module tb_sched;
   localparam int EvWriteB = 8;
   localparam int EvCopyDone = 9;
   localparam int EvExtBeat = 10;
+  localparam int EvExtDone = 11;
+
+  int ext_asks[int];
+
+  function automatic mel_ext_desc_t ext_slot(int s);
+    mel_ext_desc_t e;
+    e = '0;
+    e.opcode = MEL_OPCODE_EXT;
+    e.q_scale = 64'h7_0000_0000 + 64'(s) * 64'h1000;
+    e.k_scale = 64'h7_1000_0000 + 64'(s) * 64'h1000;
+    e.v_scale = 64'h7_2000_0000 + 64'(s) * 64'h1000;
+    e.o_scale = 64'h7_3000_0000 + 64'(s) * 64'h1000;
+    e.fp8_head_stride = 32'h800;
+    e.fp8_token_stride = 32'h40;
+    return e;
+  endfunction
 
   event_t events[$];
   event_t posted[$];
@@ -1298,6 +1336,19 @@ module tb_sched;
       end
     end
 
+    // extension asks of pairs
+    if (ext_req_valid) begin
+      int s;
+      s = entry_sub[ext_req.job];
+      if (subs[s].is_cmd || !subs[s].desc.ext)
+        fail($sformatf("extension asked for submission %0d without EXT", s));
+      else if (ext_req.sq != 2'(subs[s].sq) || ext_req.sq_index != MEL_RING_W'(subs[s].sq_index))
+        fail($sformatf("extension of submission %0d asked for ring %0d slot %0d", s, ext_req.sq,
+                       ext_req.sq_index));
+      ext_asks[s] = ext_asks.exists(s) ? ext_asks[s] + 1 : 1;
+      post(EvExtBeat, lat(8), int'(ext_req.job), s, 0);
+    end
+
     // admission order, seen at the lookup and the profile acquire
     if (prof_acq_valid) begin
       buf_count[prof_acq.buf_idx]++;
@@ -1321,8 +1372,6 @@ module tb_sched;
       cslot_ctx[cs] = int'(ctx_lookup.ctx);
       cslot_pins[cs]++;
       post(EvLookupRsp, lat(6), int'(ctx_lookup.job), cs, 0);
-      // the extension slot is read once its first slot is admitted
-      if (subs[s].has_ext) post(EvExtBeat, 1, int'(ctx_lookup.job), s, 0);
     end
     ctx_lookup_ready <= chance(rate_ready);
     if (ctx_unpin_valid) begin
@@ -1802,20 +1851,6 @@ module tb_sched;
       taken = 0;
       if (e.due <= cycle) begin
         unique case (e.kind)
-          EvExtBeat:
-          if (!beat_sent) begin
-            mel_rd_beat_t b;
-            b = '0;
-            b.dst = MEL_RD_DESC;
-            b.dst_idx = 6'(e.a);
-            b.dst_off = 10'd1;
-            b.data = subs[e.b].ext;
-            rd_beat <= b;
-            rd_beat_valid <= 1'b1;
-            beat_sent = 1;
-            taken = 1;
-            sub_ext_sent[e.b] = 1;
-          end
           EvDescBeat:
           if (!beat_sent) begin
             mel_rd_beat_t b;
@@ -1829,6 +1864,34 @@ module tb_sched;
             beat_sent = 1;
             taken = 1;
             post(EvDescDone, 1 + int'($urandom % 3), e.a, e.b, 0);
+          end
+          EvExtBeat:
+          if (!beat_sent) begin
+            mel_rd_beat_t b;
+            b = '0;
+            b.dst = MEL_RD_DESC;
+            b.dst_idx = 6'(e.a);
+            b.dst_off = MEL_DSTOFF_W'(1);
+            b.data = subs[e.b].has_ext ? subs[e.b].ext : ext_slot(e.b);
+            rd_beat <= b;
+            rd_beat_valid <= 1'b1;
+            beat_sent = 1;
+            taken = 1;
+            sub_ext_sent[e.b] = 1;
+            post(EvExtDone, 1 + int'($urandom % 3), e.a, e.b, 0);
+          end
+          EvExtDone:
+          if (!done_sent) begin
+            mel_rd_done_t d;
+            d = '0;
+            d.dst = MEL_RD_DESC;
+            d.dst_idx = 6'(e.a);
+            d.dst_off = MEL_DSTOFF_W'(1);
+            d.job = 5'(e.a);
+            rd_done <= d;
+            rd_done_valid <= 1'b1;
+            done_sent = 1;
+            taken = 1;
           end
           EvDescDone, EvFillDone:
           if (!done_sent) begin
@@ -2073,6 +2136,15 @@ module tb_sched;
             1 + int'($urandom % 4),
             1 + int'($urandom % 5)
         ));
+      end
+    end else if (test_name == "pairs") begin
+      // pairs among plain jobs, admitted only after their extension has landed
+      for (int i = 0; i < 24; i++) begin
+        s = add_job(i % 4, 2 + i % 5, i % 3 == 2 ? 1 : 0, 0, 1 + i % 3, 2 + i % 4);
+        if (i % 3 != 1) subs[s].desc.ext = 1'b1;
+        if (i == 7) subs[s].desc.ctx = 16'd6000;
+        if (i == 11) subs[s].desc.tokens = 13'd0;
+        if (i == 13) subs[s].desc.slot = 3'd6;
       end
     end else if (test_name == "errors") begin
       rate_ready = 80;
@@ -2868,6 +2940,9 @@ module tb_sched;
     end
     for (int i = 0; i < num_subs; i++) begin
       if (!sub_recorded[i]) fail($sformatf("submission %0d has no record", i));
+      if (!subs[i].is_cmd && subs[i].desc.ext && !subs[i].desc_err &&
+          subs[i].exp_code != MEL_ERR_SQ_HALTED && (!ext_asks.exists(i) || ext_asks[i] != 1))
+        fail($sformatf("extension of submission %0d not asked once", i));
     end
     if (copy_rd_q.size() != 0 || copy_wr_q.size() != 0) fail("copies left in flight at the end");
     if (copy_reorder)
