@@ -150,7 +150,8 @@ module mel_tests_stress;
     end
     job = host.make_job(ctx, slot, h0, count, tokens);
     case (flaw)
-      3: job.words[3] = 32'h10;
+      // bit 4 is EXT, so the flaw takes the reserved bit above it
+      3: job.words[3] = 32'h20;
       4: job.words[1][13:8] = 0;
       5: job.words[1][28:16] = 13'd4097;
       6: job.words[12] += 32;
