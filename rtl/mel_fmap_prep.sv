@@ -135,10 +135,6 @@ module mel_fmap_prep
     logic       last;
   } prep_ctrl_t;
 
-  function automatic logic [7:0] g_beat_of(input logic [4:0] g_half_offset, input count_t token);
-    return 8'((count_t'(g_half_offset) + token) >> 5);
-  endfunction
-
   // quadratic table load
   logic load_valid;
   page_t load_page;
@@ -235,6 +231,7 @@ module mel_fmap_prep
   logic [PageW-1:0] prep_rr;
 
   count_t scale_position[NumPages][3];
+  count_t g_position[NumPages];
 
   for (genvar p = 0; p < NumPages; p++) begin : g_eligible
     logic [3:0] tslot;
@@ -243,7 +240,10 @@ module mel_fmap_prep
     logic [2:0] scale_ready;
 
     assign tslot = 4'(tok_prep[p] & slot_mask[p]);
-    assign g_beat = g_beat_of(task_info[p].g_addr[5:1], tok_prep[p]);
+
+    // half-word of the token's scalar g, summed per page ahead of the page select
+    assign g_position[p] = count_t'(task_info[p].g_addr[5:1]) + tok_prep[p];
+    assign g_beat = 8'(g_position[p] >> 5);
     assign g_ready = (page_gating[p] != MEL_GATE_SCALAR) ||
         ((g_beat < g_issue[p]) && g_valid[p][g_beat[1:0]]);
 
@@ -338,8 +338,8 @@ module mel_fmap_prep
           prep_scale_entry[tensor] <= scale_position[select_page][tensor][4];
           prep_scale_word[tensor]  <= scale_position[select_page][tensor][3:0];
         end
-        prep_g_entry <= g_beat_of(task_info[select_page].g_addr[5:1], tok_prep[select_page]) [1:0];
-        prep_g_element <= 5'(count_t'(task_info[select_page].g_addr[5:1]) + tok_prep[select_page]);
+        prep_g_entry <= g_position[select_page][6:5];
+        prep_g_element <= g_position[select_page][4:0];
       end
     end
   end
