@@ -202,7 +202,8 @@ descriptor links the new entry behind that one. The answer is formed from
 registers (the link of the first slot's entry, the offer, SQ_HEAD and
 SQ_TAIL), and no ring is fetched in the cycle of the ask, which keeps
 SQ_HEAD and the offer still while they are compared and leaves the round as
-it was.
+it was. The link is looked at first. When it is set, a waiting offer of the
+same ring holds a later slot and is left alone.
 
 The extension read is one beat with the entry of the first slot as its
 destination and a beat offset of 1, which is how the job table tells it from

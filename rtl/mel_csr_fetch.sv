@@ -598,9 +598,12 @@ module mel_csr_fetch
         ext_req.sq_index
     );
 
+  // A waiting offer answers the ask only when no later fetch of the ring is linked behind the
+  // first slot. With slot i + 1 linked, the offer is a later slot and plays no part.
   a_ext_offer_next :
-  assert property (@(posedge clk) disable iff (!rst_n) ext_req_valid && ext_offer |->
-                   offer.sq_index == ((ext_req.sq_index + 1'b1) & mask[ext_ring]))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ext_req_valid && ext_offer && !job_next_valid[ext_first] |->
+      offer.sq_index == ((ext_req.sq_index + 1'b1) & mask[ext_ring]))
   else
     $error(
         "mel_csr_fetch: ring %0d offer %03h is not the slot after %03h",

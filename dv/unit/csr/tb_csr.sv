@@ -1318,6 +1318,24 @@ module tb_csr;
     wait_cycles(600);
     if (model_tail[1] != 7) fail($sformatf("take-over: %0d records after six more", model_tail[1]));
 
+    // slot i + 1 in the table while a later slot waits for an entry
+    do_reset();
+    setup_ring(1, 4, 3, 1);
+    wr(RegCtrl, 1);
+    pair_first[1].push_back(0);
+    first_done_delay = 100;
+    alloc_budget = 2;
+    doorbell(1, 3);
+    wait_cycles(400);
+    expect_pair(MEL_EXT_TAKE, 2, 1, 1, "take-over behind an offer");
+    alloc_budget = -1;
+    wait_cycles(300);
+    if (fetches.size() != 3 || fetches[2].index != 2)
+      fail("take-over behind an offer: slot 2 not fetched as a descriptor");
+    if (model_tail[1] != 2)
+      fail($sformatf("take-over behind an offer: %0d records, expected 2", model_tail[1]));
+    expect_sq(1, 3, 0, "take-over behind an offer");
+
     // last credit used by the first slot, and no entry free
     do_reset();
     setup_ring(2, 4, 1, 1);
