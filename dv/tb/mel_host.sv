@@ -283,10 +283,11 @@ module mel_host;
     return base;
   endfunction
 
-  // ring entry written straight to memory, heads past the count FRESH
+  // ring entry written straight to memory, heads past the count FRESH; without fill_state the
+  // areas of the heads in use are left unwritten
   task automatic ring_ctx_create(input int ctx, input int heads, input bit dim128, input int ring,
                                  input int areas, input int cur = 0, input int run = 0,
-                                 input bit [31:0] fresh = '1);
+                                 input bit [31:0] fresh = '1, input bit fill_state = 1'b1);
     ctx_t entry;
     bit [511:0] line = '0;
     entry.heads = heads;
@@ -310,7 +311,7 @@ module mel_host;
     end
     put_line(table_base + 64 * ctx, line);
     for (int h = 0; h < heads; h++)
-      if (!fresh[h]) for (int slot = 0; slot < areas; slot++)
+      if (!fresh[h] && fill_state) for (int slot = 0; slot < areas; slot++)
         fill_head(entry.area_a + slot * RingStride, h, dim128);
   endtask
 

@@ -479,6 +479,7 @@ module mel_scoreboard;
   function automatic void pass_cycle(input bit in_reset, input bit started, input int page,
                                      input longint unsigned addr, input bit done,
                                      input int done_page);
+    tb_top.tests_target.pass_cycle(in_reset, started, page, addr, done, done_page);
     if (in_reset) begin
       page_tags.delete();
       in_flight.delete();

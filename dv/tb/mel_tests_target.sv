@@ -18,6 +18,7 @@ module mel_tests_target;
   localparam bit [15:0] RegPerfWBeats = 16'h02C;
   localparam bit [15:0] RegPerfCtrl = 16'h030;
   localparam bit [15:0] RegProfStatus = 16'h440;
+  localparam longint unsigned RingStride = 64'h20_4000;
 
   // limits of the specification, in percent
   localparam real PrefillArrayBusy = 85.0;
@@ -33,6 +34,7 @@ module mel_tests_target;
   int unsigned sampled = 1;
   int unsigned migrations = 8;
   int unsigned w_stall = 0;
+  int unsigned ring_areas = 10;
 
   initial begin
     void'($value$plusargs("contexts=%d", contexts));
@@ -42,6 +44,7 @@ module mel_tests_target;
     void'($value$plusargs("sampled=%d", sampled));
     void'($value$plusargs("migrations=%d", migrations));
     void'($value$plusargs("w_stall=%d", w_stall));
+    void'($value$plusargs("ring_areas=%d", ring_areas));
   end
 
   function automatic bit selected(input string test);
@@ -123,6 +126,211 @@ module mel_tests_target;
     tests.close();
   endtask
 
+  // Prefill on ring contexts. Passes are told apart by the output row they write, so each head's
+  // passes are timed from the pass interface that the scoreboard watches, and the spills by
+  // their AW into the rings.
+  bit watch_passes = 1'b0;
+  longint unsigned out_base[int];
+  longint unsigned pass_start_at[int][int];
+  longint unsigned pass_done_at[int][int];
+  int unsigned page_passes[int][$];
+  longint unsigned array_until = 0;
+  int unsigned holds_open = 0;
+  int unsigned holds_most = 0;
+  longint unsigned idle_in_hold = 0;
+  longint unsigned idle_all_held = 0;
+  longint unsigned idle_other = 0;
+  longint unsigned watched_cycles = 0;
+  int unsigned pages_in_use = 0;
+  longint unsigned snapshot_beats = 0;
+  longint unsigned last_spill_beats = 0;
+  longint unsigned other_ring_beats = 0;
+  int unsigned snapshot_bursts = 0;
+  int unsigned heads_started = 0;
+  longint unsigned idle_by_running[9];
+  longint unsigned idle_in_hold_waiting = 0;
+  longint unsigned last_done_on_page[int];
+  longint unsigned turnover_sum = 0;
+  longint unsigned turnover_min = '1;
+  int unsigned turnovers = 0;
+
+  function automatic int pass_head(input longint unsigned addr, output int token);
+    longint unsigned head_bytes = longint'(tokens) * 2 * tests.dim;
+    foreach (out_base[c])
+    if (addr >= out_base[c] && addr < out_base[c] + heads * head_bytes) begin
+      token = int'((addr - out_base[c]) % head_bytes / (2 * tests.dim));
+      return c * 32 + int'((addr - out_base[c]) / head_bytes);
+    end
+    token = -1;
+    return -1;
+  endfunction
+
+  function automatic bit snapshot_token(input int token);
+    int unsigned w = tokens < ring_areas - 1 ? tokens : ring_areas - 1;
+    return token >= int'(tokens - w) && token < int'(tokens) - 1;
+  endfunction
+
+  // called by the scoreboard's pass hook every cycle
+  function automatic void pass_cycle(input bit in_reset, input bit started, input int page,
+                                     input longint unsigned addr, input bit done,
+                                     input int done_page);
+    int unsigned pass_cycles = tests.dim * tests.dim / 256;
+    if (!watch_passes || in_reset) return;
+    watched_cycles++;
+    if (done && page_passes.exists(done_page) && page_passes[done_page].size() != 0) begin
+      int key = page_passes[done_page].pop_front();
+      int head = key / 8192;
+      int token = key % 8192;
+      pass_done_at[head][token] = tb_top.cycle;
+      if (token == int'(tokens) - 1) last_done_on_page[done_page] = tb_top.cycle;
+      if (snapshot_token(token) && !pass_start_at[head].exists(token + 1)) holds_open++;
+      if (holds_open > holds_most) holds_most = holds_open;
+    end
+    if (started) begin
+      int token;
+      int head = pass_head(addr, token);
+      if (head >= 0) begin
+        pass_start_at[head][token] = tb_top.cycle;
+        page_passes[page].push_back(head * 8192 + token);
+        if (token == 0) begin
+          pages_in_use++;
+          heads_started++;
+          if (last_done_on_page.exists(page)) begin
+            longint unsigned gap = tb_top.cycle - last_done_on_page[page];
+            turnover_sum += gap;
+            turnovers++;
+            if (gap < turnover_min) turnover_min = gap;
+          end
+        end
+        if (token > 0 && snapshot_token(token - 1) && pass_done_at.exists(head) &&
+            pass_done_at[head].exists(token - 1))
+          holds_open--;
+        if (token == int'(tokens) - 1) pages_in_use--;
+        if (tb_top.cycle + pass_cycles > array_until) array_until = tb_top.cycle + pass_cycles;
+      end
+    end
+    if (!started && tb_top.cycle >= array_until) begin
+      int running = int'(pages_in_use) - int'(holds_open);
+      idle_by_running[running < 0 ? 0 : running > 8 ? 8 : running]++;
+      if (holds_open != 0 && heads_started < contexts * heads) idle_in_hold_waiting++;
+      if (holds_open != 0 && holds_open >= pages_in_use) idle_all_held++;
+      else if (holds_open != 0) idle_in_hold++;
+      else idle_other++;
+    end
+  endfunction
+
+  // spill bursts into the rings, by the area they start in
+  function automatic void ring_write(input longint unsigned addr, input int unsigned beats);
+    int unsigned w = tokens < ring_areas - 1 ? tokens : ring_areas - 1;
+    foreach (out_base[c]) begin
+      longint unsigned base = host.contexts[c].area_a;
+      if (addr >= base && addr < base + ring_areas * RingStride) begin
+        int unsigned area = (addr - base) / RingStride;
+        if (area == w) last_spill_beats += beats;
+        else if (area >= 1 && area < w) begin
+          snapshot_beats += beats;
+          snapshot_bursts++;
+        end else other_ring_beats += beats;
+      end
+    end
+  endfunction
+
+  task automatic test_prefill_ring();
+    job_t batch[$];
+    longint unsigned cycles;
+    bit [31:0] perf_cycles;
+    bit [31:0] busy;
+    bit [31:0] r_beats;
+    bit [31:0] w_beats;
+    int unsigned w = tokens < ring_areas - 1 ? tokens : ring_areas - 1;
+    int unsigned pass_cycles = tests.dim * tests.dim / 256;
+    int unsigned spill_beats = (tests.dim * tests.dim * 4 + tests.dim * 4) / 64;
+    longint unsigned hold_sum = 0;
+    longint unsigned hold_min = '1;
+    longint unsigned hold_max = 0;
+    longint unsigned step_sum = 0;
+    longint unsigned step_min = '1;
+    string idle_text = "";
+    longint unsigned steps = 0;
+    longint unsigned snap_gap_sum = 0;
+    longint unsigned last_head_end = 0;
+    int unsigned timed_heads = 0;
+    tests.bring_up(1, 5);
+    tb_top.mem.set_latency(latency, latency / 3);
+    host.profile_commit(0, host.param0(tests.is128(), FmapElu1, GateVector, 1'b1), Eps);
+    for (int c = 0; c < contexts; c++)
+      host.ring_ctx_create(c, heads, tests.is128(), 0, ring_areas, 0, 0, unused_heads(), c < sampled);
+    build_load(0, contexts, 0, batch);
+    foreach (batch[i]) out_base[batch[i].ctx] = host.job_addr(batch[i], 12);
+    start_counters();
+    watch_passes = 1'b1;
+    run_load(batch, 0, cycles);
+    host.wait_done();
+    watch_passes = 1'b0;
+    host.reg_read(RegPerfCycles, perf_cycles);
+    host.reg_read(RegPerfArrayBusy, busy);
+    host.reg_read(RegPerfRBeats, r_beats);
+    host.reg_read(RegPerfWBeats, w_beats);
+
+    // per head: the wait of each snapshot, from the snapshot pass leaving to the head's next
+    // pass, against the step between two passes of the head away from the snapshots
+    foreach (pass_start_at[head]) begin
+      longint unsigned hold = 0;
+      bit complete = pass_start_at[head].size() == tokens;
+      for (int t = 0; t < int'(tokens) && complete; t++)
+        if (!pass_done_at[head].exists(t)) complete = 1'b0;
+      if (!complete) begin
+        host.fail($sformatf("prefill on rings: head %0d of ctx %0d has %0d passes timed", head % 32,
+                            head / 32, pass_start_at[head].size()));
+        continue;
+      end
+      timed_heads++;
+      for (int t = 1; t < int'(tokens - w); t++) begin
+        step_sum += pass_start_at[head][t] - pass_start_at[head][t-1];
+        steps++;
+        if (pass_start_at[head][t] - pass_start_at[head][t-1] < step_min)
+          step_min = pass_start_at[head][t] - pass_start_at[head][t-1];
+      end
+      for (int t = tokens - w; t < int'(tokens) - 1; t++) begin
+        hold += pass_start_at[head][t+1] - pass_done_at[head][t];
+        snap_gap_sum += pass_start_at[head][t+1] - pass_start_at[head][t];
+      end
+      hold_sum += hold;
+      if (hold < hold_min) hold_min = hold;
+      if (hold > hold_max) hold_max = hold;
+    end
+    $display("prefill on rings: %0d jobs of %0d heads and %0d tokens on rings of %0d in %0d cycles, array busy %0d of %0d",
+             contexts, heads, tokens, ring_areas, cycles, busy, perf_cycles);
+    $display("prefill on rings: %0d R and %0d W beats, memory R busy %0d and W busy %0d of %0d cycles",
+             r_beats, w_beats, tb_top.mem.r_busy_cycles, tb_top.mem.w_busy_cycles,
+             tb_top.mem.stat_cycles);
+    $display("prefill on rings: %0d snapshots of %0d beats per head, %0d snapshot beats in %0d bursts, %0d beats of last spills, %0d other beats into the rings",
+             w - 1, spill_beats, snapshot_beats, snapshot_bursts, last_spill_beats,
+             other_ring_beats);
+    if (timed_heads != 0 && steps != 0) begin
+      $display("prefill on rings: %0d heads timed, a pass every %0.1f cycles per head away from the snapshots (a pass takes %0d)",
+               timed_heads, real'(step_sum) / steps, pass_cycles);
+      $display("prefill on rings: snapshot hold per head (snapshot pass done to next pass start, %0d snapshots) mean %0.1f, min %0d, max %0d cycles, %0.1f per snapshot",
+               w - 1, real'(hold_sum) / timed_heads, hold_min, hold_max,
+               real'(hold_sum) / timed_heads / (w - 1));
+      $display("prefill on rings: pass to pass across a snapshot %0.1f cycles per head, against %0.1f away from them",
+               real'(snap_gap_sum) / timed_heads / (w - 1), real'(step_sum) / steps);
+    end
+    $display("prefill on rings: %0d cycles watched, array idle %0d with every page in use held by a snapshot, %0d with some held, %0d with none held; at most %0d pages held at once",
+             watched_cycles, idle_all_held, idle_in_hold, idle_other, holds_most);
+    foreach (idle_by_running[n]) idle_text = {idle_text, $sformatf(" %0d", idle_by_running[n])};
+    $display("prefill on rings: array idle cycles by the number of heads between their first and last pass and not held, 0 to 8:%s",
+             idle_text);
+    $display("prefill on rings: %0d idle cycles with a head held while heads of later jobs still waited for a page",
+             idle_in_hold_waiting);
+    $display("prefill on rings: shortest step between two passes of one head %0d cycles", step_min);
+    if (turnovers != 0)
+      $display("prefill on rings: a page passes from a head's last pass to the next head's first pass in %0.1f cycles on average (%0d turnovers, shortest %0d), its last spill and the next head's fill",
+               real'(turnover_sum) / turnovers, turnovers, turnover_min);
+    $display("TARGET prefill_ring_array_busy %0.2f - INFO", 100.0 * busy / perf_cycles);
+    tests.close();
+  endtask
+
   task automatic test_decode();
     job_t batch[$];
     longint unsigned cycles;
@@ -177,8 +385,11 @@ module mel_tests_target;
   bit [15:0] read_addr = '0;
   longint unsigned read_issued = 0;
 
-  // record acknowledgements of ring 1, and PROF_STATUS samples of slot 1 timed by their AR
+  // spill bursts of the prefill on rings, record acknowledgements of ring 1, and PROF_STATUS
+  // samples of slot 1 timed by their AR
   always @(posedge tb_top.clk) begin
+    if (watch_passes && tb_top.m_axi_awvalid && tb_top.m_axi_awready)
+      ring_write(tb_top.m_axi_awaddr, tb_top.m_axi_awlen + 1);
     if (tb_top.m_axi_bvalid && tb_top.m_axi_bready && tb_top.m_axi_bid == 1)
       ring1_acks.push_back(tb_top.cycle);
     if (tb_top.s_axil_arvalid && tb_top.s_axil_arready) begin
@@ -429,6 +640,7 @@ module mel_tests_target;
   endtask
 
   initial if (selected("target_prefill")) test_prefill();
+  initial if (selected("target_prefill_ring")) test_prefill_ring();
   initial if (selected("target_decode")) test_decode();
   initial if (selected("target_reconfig")) test_reconfig();
 
