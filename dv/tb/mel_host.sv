@@ -430,6 +430,7 @@ module mel_host;
     job.expect_code = -1;
     job.skip_entry = 1'b0;
     job.unchecked = 1'b0;
+    job.state_at_end = 1'b0;
     return job;
   endfunction
 
@@ -495,6 +496,7 @@ module mel_host;
     job.skip_entry = 1'b0;
     job.unchecked = 1'b0;
     job.data_undefined = 1'b0;
+    job.state_at_end = 1'b0;
     job.words[0] = ctx;
     if (contexts.exists(ctx)) begin
       job.words[1] = contexts[ctx].area_a[31:0];
@@ -778,6 +780,7 @@ module mel_host;
         mismatch($sformatf("%s %0d record word %0d", job.is_cmd ? "cmd" : "job", job.tag, i),
                  cq_base[job.ring], expected[i], record[i]);
     end
+    if (job.state_at_end) return;
     if (!job.is_cmd) compare_heads(job, status == 0);
     else if (!(cmd[7][3:0] == CmdInvalidate && cmd[7][8]) && compare_state && job.ctx < num_ctx)
       compare_ctx($sformatf("cmd %0d", job.tag), job.ctx);

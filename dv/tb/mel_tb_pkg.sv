@@ -42,6 +42,8 @@ package mel_tb_pkg;
     bit          skip_entry;
     bit          unchecked;
     bit          data_undefined;
+    // the model runs it and its record is compared, its entry and areas only by the test
+    bit          state_at_end;
   } job_t;
 
   typedef struct {

@@ -847,6 +847,67 @@ module mel_tests_ring;
     return 0;
   endfunction
 
+  function automatic string entry_fields(input bit [511:0] entry);
+    string text = $sformatf("state %0d fresh %h tag %0d commits %0d ring %0d heads %0d, cur/run",
+                            entry[193:192], entry[191:160], entry[255:224], entry[287:256],
+                            entry[215:212], entry[205:200]);
+    for (int h = 0; h < entry[205:200] && h < 32; h++)
+      text = {text, $sformatf(" %0d/%0d", tb_top.mon.entry_cur(entry, h), tb_top.mon.entry_run(entry, h))};
+    return text;
+  endfunction
+
+  // At the end every context's table entry in memory must equal the model's, and every area of
+  // every head in use, named by the run or not, must hold the model's state and z, compared by
+  // a hash of each. A clock edge follows each head, so that no single step of the simulation
+  // holds the whole comparison.
+  task automatic check_all_contexts();
+    int unsigned entries_differ = 0;
+    longint unsigned areas_hashed = 0;
+    longint unsigned areas_named = 0;
+    longint unsigned areas_differ = 0;
+    for (int c = 0; c < target_contexts; c++) begin
+      bit [511:0] seen = host.entry_line(c);
+      bit [511:0] want = host.shadow_line(c);
+      int unsigned areas = want[215:212];
+      if (seen != want) begin
+        entries_differ++;
+        host.fail($sformatf("rollback target: ctx %0d table entry %s, model %s", c,
+                            entry_fields(seen), entry_fields(want)));
+        continue;
+      end
+      if (want[193:192] == 2'd0 || areas < 3) begin
+        host.fail($sformatf("rollback target: ctx %0d is not a ring context at the end: %s", c,
+                            entry_fields(want)));
+        continue;
+      end
+      for (int h = 0; h < want[205:200] && h < 32; h++) begin
+        if (want[160+h]) continue;
+        for (int unsigned slot = 0; slot < areas; slot++) begin
+          longint unsigned area = tb_top.mon.entry_area(want, slot);
+          int unsigned back = (tb_top.mon.entry_cur(want, h) + areas - slot) % areas;
+          bit named = back <= tb_top.mon.entry_run(want, h);
+          longint unsigned device = tb_top.tests_stress.board.area_hash(1'b0, area, h, want[208]);
+          longint unsigned model = tb_top.tests_stress.board.area_hash(1'b1, area, h, want[208]);
+          areas_hashed++;
+          if (named) areas_named++;
+          if (device != model) begin
+            areas_differ++;
+            host.fail($sformatf(
+                      "rollback target: ctx %0d head %0d area %0d (%s) state and z hash %h, model %h",
+                      c, h, slot, named ? $sformatf("position -%0d", back) : "outside the run",
+                      device, model));
+          end
+        end
+        @(posedge tb_top.clk);
+      end
+    end
+    $display("rollback target: %0d table entries against the model at the end, %0d differ",
+             target_contexts, entries_differ);
+    $display("rollback target: %0d areas hashed against the model at the end (%0d named by a run position), %0d differ",
+             areas_hashed, areas_named, areas_differ);
+    if (areas_hashed == 0) host.fail("rollback target: no area was compared at the end");
+  endtask
+
   task automatic test_target();
     int unsigned older[int unsigned];
     int unsigned owner[int unsigned];
@@ -884,13 +945,14 @@ module mel_tests_ring;
           batch.words[13] = output_base[63:32];
           batch.ctx = c;
         end
-        batch.unchecked = c >= target_sampled;
+        // every context runs through the model, past the sample with its areas checked at the end
+        batch.state_at_end = c >= target_sampled;
         host.queue_job(batch, c % 4);
         tag = batch.tag;
         if (positions != 0) begin
           job_t cmd = host.make_cmd(CmdRollback, c, host.cmd_config(target_heads, 1'b0, 1'b0, 0, 0,
                                                                     positions));
-          cmd.unchecked = c >= target_sampled;
+          cmd.state_at_end = c >= target_sampled;
           host.enqueue_cmd(cmd, c % 4);
           older[cmd.tag] = tag;
           owner[cmd.tag] = c;
@@ -935,6 +997,7 @@ module mel_tests_ring;
              worst, worst_tag, worst_trip, late, RollbackFixedCycles);
     $display("rollback target: %0d rollbacks arrived after the record of their job", fetched_late);
     if (rollbacks == 0) host.fail("rollback target: no rollback was sent");
+    check_all_contexts();
     tb_top.tests_target.report("rollback_w_busy", w_busy, WriteBusyTarget, 1'b1);
     tb_top.tests_target.report("rollback_latency_beyond_round_trip", worst_margin,
                                RollbackFixedCycles, 1'b0);
