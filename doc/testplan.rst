@@ -1056,10 +1056,28 @@ Target runs
      - 64 contexts of 32 heads at d = 64 on rings of 10, three rounds of a
        verify job of 5 tokens per context, each followed in the same
        submission ring by a ROLLBACK of 0 to 4 positions (0 sends none).
-     - Only context 0 (the sample, ``+sampled`` of 1 by default) runs
-       through the model, and its records, entries and areas are compared
-       with it. The other 63 contexts reuse the inputs of its first job and
-       are checked only for an OK code on every job and ROLLBACK.
+     - Every context runs through the model. Context 0 (the sample,
+       ``+sampled`` of 1 by default) has inputs of its own, and its entry,
+       the areas the entry names and its outputs are compared with the
+       model after each of its records. The other 63 contexts reuse the
+       inputs of its first job, with outputs of their own. The record of
+       every job and ROLLBACK is compared with the model's. At the end of
+       the run the table entry of every context in memory must equal the
+       model's in all 64 bytes: state, FRESH, ``cur`` and ``run`` of every
+       head, host tag, commit count and the other fields. Every area of
+       every head in use, the ten of the ring whether the run names them
+       or not, must hold the model's state and ``z``, compared by a 64-bit
+       FNV-1a hash over the 32-bit words of the head's state and ``z`` in
+       that area (20,480 areas). A failure names the context, the head, the
+       area and its run position. In a scratch copy of the testbench, run
+       with 8 contexts and two rounds, one byte flipped in the current area
+       of one head in the memory model and one expected hash changed in
+       another context each failed the run with that context, head and
+       area named. The model's copy of the 640 ring areas (64 contexts of
+       10) takes about 330 MiB, 528 KiB an area for 32 heads of state and
+       ``z`` in 4 KiB pages, and the memory model holds the same areas. The
+       full run peaks at about 2.2 GB resident, so the check fits within the
+       machine's memory.
        W channel busy at least 80%. A ROLLBACK counts as runnable once the
        W beat of the record of the job ahead of it has passed and the R beat
        of its own descriptor has arrived, both seen at the port. From there
@@ -1070,6 +1088,23 @@ Target runs
      - The prefill load at d = 64.
      - Array busy is reported for information, because the 85% target is
        set for d = 128. The sampled context matches the model.
+   * - target_prefill_ring
+     - The prefill load (8 contexts of 8 heads, 512-token jobs, d = 128,
+       150-cycle memory latency) with every context a ring of 10 areas
+       (``+ring_areas``) at ``cur`` 0 and run 0. Each head writes W = 9
+       areas: eight snapshots after tokens 504 to 511 and its last spill
+       after token 512.
+     - Array busy is reported for information, because the 85% target is
+       set for A/B contexts. The sampled context matches the model, its
+       entry and the nine areas the entry names (the current area and the
+       eight of the run) included. The run also reports, from the pass
+       interface and the AXI port, each head's snapshot hold (from the
+       snapshot pass leaving the normalizer to the head's next pass), its
+       step between passes away from the snapshots, the time a page takes
+       from one head's last pass to the next head's first, the spill
+       beats into the rings, and the idle cycles of the array split by how
+       many heads were held and how many were between their first and
+       last pass and not held.
 
 Time limits
 -----------
