@@ -283,10 +283,11 @@ module mel_host;
     return base;
   endfunction
 
-  // ring entry written straight to memory, heads past the count FRESH
+  // ring entry written straight to memory, heads past the count FRESH; without fill_state the
+  // areas of the heads in use are left unwritten
   task automatic ring_ctx_create(input int ctx, input int heads, input bit dim128, input int ring,
                                  input int areas, input int cur = 0, input int run = 0,
-                                 input bit [31:0] fresh = '1);
+                                 input bit [31:0] fresh = '1, input bit fill_state = 1'b1);
     ctx_t entry;
     bit [511:0] line = '0;
     entry.heads = heads;
@@ -310,7 +311,7 @@ module mel_host;
     end
     put_line(table_base + 64 * ctx, line);
     for (int h = 0; h < heads; h++)
-      if (!fresh[h]) for (int slot = 0; slot < areas; slot++)
+      if (!fresh[h] && fill_state) for (int slot = 0; slot < areas; slot++)
         fill_head(entry.area_a + slot * RingStride, h, dim128);
   endtask
 
@@ -429,6 +430,7 @@ module mel_host;
     job.expect_code = -1;
     job.skip_entry = 1'b0;
     job.unchecked = 1'b0;
+    job.state_at_end = 1'b0;
     return job;
   endfunction
 
@@ -494,6 +496,7 @@ module mel_host;
     job.skip_entry = 1'b0;
     job.unchecked = 1'b0;
     job.data_undefined = 1'b0;
+    job.state_at_end = 1'b0;
     job.words[0] = ctx;
     if (contexts.exists(ctx)) begin
       job.words[1] = contexts[ctx].area_a[31:0];
@@ -777,6 +780,7 @@ module mel_host;
         mismatch($sformatf("%s %0d record word %0d", job.is_cmd ? "cmd" : "job", job.tag, i),
                  cq_base[job.ring], expected[i], record[i]);
     end
+    if (job.state_at_end) return;
     if (!job.is_cmd) compare_heads(job, status == 0);
     else if (!(cmd[7][3:0] == CmdInvalidate && cmd[7][8]) && compare_state && job.ctx < num_ctx)
       compare_ctx($sformatf("cmd %0d", job.tag), job.ctx);
