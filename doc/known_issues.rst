@@ -114,11 +114,27 @@ No test is listed as a known failure.
        rounding and head dimension 256 are not in the RTL.
    * - A snapshot holds its head for the read-out
      - After the pass of a snapshot token the head's page waits until its
-       state has been read out, about 1,000 beats at d = 128, while other
-       heads keep the array busy. A long job on a ring context with few
-       heads therefore leaves the array idle for part of its last W-1
-       passes. Prefill on ring contexts is not held to the prefill target,
-       and its array busy figure has not been measured.
+       state has been read out, 1,032 beats at d = 128, while other heads
+       keep the array busy. Prefill on ring contexts is not held to the
+       prefill target. On the prefill load with every context a ring of 10
+       (target_prefill_ring in ``make targets``) the array is busy on
+       85.47% of cycles against 98.13% on A/B contexts. Each head waits
+       2,045 cycles on average at each of its eight snapshots, about twice
+       the beats of a read-out because up to six pages read out at once on
+       the one W channel, and 97% of the idle cycles fall while at least
+       one head is held. The page cannot be handed to another head during
+       the read-out, because the read-out reads that page and the held
+       head's next pass continues from it. A handover after the read-out
+       took 3,514 cycles on average in that run, more than the hold it
+       would save, and the held head would then need a refill from its
+       snapshot area.
+   * - Heads idle beside a snapshot
+     - In the same run 255,643 of the 356,416 idle cycles fell while six
+       or seven heads were in mid-job and not held by a snapshot, although
+       one head alone can issue a pass every 64 cycles. The design notes
+       say that other pages keep the array busy during a read-out, so
+       something else holds those heads back. It was found from the
+       testbench's view of passes and records and not traced in the RTL.
    * - Ring proofs bounded
      - The first table write that changes a line of the context cache is
        reached at step 16, beyond the 12 cycles of ``make formal``. The bmc
