@@ -2,10 +2,8 @@ Known issues
 ============
 
 Every item below is open. A release needs all features, every target met,
-``make pnr`` passing and no known data corruption or hang. Release 1.0 met
-all of these. The code after it, with ring contexts and ROLLBACK, is not a
-release, because ``.ci/run`` misses its aim of 60 minutes on two cores
-after the two attempts that a missed target is given.
+``make pnr`` passing and no known data corruption or hang. Releases 1.0 and
+1.1 met all of these.
 No test is listed as a known failure.
 
 .. list-table::
@@ -165,20 +163,13 @@ No test is listed as a known failure.
        ``make test`` alone runs them in the simulator. The tests that start
        from a random state are left out of the record and run in the
        simulator in CI as well.
-   * - CI over 60 minutes on two cores
-     - ``.ci/run`` on a clean clone of the final code, held to two cores,
-       passed in 3,995 s (66.6 minutes) against an aim of 60 and a limit of
-       120. Its side lane was the longer (``make formal`` 2,306 s,
-       ``make lint`` 1,061 s, ``make mutants`` 598 s, ``make elab`` 29 s),
-       and the main lane took 3,754 s. The best two-core run of the ring
-       code took 3,678 s (61.3 minutes), on an earlier commit whose side
-       lane ran at half the job count and whose simulator runs were not
-       held to one core. The two attempts were the cuts listed in the test
-       plan and then the one-core simulator runs with the full job count
-       in both lanes, which did not lower the CPU time of ``make test`` on
-       the shared cores (3,847 s against 3,699 s). Further steps are to
-       build mel_top once for the top-level tests instead of once for every
-       run and to move proofs out of the side lane.
+   * - Simulator restarts
+     - On a loaded machine the simulator now and then restarts a run behind
+       a fault of its own and then runs it far slower. In one two-core CI
+       run top_slverr_last_state_write_32 reached its CPU limit of 600 s
+       that way, and passed in 22 s on a second try. The test runner runs
+       a test that failed after such a restart once more and counts only
+       that run, and it prints the first outcome (see tools/README.rst).
    * - Tests and builds outside CI
      - To keep ``.ci/run`` within 60 minutes on two cores, 18 top-level
        tests run only in ``make targets``: stress_2, stress_3 and

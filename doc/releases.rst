@@ -52,14 +52,52 @@ per-job error codes and the response watchdog.
      - 39.6 minutes
      - ``.ci/run``
 
-Work after release 1.0
-----------------------
+Release 1.1
+-----------
 
-The code after release 1.0 adds ring contexts and ROLLBACK for speculative
-decoding, context commands as descriptors in submission rings, registered
-readies in the write engine and the fill and spill addresses of the
-dispatch summed in two halves. ``make pnr`` passes whole on its RTL, and
-the whole design meets 333 MHz in ``make gates`` with 141.0 ps to spare. It
-is not a release, because ``.ci/run`` took 66.6 minutes on two cores
-against an aim of 60, after the two attempts that a missed target is given. The README gives its figures and the known issues list what
-remains.
+Released on 2026-12-23. It adds ring contexts of 3 to 10 areas with
+snapshot spills and ROLLBACK of 1 to 8 positions for speculative decoding,
+MIGRATE of a ring with its run, context commands as descriptors in
+submission rings, registered readies in the write engine and the fill and
+spill addresses of the dispatch summed in two halves. The figures of release
+1.0 that this list does not repeat were measured again on its RTL and hold
+(see the README).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Figure
+     - Measured
+     - Make target
+   * - Verify W channel busy on rings of 10 (target at least 80%)
+     - 98.47%
+     - ``make targets``
+   * - ROLLBACK record after the command becomes runnable (target 64 +
+       2 x 128 cycles plus one table-write round trip)
+     - at most 197 cycles beyond the round trip
+     - ``make targets``
+   * - Prefill array busy on rings of 10 (no target)
+     - 85.47%
+     - ``make targets``
+   * - Line and branch coverage of every simulation test (262 tests)
+     - 98.7% and 98.1%, 12 of 12 cover points
+     - ``make coverage``
+   * - Worst slack of mel_top at 333 MHz, slow corner
+     - +141.0 ps
+     - ``make gates``
+   * - Layout of every unit of ``PNR_UNITS``
+     - all pass
+     - ``make pnr``
+   * - ``.ci/run`` on two cores (aim 60 minutes)
+     - 34.2 minutes
+     - ``.ci/run``
+
+The two-core figure comes from a clean clone of commit 962aab3, held to two
+cores of a machine whose other six cores ran other work. That commit has
+the CI structure of the release, in which the tests of a bench without C
+sources run as one batch, the C model is built once a run and the lanes
+take their steps from one queue. The commits after it add target runs, the
+all-context check of the rollback target and documents. Before that
+structure the same code took 66.6 minutes on two cores, above the aim of
+60 minutes.

@@ -97,27 +97,29 @@ coverage of the unit tests) and then
 `make test COVERED=build/coverage/tests.tsv`, which takes the tests that
 passed under coverage from the coverage run's record instead of running them
 again. A test that `make test` starts from a random state is not in the
-record and runs in `make test`. The other lane runs `make formal`,
-`make lint`, `make mutants` and `make elab`. `make lint` runs Verilator with
+record and runs in `make test`. `make formal`, `make lint`, `make mutants`
+and `make elab` wait in one queue, from which the other lane takes its next
+step, and the first lane too once `make test` has ended. The tests of a bench
+without C sources run as one batch of the simulator, which builds the bench
+once, and the C reference model is built once a run into a shared library.
+`make lint` runs Verilator with
 `-Wall` on the default build and the macro build, and slang on every build
 and on every test build and proof harness under `dv`.
 Other targets are `make targets` (the performance measurements and the
 tests listed below), `make model` (the protocol models), `make formal-deep`
-(the longer bounded proofs), `make coverage` (every simulation test, 44
-minutes on five cores for release 1.0), `make synth`,
+(the longer bounded proofs), `make coverage` (every simulation test, 82
+minutes with four jobs for release 1.1), `make synth`,
 `make synth-unit TOP=module`, `make pnr` and `make gates`. The tools behind
 each target, and their versions, are listed in
 [tools/README.rst](tools/README.rst).
 
-`.ci/run` passed on a clean clone of release 1.0 with an empty home folder
-in 2,374 s (39.6 minutes) held to two cores with `taskset`, against an aim of
-60 minutes, and in 783 s (13.1 minutes) on eight cores, against an aim of 30.
-The steps' figures are in the test plan (section CI). The final code, with
-ring contexts, passed `.ci/run` on a clean clone with an empty home folder
-in 3,995 s (66.6 minutes) held to two cores, which misses the aim of 60
-minutes. The best two-core run of the ring code took 3,678 s (61.3
-minutes), on an earlier commit with the side lane at half the job count.
-The known issues list the miss.
+`.ci/run` passed on a clean clone of the code of release 1.1 (commit
+962aab3, the CI structure above) with an empty home folder in 2,053 s (34.2
+minutes), held to two cores with `taskset` while other work ran on the
+other six cores of the machine, against an aim of 60 minutes. The same code
+before that structure took 3,995 s (66.6 minutes). Release 1.0 took 2,374 s
+(39.6 minutes) on two cores and 783 s (13.1 minutes) on eight, against an
+aim of 30. The steps' figures are in the test plan (section CI).
 
 CI runs every test of `make test`, either in `make test` or under coverage.
 The tests below are run only by the make target named:
@@ -198,6 +200,7 @@ Performance, accuracy and coverage:
 |---|---|---|---|
 | Prefill array busy (8 contexts of 8 heads, 512 tokens, d = 128, 150-cycle latency) | at least 85% | 98.13% | `make targets` (target_prefill) |
 | Prefill array busy, the same load at d = 64 | none, for information | 97.10% | `make targets` (target_prefill_d64) |
+| Prefill array busy, the same load with every context a ring of 10 areas | none, for information | 85.47% | `make targets` (target_prefill_ring) |
 | Decode R channel busy (64 contexts of 32 heads, one-token jobs) | at least 80% | 99.86% (W 99.00%, no WREADY backpressure) | `make targets` (target_decode) |
 | Throughput loss of the prefill contexts with commits every 2,000 cycles to a held slot and nine migrations during the load | at most 1% | 0.16%, every migration done before the load's last record | `make targets` (target_reconfig) |
 | Commit retirement after the old bank drains, under that load | within 32 cycles | at most 21 cycles (1,047 commits, 18 of them waiting for a drain) | `make targets` (target_reconfig) |
@@ -205,7 +208,7 @@ Performance, accuracy and coverage:
 | ROLLBACK record after the command becomes runnable, under that load | within 64 + 2 x 128 cycles plus one table-write round trip | at most 197 cycles beyond the round trip (longest 539 cycles with a 342-cycle round trip), 153 ROLLBACKs | `make targets` (target_rollback) |
 | Commit retirement with a second commit queued behind the held bank | within 32 cycles | at most 10 cycles | `make test` (top_commit_held_queued) |
 | Outputs within 1 BF16 ulp of a float64 recurrence over 2,048 tokens, decays in [0.9, 1) | at least 99.9% | 99.995% to 100% | `make test` (model_numpy) |
-| Line and branch coverage of the release 1.0 RTL over the 245 simulation tests of the test list it was run with, every one passing (top_migrate_starve at 128 tokens a job, as in `make test`) | at least 90% of each, every cover point hit | 98.5% of lines (775 of 787), 98.0% of branches (1,202 of 1,226), 8 of 8 cover points | `make coverage` |
+| Line and branch coverage of the release 1.1 RTL over its 262 simulation tests, every one passing | at least 90% of each, every cover point hit | 98.7% of lines (840 of 851), 98.1% of branches (1,309 of 1,334), 12 of 12 cover points | `make coverage` |
 | Line and branch coverage of the RTL with ring contexts over the unit tests | at least 90% of each, every cover point hit | 98.4% of lines (837 of 851), 97.9% of branches (1,306 of 1,334), 12 of 12 cover points | `make coverage-ci` |
 
 Synthesis at 333 MHz, ASAP7 slow corner (memory macros at their only,
@@ -348,21 +351,19 @@ the record of the job before it has been written and its own descriptor
 has arrived, and it runs at d = 64 to keep the memory model within the
 machine.
 
-The full coverage figure comes from release 1.0, in one run of 44 minutes
-with five jobs, and has not been measured on the ring code, whose run of
-`make coverage` was stopped while it built the top-level testbenches. The
-coverage-ci figure comes from the final RTL with ring contexts.
+The full coverage figure comes from one run of `make coverage` on the RTL
+of release 1.1 (4,918 s with four jobs on a shared machine), in which all
+262 tests passed. The coverage-ci figure comes from the same RTL. The
+rollback target compares the table entry and every area of all 64 contexts
+with the model at the end of its run, by hashes (859 s of CPU time, about
+2.2 GB).
 
 ## Status
 
-The last release is release 1.0, whose features and figures are listed in
-[doc/releases.rst](doc/releases.rst). The code here adds ring contexts,
-ROLLBACK and command descriptors, built in the RTL and tested at the top
-level against the C model. `make pnr` passes whole on the final RTL, and
-lint, the elaboration check, the mutants, the proofs, coverage-ci and every
-test of `make test` pass on it. The whole design meets 333 MHz in
-`make gates` with 141.0 ps to spare. It is not a release, because
-`.ci/run` took 66.6 minutes on two cores against an aim of 60, after the
-two attempts that a missed target is given.
-These and the other
-limits are listed in [doc/known_issues.rst](doc/known_issues.rst).
+The last release is release 1.1, which adds ring contexts, ROLLBACK and
+command descriptors to release 1.0. Its features and figures are listed in
+[doc/releases.rst](doc/releases.rst). `make pnr` passes whole on its RTL,
+the whole design meets 333 MHz in `make gates` with 141.0 ps to spare, and
+lint, the elaboration check, the mutants, the proofs, coverage and every
+test of `make test` pass on it. The remaining limits are listed in
+[doc/known_issues.rst](doc/known_issues.rst).
