@@ -52,6 +52,8 @@ package mel_tb_pkg;
     bit          stray;
     bit          split_ok;
     bit          bad_desc_ok;
+    // the model runs it and its record is compared, its entry and areas only by the test
+    bit          state_at_end;
   } job_t;
 
   typedef struct {
