@@ -305,9 +305,11 @@ tests are specified in the test plan.
        and STATUS.IDLE is never set.
      - high
      - The extension read takes no turn, credit or entry and is issued
-       whatever CTRL, SQ_CTRL.ENABLE or the completion ring say. A pair
-       whose extension slot is not published when the first slot is
-       admitted completes with BAD_DESC at once.
+       whatever CTRL.ENABLE, SQ_CTRL.ENABLE or the completion ring say.
+       Under CTRL.QUIESCE it waits as every transaction does, and the pair
+       runs once the quiesce is cleared, so no hang follows. A pair whose
+       extension slot is not published when the first slot is admitted
+       completes with BAD_DESC at once.
      - fp8_pair_last_credit_f2, fp8_pair_quiesce_f2,
        fp8_pair_tail_split_f2
    * - F3

@@ -163,6 +163,17 @@ No test is listed as a known failure.
        ``make test`` alone runs them in the simulator. The tests that start
        from a random state are left out of the record and run in the
        simulator in CI as well.
+   * - Split of mel_fmap not proved
+     - mel_fmap was split into mel_fmap and mel_fmap_prep with no intended
+       change in any cycle. The fmap unit tests and the top-level tests
+       pass on the split RTL, but a Yosys miter of the old and new
+       mel_fmap (equiv_induct on 18,944 points left after equiv_struct)
+       did not finish, so the split is not proved equal to the RTL before
+       it.
+   * - E4M3 widening written twice
+     - The exact E4M3-to-FP32 widening is a function in mel_fmap_map (for
+       the lanes of q and k) and again in mel_fmap_v. One function in
+       mel_pkg could serve both.
    * - Simulator restarts
      - On a loaded machine the simulator now and then restarts a run behind
        a fault of its own and then runs it far slower. In one two-core CI

@@ -9,7 +9,9 @@ is written to the context's other area before a per-head select flips, so an
 error, an abort or a reset never exposes a half-written state. A context can
 instead keep a ring of 3 to 10 areas, which holds the states after a job's
 last tokens, so that a ROLLBACK returns it to any of its last 8 token
-positions for speculative decoding.
+positions for speculative decoding. The q, k and v inputs and the output
+can be FP8 E4M3 with one FP32 scale per row, so the engine can sit between
+FP8 projection GEMMs.
 
 ```
                 AXI4-Lite                                   irq[3:0]
@@ -79,6 +81,19 @@ positions for speculative decoding.
   through the command registers.
 - Per-job error codes for every AXI error case, a response watchdog, and
   in-order admission so a command never overtakes an older job.
+- FP8 E4M3 (OCP E4M3FN) inputs, set per profile: q, k and v rows of d bytes,
+  each widened exactly and multiplied by its row's FP32 scale ahead of the
+  feature map, with 16 multipliers of its own for v.
+- FP8 E4M3 outputs, set per profile: the row's largest finite element sets
+  a power-of-two scale, every element is shifted and rounded to E4M3 with
+  subnormals in either rounding mode, and the scale words are gathered into
+  beats written with byte strobes.
+- A job with E4M3 tensors takes two ring slots, the descriptor and an
+  extension slot with the scale bases and E4M3 strides. The extension is
+  read by the first slot's own entry, or taken over when it was fetched
+  already, with no turn, credit or entry of its own, so a pair never holds
+  admission, and a half-published pair or a stray extension completes with
+  BAD_DESC.
 
 The behaviour at the ports, the registers and the memory layouts are specified
 in [doc/interface.rst](doc/interface.rst). The units are described in
