@@ -208,8 +208,9 @@ same ring holds a later slot and is left alone.
 The extension read is one beat with the entry of the first slot as its
 destination and a beat offset of 1, which is how the job table tells it from
 a descriptor. It is registered in the cycle after the answer and pushed into
-the descriptor read queue, which is three deep. A ring is fetched only while
-fewer than two reads are queued, so a place is always left for the extension
+the descriptor read queue, which has four places, a power of two. A ring is
+fetched only while fewer than two reads are queued, so a place is always
+left for the extension
 read, and the read never waits behind descriptor reads claimed after it. A
 READ at SQ_HEAD moves SQ_HEAD by one and clears the ring's work flag for a
 cycle, as a fetch does. The withdrawn offer of a READ gives the read its

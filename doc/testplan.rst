@@ -574,8 +574,8 @@ and a later fetch fails if the engine took a turn for it. The completion
 credit of such a slot, and of a slot after a job with EXT fetched before
 that job's data, counts as unknown until the next record of the ring. A
 ring whose next slot is such an extension counts as either eligible or not,
-because the interface does not say whether that slot is still a descriptor
-for the round once the engine has seen EXT. The
+because the interface lets the engine fetch that slot as a descriptor until
+it admits the first slot and takes it over then. The
 AXI monitor lets a write beat that touches the output scale words of a job
 enable whole 4-byte words only, each of them a scale word. Every other
 write except a record has all strobes set.
