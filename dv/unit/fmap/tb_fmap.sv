@@ -564,6 +564,16 @@ module tb_fmap;
   int unsigned passes_started = 0;
   int unsigned passes_wanted = 0;
   int unsigned starved_cycles = 0;
+  int unsigned round_heads = 0;
+
+  // The first head of a round waits until every pass of the heads before it has been checked.
+  function automatic bit round_open(int unsigned index);
+    int unsigned tokens;
+    if (round_heads == 0 || index % round_heads != 0) return 1'b1;
+    tokens = 0;
+    for (int unsigned n = 0; n < index; n++) tokens += heads[n].tokens;
+    return checked_passes == tokens;
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -580,8 +590,8 @@ module tb_fmap;
         page_passes[task_cmd.page] = 0;
         page_head[task_cmd.page]   = next_head;
         next_head++;
-      end else if (!task_valid && next_head < heads.size() && !page_busy[heads[next_head].page])
-      begin
+      end else if (!task_valid && next_head < heads.size() && !page_busy[heads[next_head].page] &&
+                   round_open(next_head)) begin
         task_valid <= 1'b1;
         task_cmd   <= task_of(heads[next_head], next_head);
       end
@@ -635,6 +645,56 @@ module tb_fmap;
         if (prep_cycles > prep_worst) prep_worst = prep_cycles;
         prep_cycles = 0;
       end
+    end
+  end
+
+  // preparation order
+  // A start shows in the cycle after its pick, so the eligible pages of the pick cycle are kept.
+  // The first start after reset has no page before it and is not checked.
+  logic [NumPages-1:0] pick_eligible = '0;
+  logic pick_free = 1'b0;
+  logic order_known = 1'b0;
+  int unsigned order_last = 0;
+  int unsigned order_starts = 0;
+  int unsigned order_choices = 0;
+
+  function automatic int unsigned next_eligible(logic [NumPages-1:0] eligible, int unsigned last);
+    for (int unsigned step = 1; step <= NumPages; step++) begin
+      if (eligible[(last+step)%NumPages]) return (last + step) % NumPages;
+    end
+    return last;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pick_free   = 1'b0;
+      order_known = 1'b0;
+    end else begin
+      if (pick_free && pick_eligible != '0 && !dut.prep_busy) begin
+        errors++;
+        $error("no token preparation started while pages %b were eligible", pick_eligible);
+      end else if (pick_free && dut.prep_busy) begin
+        int unsigned page;
+        int unsigned want;
+        page = int'(dut.prep_page);
+        if (pick_eligible == '0) begin
+          errors++;
+          $error("token preparation of page %0d started with no page eligible", page);
+        end else if (order_known) begin
+          want = next_eligible(pick_eligible, order_last);
+          if (page != want) begin
+            errors++;
+            $error("preparation of page %0d after page %0d, eligible %b, want page %0d", page,
+                   order_last, pick_eligible, want);
+          end
+          if ($countones(pick_eligible & ~(NumPages'(1) << order_last)) >= 2) order_choices++;
+        end
+        order_known = 1'b1;
+        order_last  = page;
+        order_starts++;
+      end
+      pick_free = !dut.prep_busy || dut.prep_last_step;
+      pick_eligible = dut.u_prep.prep_eligible;
     end
   end
 
@@ -794,6 +854,18 @@ module tb_fmap;
           add_head(p, 1'b0, mel_fmap_e'(p), MEL_GATE_VECTOR, 48, 1'b1, 1'b1, 0, 1'b1);
         end
       end
+      // Rounds of one head a page start together, so that tokens of several pages land while
+      // the sequencer is busy and the next pick has a choice.
+      "prep_order": begin
+        ready_percent = 100;
+        beat_percent  = 100;
+        round_heads   = NumPages;
+        for (int n = 0; n < 6 * NumPages; n++) begin
+          add_head(n % NumPages, $urandom_range(0, 1), MEL_FMAP_IDENTITY,
+                   mel_gate_e'($urandom_range(0, 2)), $urandom_range(2, 4), $urandom_range(0, 1),
+                   1'b1, 0, $urandom_range(0, 1));
+        end
+      end
       default: begin
         $display("TEST FAILED: unknown mode %s", mode);
         $fatal(1, "mode");
@@ -857,6 +929,10 @@ module tb_fmap;
       errors++;
       $error("contiguous tokens were never fetched several per request");
     end
+    if (mode == "prep_order" && order_choices < 20) begin
+      errors++;
+      $error("%0d token preparations had a choice of pages, fewer than 20", order_choices);
+    end
     if (checked_passes != passes_wanted) begin
       errors++;
       $error("checked %0d passes, expected %0d", checked_passes, passes_wanted);
@@ -865,6 +941,8 @@ module tb_fmap;
              checked_passes, checked_beats, requests_seen, cycle);
     $display("longest token in the lanes %0d cycles, %0d cycles without operands, %0d scale beats",
              prep_worst, starved_cycles, scale_requests);
+    $display("%0d token preparations, %0d of them with a choice of pages", order_starts,
+             order_choices);
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
