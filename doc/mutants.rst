@@ -1,7 +1,7 @@
 Mutants
 =======
 
-The mutant table (``dv/mutants/mutants.tsv``) holds 44 one-line faults in
+The mutant table (``dv/mutants/mutants.tsv``) holds 50 one-line faults in
 the RTL. They are deliberate test bugs: each is applied to a copy of
 ``rtl/`` only, to show that the named test fails when that line is wrong,
 and none of them is a change to the design or a switch in it.
@@ -67,6 +67,30 @@ are drawn.
      - ``draw.py --seed melonite-8 --count 1 --kind data --since 2e79798
        rtl/mel_ctx*.sv``
      - commit e6ecb4d
+   * - M49
+     - ``draw.py --seed melonite-9-control --count 1 --kind control --since 765670a
+       rtl/mel_norm*.sv``
+     - commit c623fd4
+   * - M50
+     - ``draw.py --seed melonite-10-control --count 1 --kind control --since 765670a
+       rtl/mel_fmap*.sv``
+     - commit c623fd4
+   * - M51
+     - ``draw.py --seed melonite-9-data --count 1 --kind data --since 765670a
+       rtl/mel_norm*.sv``
+     - commit c623fd4
+   * - M52
+     - ``draw.py --seed melonite-10-data --count 1 --kind data --since 765670a
+       rtl/mel_fmap*.sv``
+     - commit c623fd4
+   * - M53
+     - ``draw.py --seed melonite-11-control --count 1 --kind control --since 765670a
+       rtl/mel_csr*.sv``
+     - commit 736d304
+   * - M54
+     - ``draw.py --seed melonite-11-data --count 1 --kind data --since 765670a
+       rtl/mel_csr*.sv``
+     - commit 736d304
 
 M35 to M46 cover the ring contexts, ROLLBACK, the write-ahead, snapshots and
 command descriptors. They were drawn from the lines of mel_ctx, mel_sched and
@@ -75,7 +99,9 @@ fell in mel_sched, which holds 189 of the 213 changed lines that an operator
 can change. The changed lines of mel_ctx hold the other 24, and those of
 mel_csr hold none. M47 and M48 were then drawn from the changed lines of
 mel_ctx alone, one from each class (11 control and 13 data lines), so that
-the ring update stage of mel_ctx is covered as well.
+the ring update stage of mel_ctx is covered as well. M49 to M54 come from
+the FP8 work, one row of each class from the lines of mel_norm, mel_fmap and
+mel_csr that were added or changed since commit 765670a.
 
 A row leaves the table only when it does not build or its line is gone.
 M05 left because its line (``copy_valid`` in ``mel_sched_copy.sv``) went
@@ -95,7 +121,9 @@ mel_wr, and M04 compares with the copy of the held context of its group of
 cache lines). M20 follows the exponent difference of ``mel_fp_add.sv``, which
 is now taken from a carry tree instead of a subtraction, and its row turns
 that difference into a sum at the tree's operand, as it did on the old
-line. ``run.py`` also accepts a line that has moved by up to 40 lines and
+line. M07 and M09 now point at ``mel_fmap_prep.sv``, where their lines
+moved unchanged when the token preparation was split out of mel_fmap.
+``run.py`` also accepts a line that has moved by up to 40 lines and
 reports the move.
 
 Results
@@ -111,7 +139,8 @@ proofs took 792 s of wall time between them. Run one after another, the
 builds, tests and proofs of M35 to M46 take 375 s of wall time, 359 s of it
 in the proofs of M36, M43 and M46. In the two-core run of ``.ci/run`` on
 the final code, with two jobs beside the main lane, ``make mutants`` took
-598 s of wall time and 792 s of CPU time.
+598 s of wall time and 792 s of CPU time. M49 to M54 were drawn after
+these runs and have not yet been part of a full run.
 
 Before M35 to M46, the last full run was the one in a clean-clone CI run on
 two cores, with ``JOBS`` = 1 beside the other CI lane. It took 395 s of wall
@@ -131,11 +160,11 @@ lines and run alone, and each was killed by wr_random_1.
      - Count
    * - Killed by the named test
      - M01, M03, M04, M06, M08, M09, M12 to M17, M19 to M21, M23, M25, M27
-       to M35, M37 to M42, M44, M45, M47, M48
-     - 36
+       to M35, M37 to M42, M44, M45, M47, M48, M50 to M54
+     - 41
    * - Proved equivalent by eqy
-     - M02, M10, M11, M36, M43, M46
-     - 6
+     - M02, M10, M11, M36, M43, M46, M49
+     - 7
    * - Waived
      - M07, M22
      - 2
@@ -208,6 +237,52 @@ write-ahead and a FAULT. M48 subtracts the entry offset from the table base
 instead of adding it, so the entry of every context but context 0 is written
 outside the table. It passes ctx_single, which uses context 0 alone.
 
+M50, M51, M53 and M54 are killed by the tests they name. M49 and M52
+survived norm_fp8_1 and fmap_maps_1, the tests they were drawn with.
+
+M49 resets ``in_last``, the last-tile bit of the input stage of
+mel_norm_fp8, to 1. The bit is loaded from ``tile_last`` in every cycle
+after reset, and its one reader, ``key_last``, acts only together with
+``key_valid``. In the one cycle in which ``key_last`` holds the reset value
+of ``in_last``, ``key_valid`` holds that of ``in_valid``, which is 0, so no
+row is pushed and the row key is kept. The proof reads mel_norm_fp8 with the
+RAM of its tile FIFO as a black box. The FIFOs themselves cannot be black
+boxes, because ``read_slang`` refuses a black box with a type parameter. The
+valid and last bits of the input and key stages are left unmatched, together
+with ``u_tiles.push_valid``, which is the same net as ``in_valid``. A
+matched valid bit would be a free input of the partition that holds the row
+key and could be high in the cycle after reset. The four bits start at their
+reset values in both copies, and reset may be asserted in any later cycle of
+the proof. With the FIFO and gather buses grouped, the proof has 201
+partitions instead of 1,847 and took 34 s of CPU time against 115 s. It
+fails on a copy whose ``in_valid`` resets to 1.
+
+M52 reverses the page order of the pick of the token preparation, so the
+sequencer takes the eligible page before the last one it started instead of
+the one after it. Every token is still prepared from the right beats, so the
+operand checks could not see it. The fmap testbench now checks every start
+of a token preparation against the round-robin rule, under which the next
+start goes to the first eligible page after the page of the last start, in
+increasing page order with wrap. The first start after reset has no page
+before it and is not checked. A start shows in ``prep_busy`` and
+``prep_page`` one cycle after its pick, and the eligible pages of the pick
+cycle are read from ``prep_eligible`` inside mel_fmap_prep, because the beat
+counts, scale entries and operand slots that form them are not visible at
+the ports. The check also fails when the sequencer is free and a page is
+eligible but no preparation starts. The prep_order test
+(``fmap_prep_order``) runs six rounds of one head a page, each of two to
+four tokens in BF16 or E4M3, and starts a round only after every pass of the
+one before has been checked. It fails if fewer than 20 starts had at least
+two eligible pages besides the last one. On the unchanged RTL 77 of its 161
+starts had that choice.
+
+M49 and M52 were run together with ``dv/mutants/run.py`` on a table of
+their two rows, which took 24 s of wall time. M49 passed norm_fp8_1 and
+its proof, and M52 was killed by fmap_prep_order, whose first error was a
+start of page 4 after page 0 with pages 3 and 4 eligible. fmap_maps_1 also
+kills M52 with the new check, from the 6 of its 176 starts that had a
+choice.
+
 Table
 -----
 
@@ -261,7 +336,7 @@ named test fails when that line is wrong. None of them is a change to the design
      - rd_random_1
    * - M07
      - mel_fmap
-     - rtl/mel_fmap.sv:227
+     - rtl/mel_fmap_prep.sv:166
      - control
      - ``load_resp_valid <= 1'b0;``
      - ``load_resp_valid <= 1'b1;``
@@ -275,7 +350,7 @@ named test fails when that line is wrong. None of them is a change to the design
      - wr_random_1
    * - M09
      - mel_fmap
-     - rtl/mel_fmap.sv:363
+     - rtl/mel_fmap_prep.sv:309
      - control
      - ``if (prep_v_busy) begin``
      - ``if (!(prep_v_busy)) begin``
@@ -532,6 +607,48 @@ named test fails when that line is wrong. None of them is a change to the design
      - ``write_addr[apply_job]   <= ctrl.ctx_table_base + MEL_ADDR_W'({apply_ctx, 6'b0});``
      - ``write_addr[apply_job]   <= ctrl.ctx_table_base - MEL_ADDR_W'({apply_ctx, 6'b0});``
      - ctx_directed
+   * - M49
+     - mel_norm
+     - rtl/mel_norm_fp8.sv:219
+     - control
+     - ``in_last  <= 1'b0;``
+     - ``in_last  <= 1'b1;``
+     - norm_fp8_1
+   * - M50
+     - mel_fmap
+     - rtl/mel_fmap_prep.sv:173
+     - control
+     - ``if (load_valid) begin``
+     - ``if (!(load_valid)) begin``
+     - fmap_maps_1
+   * - M51
+     - mel_norm
+     - rtl/mel_norm_fp8.sv:203
+     - data
+     - ``magnitude = {prep.base, 3'b000} + 7'(kept) + 7'(!round_tz && guard && (sticky || kept[0]));``
+     - ``magnitude = {prep.base, 3'b000} + 7'(kept) + 7'(!round_tz && guard && (sticky || kept[1]));``
+     - norm_fp8_edge_1
+   * - M52
+     - mel_fmap
+     - rtl/mel_fmap_prep.sv:272
+     - data
+     - ``position  = int'(prep_rr) + step;``
+     - ``position  = int'(prep_rr) - step;``
+     - fmap_prep_order
+   * - M53
+     - mel_csr
+     - rtl/mel_csr_fetch.sv:330
+     - control
+     - ``credit_return[n] = 2'(ext_dropped[n]) + 2'(drop_hit[n]);``
+     - ``credit_return[n] = 2'(ext_dropped[n]) - 2'(drop_hit[n]);``
+     - csr_pairs
+   * - M54
+     - mel_csr
+     - rtl/mel_csr_fetch.sv:230
+     - data
+     - ``eligible[n] = run && desc_room && ring_enable[n] && !halted[n] && has_work_q[n]``
+     - ``eligible[n] = run || desc_room && ring_enable[n] && !halted[n] && has_work_q[n]``
+     - csr_pairs
 
 Rows planted by hand
 --------------------
