@@ -668,10 +668,11 @@ write except a record has all strobes set.
        once on the last credit of its completion ring and once with free
        credits, with a memory latency of 100 cycles. The quiesce is cleared
        2,000 cycles after STATUS shows RD_IDLE and WR_IDLE.
-     - The extension slot has been read by then (as a fetch before the
-       quiesce or as the extension read under it), STATUS.IDLE is not set
-       without the pair's record, and the pair completes after the quiesce
-       and matches the model. On the last credit the extension read is seen
+     - RD_IDLE and WR_IDLE are reached, the extension slot is not read
+       while the quiesce holds (it may have been fetched as a descriptor
+       before it), STATUS.IDLE is not set without the pair's record, and
+       after the quiesce the slot is read and the pair completes and
+       matches the model. On the last credit the extension read is seen
        outside the round.
    * - fp8_pair_tail_split_f2
      - Nine pairs, each published by an SQ_TAIL write that covers the first

@@ -592,9 +592,9 @@ module mel_tests_fp8;
   endtask
 
   // Review finding F2: a quiesce right after the first slot of a pair, with the last credit
-  // and with free credits. A quiesce holds every other transaction of the pair, so the
-  // extension slot must have been read by the time no read or write is outstanding, and the
-  // pair completes once the quiesce is cleared.
+  // and with free credits. The extension read waits under the quiesce like every transaction,
+  // the quiesce still reaches RD_IDLE and WR_IDLE, and the pair is read and completes once the
+  // quiesce is cleared.
   function automatic bit read_covers(input longint unsigned addr);
     return tb_top.m_axi_arvalid && tb_top.m_axi_arready && tb_top.m_axi_araddr <= addr &&
         addr < tb_top.m_axi_araddr + 64 * (tb_top.m_axi_arlen + 1);
@@ -612,10 +612,14 @@ module mel_tests_fp8;
     bit quiesced = 1'b0;
     bit watching = 1'b1;
     bit second_read = 1'b0;
+    bit read_quiesced = 1'b0;
     fork
       while (watching) begin
         @(posedge tb_top.clk);
-        if (read_covers(second)) second_read = 1'b1;
+        if (read_covers(second)) begin
+          second_read = 1'b1;
+          if (quiesced) read_quiesced = 1'b1;
+        end
       end
     join_none
     fork
@@ -637,13 +641,14 @@ module mel_tests_fp8;
     host.reg_read(RegStatus, status);
     host.reg_read(RegCqBase + 16'(32 * ring) + CqTail, cq_tail);
     if (status[3:2] != 2'b11) host.fail($sformatf("STATUS %h long after the quiesce", status));
-    if (!second_read)
-      host.fail("the extension slot of a pair was not read under a quiesce after its first slot");
+    if (read_quiesced) host.fail("the extension slot of a pair was read while the quiesce held");
     if (status[0] && cq_tail[11:0] != tail % (1 << host.cq_log2[ring]))
       host.fail("STATUS.IDLE set before the pair under the quiesce completed");
     host.reg_write(RegCtrl, 32'h1);
-    watching = 1'b0;
+    quiesced = 1'b0;
     wait_records(ring, tail, "pair after the quiesce");
+    watching = 1'b0;
+    if (!second_read) host.fail("the extension slot of a pair was not read after the quiesce");
   endtask
 
   task automatic test_quiesce();
