@@ -240,18 +240,18 @@ step of `make gates`, which runs the recipe of `make synth`:
 
 | Design | Target | Worst slack | Total negative slack | Estimate | Cells | Make target |
 |---|---|---|---|---|---|---|
-| mel_top (default build, macro mapping) | 0 ps or more | +141.0 ps | 0 | -22.7 ps | 4,781,269 | `make gates` |
-| mel_fmap within mel_top | 0 ps or more | +141.0 ps | 0 | +41.0 ps or more | 321,664 | `make gates` |
-| mel_sched within mel_top | 0 ps or more | +164.8 ps | 0 | +41.0 ps or more | 139,113 | `make gates` |
-| mel_norm within mel_top | 0 ps or more | +333.8 ps | 0 | +41.0 ps or more | 411,620 | `make gates` |
-| mel_rd within mel_top | 0 ps or more | +359.7 ps | 0 | +13.1 ps | 20,254 | `make gates` |
-| mel_ctx within mel_top | 0 ps or more | +416.1 ps | 0 | -13.7 ps | 101,256 | `make gates` |
-| mel_wr within mel_top | 0 ps or more | +425.0 ps | 0 | -7.5 ps | 14,609 | `make gates` |
-| mel_array within mel_top | 0 ps or more | +639.8 ps | 0 | +41.0 ps or more | 3,599,305 | `make gates` |
-| mel_csr within mel_top | 0 ps or more | +670.5 ps | 0 | -21.9 ps | 13,961 | `make gates` |
-| mel_sbuf within mel_top | 0 ps or more | +781.9 ps | 0 | +41.0 ps or more | 145,993 | `make gates` |
-| mel_prof within mel_top | 0 ps or more | +1,098.7 ps | 0 | +41.0 ps or more | 9,313 | `make gates` |
-| mel_err within mel_top | 0 ps or more | +1,244.3 ps | 0 | +41.0 ps or more | 3,578 | `make gates` |
+| mel_top (default build, macro mapping) | 0 ps or more | +85.7 ps | 0 | -22.2 ps | 4,949,252 | `make gates` |
+| mel_prof within mel_top | 0 ps or more | +85.7 ps | 0 | +46.3 ps or more | 9,467 | `make gates` |
+| mel_sched within mel_top | 0 ps or more | +180.1 ps | 0 | +46.3 ps or more | 174,466 | `make gates` |
+| mel_fmap within mel_top | 0 ps or more | +190.8 ps | 0 | +46.3 ps or more | 427,825 | `make gates` |
+| mel_norm within mel_top | 0 ps or more | +238.2 ps | 0 | +46.3 ps or more | 435,487 | `make gates` |
+| mel_csr within mel_top | 0 ps or more | +320.8 ps | 0 | -19.1 ps | 15,780 | `make gates` |
+| mel_rd within mel_top | 0 ps or more | +394.1 ps | 0 | +13.1 ps | 20,310 | `make gates` |
+| mel_wr within mel_top | 0 ps or more | +417.4 ps | 0 | -7.5 ps | 14,637 | `make gates` |
+| mel_ctx within mel_top | 0 ps or more | +473.6 ps | 0 | -13.7 ps | 101,344 | `make gates` |
+| mel_array within mel_top | 0 ps or more | +714.2 ps | 0 | +46.3 ps or more | 3,599,683 | `make gates` |
+| mel_sbuf within mel_top | 0 ps or more | +807.7 ps | 0 | +46.3 ps or more | 146,055 | `make gates` |
+| mel_err within mel_top | 0 ps or more | +1,247.9 ps | 0 | +46.3 ps or more | 3,592 | `make gates` |
 | mel_fp_mul, mel_fp_add, mel_fp_fma alone | 0 ps or more | +1,479.8, +1,095.6, +1,060.5 ps | 0 | +1,553.7 ps (mel_fp_mul), +1,176.5 ps (mel_fp_add), +1,176.8 ps (mel_fp_fma) | 3,375 (mel_fp_mul), 1,467 (mel_fp_add), 5,730 (mel_fp_fma) | `make synth-unit TOP=...` |
 | mel_array_cell alone | 0 ps or more | +1,115.2 ps | 0 | +1,213.0 ps | 12,417 | `make synth-unit TOP=mel_array_cell` |
 | mel_csr alone | 0 ps or more | +972.1 ps | 0 | +773.9 ps | 13,826 | `make synth-unit TOP=mel_csr` |
@@ -268,23 +268,19 @@ the R handshake without a register and before CMD_CONFIG took its ring,
 first head and count fields.
 
 The mel_top rows come from the third run of `make gates` on the RTL with
-ring contexts, which meets 333 MHz with 141.0 ps to spare. Its latest path
-is the offset stage of a feature-map lane in mel_fmap
-(`u_fmap/u_map.g_lane[3].u_lane.u_offset.s1_sticky`). The first run missed
-by 141.5 ps (-1,721.7 ps in total) on the products of an area number and
-the stride in the dispatch and the copy engine, the snapshot step read
-through a page mux and the update answer of mel_ctx into the code of a job.
-The second run, with those four paths mended, missed by 2.0 ps (-10.1 ps
-in total) on the upper half of the snapshot step in the page pool, where a
-wrap flag with a fanout of 30 selected the complement of the span's upper
-half ahead of a 32-bit add into the spill state address of a page. The
-third run followed the two that a missed clock is given, with the selected
-upper addend registered beside the lower sums and no change of cycles, and
-that path now has 171.5 ps of slack. A miter of the page pool before and
-after that change, proved by k-induction (sby, depth 2) in the default
-build and in the build of 256 contexts and 4 jobs, gives equal outputs in
-every cycle from reset. The miter was a one-time check and is not kept in
-the repository.
+E4M3 inputs and outputs, which meets 333 MHz with 85.7 ps to spare. Its
+latest path runs from the held profile slot of an admitted first slot in
+mel_sched_admit to the reference counts of mel_prof. The first run missed
+by 264.7 ps (-4,551.5 ps in total) in mel_fmap, on the 64-bit gate and
+scale beat addresses of the token fetch and on the offset stage of a
+feature-map lane, whose input decode now follows the row-scale select. The
+second, with the upper address bits taken or incremented on the carry of
+the low sum and the lane decode moved a cycle ahead of its register, missed
+by 10.2 ps on one path, the scalar g position of the page picked for token
+preparation. The third run, after the two that a missed clock is given,
+sums that position for every page ahead of the page select. None of these
+mends changes a cycle, and the fmap unit tests and the top-level tests pass
+on each. Release 1.1 met 333 MHz with 141.0 ps to spare.
 
 The synthesized mel_top passes the reset check from unknown state and
 decode_d128_h1 in `make gates`.
@@ -292,7 +288,11 @@ decode_d128_h1 in `make gates`.
 Layout of single units at 333 MHz, slack after extraction at the slow (WC)
 and fast (BC) corners. Every unit of `PNR_UNITS` was laid out on the RTL
 with ring contexts (`make -j3 pnr PNR_CORES=2`, with the scheduler units
-and mel_rd in a run of their own) and passes. mel_sched_pages and
+and mel_rd in a run of their own) and passes. The units whose RTL the
+E4M3 work changed were laid out again on it and pass: mel_csr, mel_prof,
+mel_sched_jobs, mel_sched_pages, mel_sched, mel_fmap_lane, mel_fmap_fetch,
+mel_fmap and mel_norm, whose rows below give those layouts. The RTL of
+mel_wr changed only in assertions, and the other units not at all. mel_sched_pages and
 mel_sched were laid out again on the final RTL, after the upper addend of
 the snapshot step was registered, and pass. mel_norm failed its
 first layout on this RTL by 2.0 ps of hold at BC, where the extracted
@@ -318,20 +318,20 @@ zero by construction.
 | mel_array (cells and trees as stand-ins) | 132,520 | +1,362.2 / +1,892.1 ps | +55.5 / +2.3 ps | 0 | `make pnr UNIT=mel_array PNR_CORES=2` |
 | mel_norm_recip | 26,031 | +1,686.2 / +1,790.0 ps | +66.8 / +6.0 ps | 0 | `make pnr UNIT=mel_norm_recip PNR_CORES=2` |
 | mel_norm_slice | 72,769 | +1,293.2 / +1,603.2 ps | +68.3 / +5.9 ps | 0 | `make pnr UNIT=mel_norm_slice PNR_CORES=2` |
-| mel_norm (multipliers and FMAs as stand-ins) | 298,939 | +1,002.9 / +1,458.7 ps | +44.8 / +4.7 ps | 0 | `make pnr UNIT=mel_norm PNR_CORES=2` |
-| mel_csr | 18,957 | +908.1 / +1,458.5 ps | +30.2 / +8.0 ps | 0 | `make pnr UNIT=mel_csr PNR_CORES=2` |
+| mel_norm (multipliers and FMAs as stand-ins) | 349,746 | +968.0 / +1,448.4 ps | +68.2 / +9.6 ps | 0 | `make pnr UNIT=mel_norm PNR_CORES=2` |
+| mel_csr | 20,836 | +924.2 / +1,401.2 ps | +58.1 / +7.8 ps | 0 | `make pnr UNIT=mel_csr PNR_CORES=2` |
 | mel_err | 5,248 | +919.2 / +1,433.0 ps | +58.9 / +7.7 ps | 0 | `make pnr UNIT=mel_err PNR_CORES=2` |
 | mel_wr | 22,714 | +664.2 / +1,630.7 ps | +52.0 / +7.7 ps | 0 | `make pnr UNIT=mel_wr PNR_CORES=2` |
 | mel_rd | 27,516 | +662.1 / +1,519.9 ps | +43.9 / +7.7 ps | 0 | `make pnr UNIT=mel_rd PNR_CORES=2` |
 | mel_ctx (256 contexts, 4 jobs) | 60,024 | +854.0 / +1,342.6 ps | +66.4 / +3.7 ps | 0 | `make pnr UNIT=mel_ctx PNR_CORES=2` |
-| mel_sched_jobs (256 contexts, 4 jobs) | 46,747 | +889.0 / +1,458.5 ps | +48.3 / +6.6 ps | 0 | `make pnr UNIT=mel_sched_jobs PNR_CORES=2` |
-| mel_sched_pages | 38,032 | +443.2 / +1,118.8 ps | +59.5 / +7.0 ps | 0 | `make pnr UNIT=mel_sched_pages PNR_CORES=2` |
+| mel_sched_jobs (256 contexts, 4 jobs) | 63,815 | +882.3 / +1,427.5 ps | +51.6 / +6.5 ps | 0 | `make pnr UNIT=mel_sched_jobs PNR_CORES=2` |
+| mel_sched_pages | 33,558 | +436.9 / +1,119.8 ps | +70.5 / +7.4 ps | 0 | `make pnr UNIT=mel_sched_pages PNR_CORES=2` |
 | mel_sched_copy | 13,539 | +1,147.2 / +1,470.6 ps | +70.3 / +6.1 ps | 0 | `make pnr UNIT=mel_sched_copy PNR_CORES=2` |
-| mel_sched (256 contexts, 4 jobs) | 93,904 | +395.9 / +1,098.3 ps | +61.8 / +6.9 ps | 0 | `make pnr UNIT=mel_sched PNR_CORES=2` |
-| mel_prof | 14,090 | +855.3 / +1,317.9 ps | +73.9 / +8.7 ps | 0 | `make pnr UNIT=mel_prof PNR_CORES=2` |
-| mel_fmap_lane | 21,957 | +764.3 / +1,351.0 ps | +58.9 / +6.0 ps | 0 | `make pnr UNIT=mel_fmap_lane PNR_CORES=2` |
-| mel_fmap_fetch | 14,408 | +729.9 / +1,277.3 ps | +45.4 / +6.1 ps | 0 | `make pnr UNIT=mel_fmap_fetch PNR_CORES=2` |
-| mel_fmap (lanes as stand-ins) | 111,442 | +607.2 / +1,320.8 ps | +22.6 / +16.6 ps | 0 | `make pnr UNIT=mel_fmap PNR_CORES=2` |
+| mel_sched (256 contexts, 4 jobs) | 106,885 | +507.5 / +1,147.5 ps | +45.7 / +3.6 ps | 0 | `make pnr UNIT=mel_sched PNR_CORES=2` |
+| mel_prof | 14,902 | +1,022.0 / +1,393.2 ps | +73.1 / +8.2 ps | 0 | `make pnr UNIT=mel_prof PNR_CORES=2` |
+| mel_fmap_lane | 25,421 | +1,554.5 / +1,729.5 ps | +44.3 / +5.6 ps | 0 | `make pnr UNIT=mel_fmap_lane PNR_CORES=2` |
+| mel_fmap_fetch | 29,581 | +663.0 / +1,236.2 ps | +35.7 / +6.3 ps | 0 | `make pnr UNIT=mel_fmap_fetch PNR_CORES=2` |
+| mel_fmap (lanes as stand-ins) | 199,423 | +503.9 / +963.4 ps | +27.9 / +5.4 ps | 0 | `make pnr UNIT=mel_fmap PNR_CORES=2` |
 | mel_sbuf (2 pages) | 109,004 | +1,054.5 / +1,467.7 ps | +70.2 / +6.0 ps | 0 | `make pnr UNIT=mel_sbuf PNR_CORES=2` |
 
 mel_fmap is laid out at 25% utilization, with the clock skew limit of mel_ctx
