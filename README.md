@@ -216,6 +216,11 @@ Performance, accuracy and coverage:
 | Prefill array busy (8 contexts of 8 heads, 512 tokens, d = 128, 150-cycle latency) | at least 85% | 98.13% | `make targets` (target_prefill) |
 | Prefill array busy, the same load at d = 64 | none, for information | 97.10% | `make targets` (target_prefill_d64) |
 | Prefill array busy, the same load with every context a ring of 10 areas | none, for information | 85.47% | `make targets` (target_prefill_ring) |
+| Prefill array busy with FP8_IN and FP8_OUT (the prefill load, d = 128) | at least 85% | 98.33% | `make targets` (target_prefill_fp8) |
+| Prefill array busy with FP8_IN and FP8_OUT at d = 64 | none, for information | 97.05% | `make targets` (target_prefill_fp8_d64) |
+| Decode R channel busy with FP8_IN and FP8_OUT (the decode load) | at least 80% | 99.84% (W 99.17%) | `make targets` (target_decode_fp8) |
+| Outputs within 1 ulp of a float64 recurrence on the dequantized inputs over 2,048 tokens, decays in [0.9, 1), BF16 outputs with FP8_IN, E4M3 outputs at the engine's row scale with FP8_OUT | at least 99.9% | 100.000% in each of the three E4M3 configurations (one E4M3 output at exactly 1.000 ulp) | `make targets` (target_numpy_fp8) |
+| States, outputs and scale words of those three configurations against the C model | bit-exact | bit-exact | `make targets` (target_long_2048_fp8_in, target_long_2048_fp8_out) |
 | Decode R channel busy (64 contexts of 32 heads, one-token jobs) | at least 80% | 99.86% (W 99.00%, no WREADY backpressure) | `make targets` (target_decode) |
 | Throughput loss of the prefill contexts with commits every 2,000 cycles to a held slot and nine migrations during the load | at most 1% | 0.16%, every migration done before the load's last record | `make targets` (target_reconfig) |
 | Commit retirement after the old bank drains, under that load | within 32 cycles | at most 21 cycles (1,047 commits, 18 of them waiting for a drain) | `make targets` (target_reconfig) |
@@ -357,7 +362,9 @@ mel_top. The figures come from the synthesis step of `make pnr UNIT=<unit>`
 (`build/pnr/<unit>/synth/cells.rpt`), run on the RTL before and after the
 change.
 
-The performance figures come from the testbench's own AXI memory model,
+The E4M3 target rows and the BF16 prefill and decode rows were measured
+again on the RTL with E4M3 inputs and outputs (the BF16 figures did not
+change). The performance figures come from the testbench's own AXI memory model,
 measured by one run of `make targets` on the RTL with ring contexts, in
 which all 27 of its tests passed. The five target tests were run again on
 the final RTL, whose registered snapshot addend changes no cycle, and gave
