@@ -174,6 +174,13 @@ No test is listed as a known failure.
      - The exact E4M3-to-FP32 widening is a function in mel_fmap_map (for
        the lanes of q and k) and again in mel_fmap_v. One function in
        mel_pkg could serve both.
+   * - Scheduler proof without pairs
+     - The scheduler proof takes descriptors without EXT, with a lemma
+       that admission then holds no pair and drops no entry. With EXT free
+       its two induction tasks ended undecided at depth 3, so the
+       admission of pairs, the take-over of an entry and its drop are
+       checked by the csr, sched and top-level tests and by assertions,
+       not by the proof.
    * - Simulator restarts
      - On a loaded machine the simulator now and then restarts a run behind
        a fault of its own and then runs it far slower. In one two-core CI

@@ -140,7 +140,14 @@ builds, tests and proofs of M35 to M46 take 375 s of wall time, 359 s of it
 in the proofs of M36, M43 and M46. In the two-core run of ``.ci/run`` on
 the final code, with two jobs beside the main lane, ``make mutants`` took
 598 s of wall time and 792 s of CPU time. M49 to M54 were drawn after
-these runs and have not yet been part of a full run.
+these runs. A full run on eight cores of the RTL with E4M3 inputs and outputs
+then killed 43 rows, proved 6 equivalent and used the 2 waivers, and left
+M43 unproved, because its proof no longer read the RAM wrapper that
+mel_fifo now instantiates. With the wrapper read as a black box, M43 was run
+alone and proved equivalent. Before that run the recorded lines of 20 rows
+were moved to where their text now stands, and M29 and M30 follow the
+renamed decode signals of mel_fmap_lane (``x_next``, ``segment_next``),
+whose decision moved a cycle ahead of the lane's input register.
 
 Before M35 to M46, the last full run was the one in a clean-clone CI run on
 two cores, with ``JOBS`` = 1 beside the other CI lane. It took 395 s of wall
@@ -315,7 +322,7 @@ named test fails when that line is wrong. None of them is a change to the design
      - ctx_random_1
    * - M03
      - mel_csr
-     - rtl/mel_csr_fetch.sv:263
+     - rtl/mel_csr_fetch.sv:354
      - control
      - ``&& job_ring[done_job] == 2'(n);``
      - ``|| job_ring[done_job] == 2'(n);``
@@ -392,7 +399,7 @@ named test fails when that line is wrong. None of them is a change to the design
      - rd_random_1
    * - M15
      - mel_norm
-     - rtl/mel_norm.sv:209
+     - rtl/mel_norm.sv:220
      - control
      - ``zin_ctrl.first <= (opnd.row_tile == '0);``
      - ``zin_ctrl.first <= (opnd.row_tile != '0);``
@@ -406,7 +413,7 @@ named test fails when that line is wrong. None of them is a change to the design
      - rd_random_1
    * - M17
      - mel_fmap
-     - rtl/mel_fmap_lane.sv:149
+     - rtl/mel_fmap_lane.sv:201
      - data
      - ``assign at_add_elu_positive = early_elu_positive[MEL_FP_ADD_LAT-1];``
      - ``assign at_add_elu_positive = early_elu_positive[MEL_FP_ADD_LAT-2];``
@@ -434,7 +441,7 @@ named test fails when that line is wrong. None of them is a change to the design
      - wr_random_1
    * - M22
      - mel_sched
-     - rtl/mel_sched_admit.sv:245
+     - rtl/mel_sched_admit.sv:371
      - data
      - ``.DEPTH(2)``
      - ``.DEPTH(3)``
@@ -448,14 +455,14 @@ named test fails when that line is wrong. None of them is a change to the design
      - array_d128
    * - M25
      - mel_csr
-     - rtl/mel_csr_fetch.sv:225
+     - rtl/mel_csr_fetch.sv:254
      - data
      - ``search_start = new_round ? last_pick + 2'd1 : last_pick;``
      - ``search_start = new_round ? last_pick - 2'd1 : last_pick;``
      - csr_wrr_order
    * - M27
      - mel_fmap
-     - rtl/mel_fmap_lane.sv:365
+     - rtl/mel_fmap_lane.sv:417
      - data
      - ``late_n[0] <= s3_n;``
      - ``late_n[1] <= s3_n;``
@@ -469,21 +476,21 @@ named test fails when that line is wrong. None of them is a change to the design
      - array_d128
    * - M29
      - mel_fmap
-     - rtl/mel_fmap_lane.sv:58
+     - rtl/mel_fmap_lane.sv:87
      - data
-     - ``if (x[30:23] < 8'd125) begin``
-     - ``if (!(x[30:23] < 8'd125)) begin``
+     - ``if (x_next[30:23] < 8'd125) begin``
+     - ``if (!(x_next[30:23] < 8'd125)) begin``
      - fmap_maps_1
    * - M30
      - mel_fmap
-     - rtl/mel_fmap_lane.sv:69
+     - rtl/mel_fmap_lane.sv:98
      - data
-     - ``segment = 6'(7'd32 + 7'(quarter_floor));``
-     - ``segment = 6'(7'd32 - 7'(quarter_floor));``
+     - ``segment_next = 6'(7'd32 + 7'(quarter_floor));``
+     - ``segment_next = 6'(7'd32 - 7'(quarter_floor));``
      - fmap_maps_1
    * - M31
      - mel_sched
-     - rtl/mel_sched_pages.sv:296
+     - rtl/mel_sched_pages.sv:301
      - control
      - ``if (!rst_n) begin``
      - ``if (!(!rst_n)) begin``
@@ -532,63 +539,63 @@ named test fails when that line is wrong. None of them is a change to the design
      - sched_decode
    * - M38
      - mel_sched
-     - rtl/mel_sched_disp.sv:280
+     - rtl/mel_sched_disp.sv:332
      - control
      - ``spill_base_q[LowW-1:0], spill_step_q[LowW-1:0], LowW'(mel_head_state_offset(op_head_q))``
      - ``spill_base_q[LowW-2:0], spill_step_q[LowW-1:0], LowW'(mel_head_state_offset(op_head_q))``
      - sched_addr_carry_1
    * - M39
      - mel_sched
-     - rtl/mel_sched_pages.sv:513
+     - rtl/mel_sched_pages.sv:528
      - control
      - ``snap_q[p]  <= 1'b1;``
      - ``snap_q[p]  <= 1'b0;``
      - sched_ahead_fail
    * - M40
      - mel_sched
-     - rtl/mel_sched_pages.sv:541
+     - rtl/mel_sched_pages.sv:556
      - control
      - ``snap_left_q[p] <= snap_left_q[p] - 1'b1;``
      - ``snap_left_q[p] <= snap_left_q[p] - 1'b0;``
      - sched_ahead_fail
    * - M41
      - mel_sched
-     - rtl/mel_sched_jobs.sv:391
+     - rtl/mel_sched_jobs.sv:439
      - data
      - ``failed_vec[j] = job_failed[j] || read_fail_q[j] || ahead_fail_q[j];``
      - ``failed_vec[j] = job_failed[j] && read_fail_q[j] || ahead_fail_q[j];``
      - sched_errors
    * - M42
      - mel_sched
-     - rtl/mel_sched_pages.sv:589
+     - rtl/mel_sched_pages.sv:604
      - data
      - ``if (step_q && step_page_q == page_idx_t'(p)) begin``
      - ``if (step_q && step_page_q != page_idx_t'(p)) begin``
      - sched_ahead_fail
    * - M43
      - mel_sched
-     - rtl/mel_sched_pages.sv:358
+     - rtl/mel_sched_pages.sv:363
      - data
      - ``(LowW + 1)'(step_carry_in);``
      - ``(LowW + 2)'(step_carry_in);``
      - sched_ring_jobs_1
    * - M44
      - mel_sched
-     - rtl/mel_sched_jobs.sv:163
+     - rtl/mel_sched_jobs.sv:189
      - data
      - ``beat_cmd.cmd_config.rsvd1 != '0 || beat_cmd.cmd_config.rsvd2 != '0 ||``
      - ``beat_cmd.cmd_config.rsvd1 != '0 && beat_cmd.cmd_config.rsvd2 != '0 ||``
      - sched_ring_cmds
    * - M45
      - mel_sched
-     - rtl/mel_sched_disp.sv:67
+     - rtl/mel_sched_disp.sv:73
      - data
      - ``return area_low_t'(base) + area_low_t'(step) + area_low_t'(offset);``
      - ``return area_low_t'(base) - area_low_t'(step) + area_low_t'(offset);``
      - sched_ahead_fail
    * - M46
      - mel_sched
-     - rtl/mel_pkg.sv:622
+     - rtl/mel_pkg.sv:665
      - data
      - ``for (int b = 0; b < MEL_AREA_W; b++) begin``
      - ``for (int b = 0; b <= MEL_AREA_W; b++) begin``

@@ -101,3 +101,51 @@ take their steps from one queue. The commits after it add target runs, the
 all-context check of the rollback target and documents. Before that
 structure the same code took 66.6 minutes on two cores, above the aim of
 60 minutes.
+
+Work after release 1.1
+----------------------
+
+The code after release 1.1 adds FP8 E4M3 activations with per-row scales:
+the profile bits FP8_IN and FP8_OUT, jobs of two ring slots whose extension
+slot carries the scale bases and the E4M3 strides, exact widening and an
+FP32 row-scale multiply of q, k and v ahead of the feature map, and E4M3
+outputs with a power-of-two row scale, subnormals in either rounding mode
+and scale words written with byte strobes. BF16 jobs run as in release 1.1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Figure
+     - Measured
+     - Make target
+   * - Prefill array busy, FP8_IN and FP8_OUT, d = 128 (target at least
+       85%)
+     - 98.33%
+     - ``make targets``
+   * - Decode R channel busy, FP8_IN and FP8_OUT (target at least 80%)
+     - 99.84%
+     - ``make targets``
+   * - Prefill array busy, FP8_IN and FP8_OUT, d = 64 (no target)
+     - 97.05%
+     - ``make targets``
+   * - Outputs within 1 ulp of a float64 recurrence on the dequantized
+       inputs over 2,048 tokens, E4M3 configurations (target 99.9%)
+     - 100.000%
+     - ``make targets``
+   * - BF16 prefill array busy and decode R channel busy, measured again
+     - 98.13% and 99.86%
+     - ``make targets``
+   * - Line and branch coverage of the unit tests
+     - 98.6% and 96.9%, 20 of 20 cover points
+     - ``make coverage-ci``
+   * - Worst slack of mel_top at 333 MHz, slow corner
+     - +85.7 ps
+     - ``make gates``
+   * - Layout of the units whose RTL changed
+     - all pass
+     - ``make pnr``
+
+It is not yet a release, because its ``.ci/run`` has not been measured on
+two cores against the figure of release 1.1, and the scheduler proof no
+longer takes descriptors with EXT (see the known issues).

@@ -604,9 +604,11 @@ module mel_sched_formal
       end
 
       // read engine: one descriptor beat then its done, a done per fill, and a done
-      // without data beats per copy read
+      // without data beats per copy read. Descriptors carry no EXT, so no pair enters the proof;
+      // pairs are checked in simulation.
       if (rd_beat_valid) begin
         assume (rd_beat.dst == MEL_RD_DESC && int'(rd_beat.dst_idx) < JOBS);
+        assume (rd_beat.dst_off == '0 && !mel_desc_t'(rd_beat.data).ext);
         assume (desc_open[rd_beat.dst_idx[JobIndexW-1:0]] &&
                 !desc_beat_seen[rd_beat.dst_idx[JobIndexW-1:0]]);
       end
@@ -749,6 +751,18 @@ module mel_sched_formal
 
   l_entries :
   assert property (@(posedge clk) !rst_n || inv_entries);
+
+  // no descriptor carries EXT, so admission never holds a pair or drops an entry
+  logic no_pair;
+  always_comb begin
+    no_pair = dut.u_jobs.u_admit.absorbed_vec_q == '0 && dut.u_jobs.u_admit.pair_q == '0;
+    for (int job = 0; job < JOBS; job++) begin
+      if (desc_beat_seen[job] && dut.u_jobs.desc_q[job].ext) no_pair = 1'b0;
+    end
+  end
+
+  l_no_pair :
+  assert property (@(posedge clk) !rst_n || no_pair);
 
   l_records :
   assert property (@(posedge clk) !rst_n || inv_records);

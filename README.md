@@ -229,7 +229,7 @@ Performance, accuracy and coverage:
 | Commit retirement with a second commit queued behind the held bank | within 32 cycles | at most 10 cycles | `make test` (top_commit_held_queued) |
 | Outputs within 1 BF16 ulp of a float64 recurrence over 2,048 tokens, decays in [0.9, 1) | at least 99.9% | 99.995% to 100% | `make test` (model_numpy) |
 | Line and branch coverage of the release 1.1 RTL over its 262 simulation tests, every one passing | at least 90% of each, every cover point hit | 98.7% of lines (840 of 851), 98.1% of branches (1,309 of 1,334), 12 of 12 cover points | `make coverage` |
-| Line and branch coverage of the RTL with ring contexts over the unit tests | at least 90% of each, every cover point hit | 98.4% of lines (837 of 851), 97.9% of branches (1,306 of 1,334), 12 of 12 cover points | `make coverage-ci` |
+| Line and branch coverage of the RTL with E4M3 inputs and outputs over the unit tests | at least 90% of each, every cover point hit | 98.6% of lines, 96.9% of branches, 20 of 20 cover points | `make coverage-ci` |
 
 Synthesis at 333 MHz, ASAP7 slow corner (memory macros at their only,
 typical, corner). The netlist keeps the buffer trees that synthesis builds
@@ -375,7 +375,7 @@ machine.
 
 The full coverage figure comes from one run of `make coverage` on the RTL
 of release 1.1 (4,918 s with four jobs on a shared machine), in which all
-262 tests passed. The coverage-ci figure comes from the same RTL. The
+262 tests passed. The coverage-ci figure comes from the RTL with E4M3 inputs and outputs, in a clean-clone `.ci/run` on eight cores. The
 rollback target compares the table entry and every area of all 64 contexts
 with the model at the end of its run, by hashes (859 s of CPU time, about
 2.2 GB).
@@ -384,8 +384,12 @@ with the model at the end of its run, by hashes (859 s of CPU time, about
 
 The last release is release 1.1, which adds ring contexts, ROLLBACK and
 command descriptors to release 1.0. Its features and figures are listed in
-[doc/releases.rst](doc/releases.rst). `make pnr` passes whole on its RTL,
-the whole design meets 333 MHz in `make gates` with 141.0 ps to spare, and
-lint, the elaboration check, the mutants, the proofs, coverage and every
-test of `make test` pass on it. The remaining limits are listed in
-[doc/known_issues.rst](doc/known_issues.rst).
+[doc/releases.rst](doc/releases.rst). The code here adds FP8 E4M3 inputs
+and outputs with row scales and descriptor pairs, built in the RTL and
+tested at the top level against the C model. On it the whole design meets
+333 MHz in `make gates` with 85.7 ps to spare, every unit whose RTL
+changed was laid out again and passes, the E4M3 and BF16 targets are met,
+and lint, the elaboration check, the mutants, the proofs, coverage-ci and
+every test of `make test` pass. It is not yet a release, because its
+`.ci/run` has not been measured on two cores. The remaining limits are
+listed in [doc/known_issues.rst](doc/known_issues.rst).
