@@ -134,7 +134,10 @@ minutes), held to two cores with `taskset` while other work ran on the
 other six cores of the machine, against an aim of 60 minutes. The same code
 before that structure took 3,995 s (66.6 minutes). Release 1.0 took 2,374 s
 (39.6 minutes) on two cores and 783 s (13.1 minutes) on eight, against an
-aim of 30. The steps' figures are in the test plan (section CI).
+aim of 30. The code with E4M3 inputs and outputs passed `.ci/run` on a
+clean clone with an empty home folder on eight cores in 614 s of steps
+(10.2 minutes), and has not been measured on two cores. The steps' figures
+are in the test plan (section CI).
 
 CI runs every test of `make test`, either in `make test` or under coverage.
 The tests below are run only by the make target named:
