@@ -17,8 +17,10 @@ set_input_delay -clock clk -min $input_min $data_inputs
 set_output_delay -clock clk -max $output_max [all_outputs]
 set_output_delay -clock clk -min $output_min [all_outputs]
 
-# rst_n only feeds the reset synchronizer, whose output resets the logic with a synchronous release
+# The rst_n of mel_top feeds only the reset synchronizer and is asynchronous, so it is not timed.
+# The synchronizer's output then resets the logic with a release timed from its register. A unit
+# synthesized alone gets that synchronized reset at its rst_n, which keeps its input delays.
 set reset_port [get_ports -quiet rst_n]
-if {[llength $reset_port] > 0} {
+if {[get_name [current_design]] eq "mel_top" && [llength $reset_port] > 0} {
   set_false_path -from $reset_port
 }

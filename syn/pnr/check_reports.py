@@ -8,7 +8,10 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 SLACK_LINE = re.compile(r"^(WC|BC) (setup|hold)_(wns|tns)_ps (-?\d+\.\d+|-?inf)$", re.IGNORECASE)
-COUNT_LINE = re.compile(r"^(cells|nets_routed|nets_unrouted) (\d+)$")
+ASYNC_LINE = re.compile(r"^(WC|BC) (recovery|removal)_wns_ps (-?\d+\.\d+|none)$")
+COUNT_LINE = re.compile(r"^(cells|nets_routed|nets_unrouted|async_pins) (\d+)$")
+# the synchronizer's input is asynchronous, so its two registers have no timed reset path
+UNTIMED_RESET_UNITS = ("mel_rst_sync",)
 LIMITS = ("max_slew", "max_capacitance", "max_fanout")
 LIMIT_LINE = re.compile(r"^(WC|BC|all) (max_slew|max_capacitance|max_fanout)_violations (\d+)$")
 FANOUT_LIMIT_LINE = re.compile(r"^max_fanout_limit (none|\d+(?:\.\d+)?(?:e[+-]?\d+)?)$")
@@ -20,12 +23,16 @@ def read_corners(path, errors):
     figures = {}
     for number, line in enumerate(path.read_text().splitlines(), 1):
         slack = SLACK_LINE.match(line)
+        async_slack = ASYNC_LINE.match(line)
         count = COUNT_LINE.match(line)
         limit = LIMIT_LINE.match(line)
         fanout_limit = FANOUT_LIMIT_LINE.match(line)
         if slack:
             corner, check, kind, value = slack.groups()
             figures[(corner.upper(), check, kind)] = float(value)
+        elif async_slack:
+            corner, check, value = async_slack.groups()
+            figures[(corner, check, "wns")] = None if value == "none" else float(value)
         elif count:
             figures[count.group(1)] = int(count.group(2))
         elif limit:
@@ -40,11 +47,14 @@ def read_corners(path, errors):
             for kind in ("wns", "tns"):
                 if (corner, check, kind) not in figures:
                     errors.append(f"{path}: no {check} {kind} at {corner}")
+        for check in ("recovery", "removal"):
+            if (corner, check, "wns") not in figures:
+                errors.append(f"{path}: no {check} wns at {corner}")
     for scope in CORNERS + ("all",):
         for kind in LIMITS:
             if (scope, kind) not in figures:
                 errors.append(f"{path}: no {kind} violation count for {scope}")
-    for key in ("cells", "nets_routed", "nets_unrouted", "max_fanout_limit"):
+    for key in ("cells", "nets_routed", "nets_unrouted", "async_pins", "max_fanout_limit"):
         if key not in figures:
             errors.append(f"{path}: no {key}")
     return figures
@@ -94,21 +104,27 @@ def check_unit(folder):
         if total < max(counts) or (total > 0) != (sum(counts) > 0):
             errors.append(f"{unit}: {kind} counts by corner {counts} disagree with {total} over all corners")
     for corner in CORNERS:
-        for check in ("setup", "hold"):
+        for check in ("setup", "hold", "recovery", "removal"):
             wns = figures.get((corner, check, "wns"))
             if wns is not None and wns < 0:
                 errors.append(f"{unit}: negative {check} slack at {corner} ({wns:.1f} ps)")
+        for check in ("recovery", "removal"):
+            key = (corner, check, "wns")
+            if key in figures and figures[key] is None and figures.get("async_pins") \
+                    and unit not in UNTIMED_RESET_UNITS:
+                errors.append(f"{unit}: {figures['async_pins']} reset pins but no {check} path at {corner}")
     return figures, errors
 
 
 def row(unit, figures):
     def slack(corner, check, kind):
         value = figures[(corner, check, kind)]
-        return "-" if abs(value) > 1e20 else f"{value:.1f}"
+        return "-" if value is None or abs(value) > 1e20 else f"{value:.1f}"
 
     columns = [unit, str(figures["cells"])]
     for corner in CORNERS:
-        columns += [slack(corner, "setup", "wns"), slack(corner, "setup", "tns"), slack(corner, "hold", "wns")]
+        columns += [slack(corner, "setup", "wns"), slack(corner, "setup", "tns"), slack(corner, "hold", "wns"),
+                    slack(corner, "recovery", "wns"), slack(corner, "removal", "wns")]
     for corner in CORNERS:
         columns.append("/".join(str(figures[(corner, kind)]) for kind in LIMITS))
     columns += [figures["max_fanout_limit"], str(figures["drc"]), str(figures["nets_routed"]), str(figures["nets_unrouted"])]
@@ -120,7 +136,8 @@ def main():
     parser.add_argument("folders", nargs="+", type=Path, help="unit folders under build/pnr")
     args = parser.parse_args()
 
-    header = ["unit", "cells", "wc_wns", "wc_tns", "wc_hold", "bc_wns", "bc_tns", "bc_hold",
+    header = ["unit", "cells", "wc_wns", "wc_tns", "wc_hold", "wc_recov", "wc_remov",
+              "bc_wns", "bc_tns", "bc_hold", "bc_recov", "bc_remov",
               "wc_s/c/f", "bc_s/c/f", "fo_limit", "drc", "routed", "unrouted"]
     print(" ".join(f"{column:>10}" for column in header))
     failed = False

@@ -23,9 +23,11 @@ create_clock -name port_clk -period $clk_period
 set_clock_latency -source $tree_latency [get_clocks port_clk]
 set_clock_uncertainty 50 [all_clocks]
 
-# data ports
+# Data ports and the unit reset. In mel_top every unit's rst_n comes from the register of the
+# reset synchronizer, so its release is timed like any other input, and the recovery and removal
+# checks of the unit's reset tree are reported at both corners.
 set data_inputs [all_inputs]
-foreach port [get_ports -quiet {clk rst_n rst_n_in}] {
+foreach port [get_ports -quiet {clk rst_n_in}] {
   set data_inputs [lsearch -inline -all -not -exact $data_inputs $port]
 }
 set_input_delay -clock port_clk -max $input_max $data_inputs
@@ -33,9 +35,9 @@ set_input_delay -clock port_clk -min $input_min $data_inputs
 set_output_delay -clock port_clk -max $output_max [all_outputs]
 set_output_delay -clock port_clk -min $output_min [all_outputs]
 
-# The reset input gets no delay and is not timed, because it is unbuffered before placement.
-# Its release is synchronized inside mel_top (rst_n_in of mel_rst_sync).
-set reset_port [get_ports -quiet {rst_n rst_n_in}]
-if {[llength $reset_port] > 0} {
-  set_false_path -from $reset_port
+# The input of the reset synchronizer is asynchronous to the clock and is not timed. Only the
+# synchronizer's own two registers see it.
+set async_reset [get_ports -quiet rst_n_in]
+if {[llength $async_reset] > 0} {
+  set_false_path -from $async_reset
 }

@@ -10,6 +10,31 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Recovery and removal slack by corner, over the asynchronous set and clear pins of the registers.
+# A unit without such pins writes none.
+set async_pins [all_registers -async_pins]
+puts $report [format "async_pins %d" [llength $async_pins]]
+foreach corner $::env(CORNERS) {
+  foreach {check min_max} {recovery max removal min} {
+    set worst none
+    if {[llength $async_pins] > 0} {
+      set ends [find_timing_paths -to $async_pins -path_delay $min_max -scenes $corner \
+        -group_path_count 1 -sort_by_slack]
+      foreach end $ends {
+        set slack [get_property $end slack]
+        if {$worst eq "none" || $slack < $worst} {
+          set worst $slack
+        }
+      }
+    }
+    if {$worst eq "none"} {
+      puts $report [format "%s %s_wns_ps none" $corner $check]
+    } else {
+      puts $report [format "%s %s_wns_ps %.1f" $corner $check $worst]
+    }
+  }
+}
+
 # Limit violations by corner, counted from the violator report, which is also kept whole.
 # The counts over all corners come from the timer's own counters and must agree with them.
 set limits [open $::env(REPORTS_DIR)/6_limits.rpt w]
