@@ -72,6 +72,26 @@ report_checks -path_count 50 -path_delay max > $outdir/timing_max.rpt
 report_checks -path_count 50 -format end > $outdir/worst_paths.rpt
 report_estimate -path_count 4 > $outdir/estimate.rpt
 
+# Recovery at the asynchronous set and clear pins. In mel_top their reset comes from the synchronizer's
+# register, and a unit alone takes it at its rst_n, timed like its other inputs.
+set async_pins [all_registers -async_pins]
+set recovery none
+if {[llength $async_pins] > 0} {
+  report_checks -to $async_pins -path_count 1 > $outdir/recovery.rpt
+  report_checks -to $async_pins -path_count 1 -format end > $outdir/recovery_end.tmp
+  set fh [open $outdir/recovery_end.tmp]
+  foreach line [split [read $fh] "\n"] {
+    if {[regexp {^Endpoint \S+, slack (-?[0-9.]+)} $line -> slack]} {
+      set recovery [format %.1f $slack]
+    }
+  }
+  close $fh
+  file delete $outdir/recovery_end.tmp
+  if {$recovery eq "none"} {
+    error "no recovery path to [llength $async_pins] asynchronous pins"
+  }
+}
+
 # the estimate's paths as {slack from to kind}, where a pin with a "/" is a register pin
 proc estimate_paths {path} {
   set paths {}
@@ -252,6 +272,7 @@ if {$top eq "mel_top"} {
 report_cell_usage -flat > $outdir/cells_flat.rpt
 puts $summary [format "%-12s %10.1f %12.1f %12.1f %8s %12s" $top [worst_slack -max] [total_negative_slack -max] \
   [lindex $est_paths 0 0] {*}[lindex [read_usage $outdir/cells_flat.rpt] 1]]
+puts $summary [format "recovery_wns_ps %s over %d asynchronous pins" $recovery [llength $async_pins]]
 close $summary
 report_wns -max
 report_tns -max
