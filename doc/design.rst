@@ -1168,7 +1168,8 @@ Every array of more than 4,096 bits sits behind one of two wrappers:
 ``mel_ram_1r1w`` (one read port and one write port) and ``mel_ram_1p`` (one
 port for both). Both read synchronously, and read data holds while the read
 enable is low. A read and a write of the same address in one cycle leave
-the read data undefined, and an assertion flags it. ``mel_fifo`` keeps its
+the read data undefined, and an assertion flags it. A write of
+``mel_ram_1p`` leaves the read data undefined until the next read. ``mel_fifo`` keeps its
 entries in ``mel_ram_1r1w`` once they hold more than 4,096 bits. It reads the
 next head every cycle and takes an entry pushed into an empty queue around
 the RAM, so its ports behave exactly as those of the flop queue.

@@ -96,16 +96,18 @@ Ports
      - level interrupt of each completion ring
 
 The AXI4-Lite port takes one write and one read at a time. AW and W may
-arrive in either order. The ``*prot`` inputs are ignored. A write to a
-read-only or unlisted register is ignored and answered OKAY, and a read of
-an unlisted address returns 0 with OKAY. The only SLVERR is a CMD_POST
+arrive in either order. A write changes only the bytes that WSTRB
+enables. Address bits [1:0] are ignored. The ``*prot`` inputs are
+ignored. A write to a read-only or unlisted register is ignored and
+answered OKAY, and a read of an unlisted address returns 0 with OKAY. The only SLVERR is a CMD_POST
 write while the command queue is full.
 
 The AXI4 manager port issues INCR bursts of 1 to 64 beats of 64 bytes
 (``AxSIZE`` = 6), every burst 64-byte aligned and never crossing a 4 KiB
 boundary. ``AxCACHE`` is 0011 and ``AxPROT`` is 000. Read data and write
-responses are always accepted (``m_axi_rready`` and ``m_axi_bready`` are
-high outside reset). The engine never has a read outstanding to an address
+responses are always accepted. ``m_axi_rready`` and ``m_axi_bready`` rise
+with the ready outputs of the AXI4-Lite port (section Reset) and stay high
+until the next reset. The engine never has a read outstanding to an address
 that it has a write outstanding to, provided that software keeps the areas
 apart as section Overlapping areas requires. Completion records of ring n
 are written with AXI ID n, so their responses return in order. Every other
@@ -161,7 +163,8 @@ Registers
 
 Registers are 32 bits wide at 32-bit aligned byte addresses. Access types
 are RW (read and write), RO (read only), WO (write only, reads return 0)
-and W1C (write 1 to clear). Reserved fields read 0 and ignore writes.
+and W1C (write 1 to clear). Reserved fields read 0 and ignore writes. A
+register whose reset value is not given resets to 0.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -185,13 +188,15 @@ Global registers
    * - 0x008
      - CTRL
      - RW
-     - [0] ENABLE, descriptor fetch allowed. [1] QUIESCE, no new fetch
+     - [0] ENABLE, descriptor fetch allowed and posted commands taken
+       from the queue. [1] QUIESCE, no new fetch, no posted command taken
        and no new AXI transaction, while outstanding ones complete.
        Reset 0
    * - 0x00C
      - STATUS
      - RO
      - [0] IDLE, no job in the table and no AXI transaction outstanding.
+       A job leaves the table once its record write has returned.
        [1] FATAL, the response watchdog fired. [2] RD_IDLE, no read
        outstanding. [3] WR_IDLE, no write outstanding
    * - 0x010
@@ -205,7 +210,10 @@ Global registers
    * - 0x018
      - WATCHDOG
      - RW
-     - response watchdog limit in cycles, 0 turns it off. Reset 0x00100000
+     - response watchdog limit in cycles, 0 turns it off. STATUS.FATAL
+       is set after WATCHDOG consecutive cycles in which transactions are
+       outstanding and no read beat, write beat or write response is
+       transferred. Reset 0x00100000
    * - 0x020
      - PERF_CYCLES
      - RO
@@ -259,16 +267,19 @@ Ring n (0 to 3) has its registers at 0x100 + 0x20 * n.
    * - +0x08
      - SQ_SIZE
      - RW
-     - [3:0] log2 of the entry count, 1 to 12
+     - [3:0] log2 of the entry count, 1 to 12, other values are not
+       allowed
    * - +0x0C
      - SQ_TAIL
      - RW
-     - [11:0] producer index, the doorbell
+     - [11:0] producer index, the doorbell. Values at or above the ring
+       size are not allowed
    * - +0x10
      - SQ_HEAD
      - RW
      - [11:0] index of the next descriptor to fetch. Writable only while
-       SQ_CTRL.ENABLE is clear or the ring is halted
+       SQ_CTRL.ENABLE is clear or the ring is halted. Values at or above
+       the ring size are not allowed
    * - +0x14
      - SQ_WEIGHT
      - RW
@@ -309,7 +320,8 @@ bytes, so a ring of 2^k entries takes 16 * 2^k bytes.
    * - +0x08
      - CQ_SIZE
      - RW
-     - [3:0] log2 of the entry count, 1 to 12
+     - [3:0] log2 of the entry count, 1 to 12, other values are not
+       allowed
    * - +0x0C
      - CQ_TAIL
      - RO
@@ -317,7 +329,8 @@ bytes, so a ring of 2^k entries takes 16 * 2^k bytes.
    * - +0x10
      - CQ_HEAD
      - RW
-     - [11:0] consumer index written by the host
+     - [11:0] consumer index written by the host. Values at or above the
+       ring size are not allowed
    * - +0x14
      - CQ_IRQ_COUNT
      - RW
@@ -331,8 +344,9 @@ bytes, so a ring of 2^k entries takes 16 * 2^k bytes.
      - CQ_STATUS
      - RW
      - [0] FAULTED after a record write error, W1C, and clearing it
-       restarts the ring. [31:16] records dropped while faulted, cleared
-       with FAULTED
+       restarts the ring, whose next record is written at CQ_TAIL, the
+       slot of the failed record. [31:16] records dropped while faulted,
+       not counting the record whose write failed, cleared with FAULTED
 
 ``irq[n]`` is high while IRQ_ENABLE is set, CQ_TAIL differs from CQ_HEAD,
 and either ``(CQ_TAIL - CQ_HEAD) mod size`` has reached the threshold or
@@ -648,6 +662,10 @@ SQ_HALTED. If it was not, a host that restarts the ring without moving
 SQ_HEAD gets one BAD_DESC record for it, and its bytes are never run as a
 command.
 
+A pair whose first slot completes with SQ_HALTED does not take its
+extension, which completes with SQ_HALTED in a command record when it was
+fetched and otherwise stays at SQ_HEAD.
+
 Tensors
 -------
 
@@ -737,8 +755,9 @@ Record i of completion ring n is the 16 bytes at CQ_BASE + 16 * i.
 A descriptor whose read failed has no fields, so its record carries the
 code, phase, ring and ring index and zeros elsewhere. A job that fails an
 admission check has version 0 in its record, and one that fails a start
-check has the version it took. A command's record carries its host tag, the
-context, the code, the phase and the kind, and a command from a submission
+check has the version it took. A descriptor that completes with SQ_HALTED
+has version 0. A command's record carries its host tag, the context, the
+code, the phase and the kind, and a command from a submission
 ring also its ring and ring index, with zeros elsewhere. Every fetched
 descriptor and every queued command yields exactly one record, except
 while the target completion ring is faulted (section Errors). Records are
@@ -937,8 +956,10 @@ number to PROF_COMMIT.
 
 A commit makes the staging buffer the slot's pending buffer. The pending
 buffer becomes current, with the version incremented, once no admitted job
-holds the slot's old buffer, and this happens within 32 cycles of the last
-such job's completion record being acknowledged. The first commit of a slot
+holds the slot's old buffer, the one that the slot's last switch replaced.
+Jobs on the current buffer do not hold a commit. The switch happens within
+32 cycles of the OKAY response to the record write of the last job that
+held the old buffer. The first commit of a slot
 becomes current at once. Jobs admitted after that take the new current
 buffer, and jobs already admitted keep the buffer they took until their
 record is written, so a job runs on exactly one version, which its record
@@ -1035,7 +1056,8 @@ context, when a check fails. The first check that fails gives the code.
      - BAD_DESC (0x01)
      - the check uses the buffer current at admission; the record has
        version 0
-   * - **at start**, context state INVALID
+   * - **at start**, context state INVALID, or RING 1, 2 or above 10 in
+       its entry
      - CTX_INVALID (0x08)
      -
    * - context SUSPENDED
@@ -1077,12 +1099,13 @@ submission ring. No command waits for a context to be unpinned.
        CMD_TAG
    * - 2 DELETE
      - Aborts the older unfinished jobs of the context, then writes state
-       INVALID
+       INVALID and changes nothing else
    * - 3 SUSPEND
-     - Waits for the older jobs, then writes state SUSPENDED. Later jobs
-       complete with CTX_SUSPENDED
+     - Waits for the older jobs, then writes state SUSPENDED and changes
+       nothing else. Later jobs complete with CTX_SUSPENDED
    * - 4 RESUME
-     - Writes state ACTIVE when the state is SUSPENDED or FAULTED
+     - Writes state ACTIVE when the state is SUSPENDED or FAULTED, and
+       changes nothing else
    * - 5 MIGRATE
      - Waits for the older jobs, copies every non-FRESH head from
        ``area[select[h]]`` to the same offsets of the new area A through
@@ -1131,6 +1154,8 @@ ROLLBACK of it is refused in this way. On a context that
 is not ACTIVE, or whose fault bit is set, ROLLBACK completes with the code
 of that state and writes nothing.
 
+A command is checked for BAD_DESC (a descriptor from a ring), BAD_CMD and
+BAD_CTX, in that order, at admission, before the state codes at its start.
 A command on a context at or beyond the context count completes with
 BAD_CTX. A command on a context whose state does not allow it completes
 with the code of that state (CTX_INVALID, CTX_SUSPENDED or CTX_FAULTED) and
@@ -1148,7 +1173,9 @@ only RESET clears it. An aborted job that
 has not started completes at once with ABORTED. One that has started stops
 issuing passes, discards its pages without writing them back, waits for all
 its outstanding reads and writes, and completes with ABORTED, so the
-context keeps the selects it had. The host may change a table entry in
+context keeps the selects it had. A started job that had already met an
+error when it was aborted completes with that error's code or with
+ABORTED and writes no FAULTED entry. The host may change a table entry in
 memory only for a context that is suspended, deleted or not cached, and
 then issues INVALIDATE.
 
@@ -1213,7 +1240,8 @@ Completion codes:
      - DESC_READ (0x10)
      - record with the ring and ring index; the submission ring halts, and
        younger descriptors of that ring already fetched complete with
-       SQ_HALTED (0x19) without running, until SQ_CTRL.RESTART
+       SQ_HALTED (0x19) without running, until SQ_CTRL.RESTART. Each
+       fetched slot of a pair gets its own record (section Extension slot)
    * - context table read returned an error
      - CTX_READ (0x11)
      - every admitted job of the context completes with this code, the
@@ -1249,7 +1277,8 @@ Completion codes:
        fetching; jobs holding slots in it still complete and release their
        resources, and their records are dropped and counted, until the
        host clears FAULTED
-   * - no AXI response within WATCHDOG cycles
+   * - WATCHDOG consecutive cycles with transactions outstanding and no
+       read beat, write beat or write response transferred
      - none
      - STATUS.FATAL, every ``irq`` line rises, no new transaction is issued
        and no select changes; a joint reset is required

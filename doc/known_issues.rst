@@ -107,9 +107,8 @@ No test is listed as a known failure.
        check of mel_top) then fire at that edge. Coverage runs start from
        zero, and ``make test`` keeps the random start in the simulator.
    * - Features of later releases not built
-     - A chunked parallel prefill path, FP8 E4M3 activations with
-       per-token scales, BF16 spill of idle states with stochastic
-       rounding and head dimension 256 are not in the RTL.
+     - A chunked parallel prefill path, BF16 spill of idle states with
+       stochastic rounding and head dimension 256 are not in the RTL.
    * - A snapshot holds its head for the read-out
      - After the pass of a snapshot token the head's page waits until its
        state has been read out, 1,032 beats at d = 128, while other heads
