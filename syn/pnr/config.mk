@@ -56,10 +56,10 @@ export DETAILED_ROUTE_END_ITERATION = 20
 # Hold is repaired to 5 ps rather than 0, because the slack after extraction at BC can come out
 # up to 2 ps below the estimate that repair works from. On the large die of mel_fmap the estimate
 # after global routing comes out up to 14 ps above the extracted hold slack at BC, so its margin
-# is 20 ps. On mel_norm it came out 7 ps above, so its margin is 15 ps.
+# is 20 ps. On mel_norm it came out 7 ps above and on mel_array 10 ps, so their margin is 15 ps.
 ifeq ($(UNIT),mel_fmap)
 export HOLD_SLACK_MARGIN = 20
-else ifeq ($(UNIT),mel_norm)
+else ifneq ($(filter $(UNIT),mel_norm mel_array),)
 export HOLD_SLACK_MARGIN = 15
 else
 export HOLD_SLACK_MARGIN = 5
