@@ -912,7 +912,8 @@ reads and writes each burst of areas ``cur-i`` and ``-i`` once and nothing
 else.
 The table lists the unit tests of the copy engine, the context cache, the
 pass order, the record order, the refused commands, ring contexts, the
-address carries, the response watchdog and the macro RAMs.
+address carries, the take-over of an extension slot, the response watchdog and
+the macro RAMs.
 
 .. list-table::
    :header-rows: 1
@@ -1045,6 +1046,14 @@ address carries, the response watchdog and the macro RAMs.
        cycles after the spill, then RESUME and a job on each context.
      - STATE_WRITE with the context faulted, OK after RESUME, and both
        failures raised while the snapshot was still being read out.
+   * - sched_admit_take_alloc
+     - Two pairs on mel_sched_admit whose extension slot is taken over in
+       the cycle that it is allocated, into an entry last held by a job of
+       another ring and into one last held by a posted command, with a job
+       of the ring behind the second pair.
+     - Each pair is admitted once with OK and takes its extension from the
+       taken entry, which is dropped without admission, the job behind
+       follows, and both take-overs fall in the cycle of the allocation.
    * - csr_desc_carry
      - Four rings whose bases lie just below a 4 GiB boundary, one of them
        below 2^63, fetched through two wraps each. Ring 0 is first fetched

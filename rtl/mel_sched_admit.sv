@@ -386,15 +386,17 @@ module mel_sched_admit
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */  // rst_n also gates the assertions, which is no logic
 
-  // the taken slot is a younger entry of the same ring that leaves without a record
+  // The taken slot is a younger entry of the same ring that leaves without a record. It is
+  // checked a cycle after the answer, because an entry allocated in the cycle of the answer
+  // holds its allocation only from the next edge.
   a_take_same_ring :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ext_req_valid && ext_rsp_valid && ext_rsp.way == MEL_EXT_TAKE |->
-      alloc_q[job_idx_t'(ext_rsp.job)].sq == held_sq_q &&
-      !alloc_q[job_idx_t'(ext_rsp.job)].is_cmd && job_idx_t'(ext_rsp.job) != held_idx_q)
+      ext_req_valid && ext_rsp_valid && ext_rsp.way == MEL_EXT_TAKE |=>
+      alloc_q[take_idx_q].sq == held_sq_q && !alloc_q[take_idx_q].is_cmd &&
+      take_idx_q != held_idx_q)
   else
     $error(
-        "mel_sched_admit: entry %0d taken as the extension of entry %0d", ext_rsp.job, held_idx_q
+        "mel_sched_admit: entry %0d taken as the extension of entry %0d", take_idx_q, held_idx_q
     );
 
   a_absorbed_not_admitted :

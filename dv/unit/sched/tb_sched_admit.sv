@@ -123,8 +123,15 @@ module tb_sched_admit;
   mel_ext_req_t asked[$];
   int unsigned copied[$];
 
+  // asks answered with an entry that is allocated in the same cycle and still holds the
+  // allocation of another ring or of a posted command
+  int unsigned taken_in_alloc = 0;
+
   always @(posedge clk) begin
     if (rst_n) begin
+      if (ext_req_valid && ext_rsp.way == MEL_EXT_TAKE && alloc_fire && alloc_idx == ext_rsp.job &&
+          (alloc_q[int'(ext_rsp.job)].sq != ext_req.sq || alloc_q[int'(ext_rsp.job)].is_cmd))
+        taken_in_alloc++;
       if (adm_fire) admitted.push_back('{idx: adm_idx, code: adm_code, acquire: adm_acquire});
       if (adm_fire && prof_acq_valid != adm_acquire) fail("profile taken apart from admission");
       if (drop_valid) dropped.push_back(drop_idx);
@@ -196,6 +203,56 @@ module tb_sched_admit;
     };
     @(posedge clk);
     alloc_fire <= 1'b0;
+  endtask
+
+  function automatic mel_alloc_t ring_alloc(input int sq, input int index);
+    return '{is_cmd: 1'b0, sq: 2'(sq), sq_index: MEL_RING_W'(index), cq: 2'(sq), cmd: '0};
+  endfunction
+
+  // a posted command lands with its allocation
+  task automatic post_cmd(input int j, input mel_cmd_op_e op);
+    @(posedge clk);
+    alloc_fire <= 1'b1;
+    alloc_idx <= MEL_JOB_W'(j);
+    landed[j] <= 1'b1;
+    desc_err[j] <= 1'b0;
+    is_cmd[j] <= 1'b1;
+    cmd_rsvd[j] <= 1'b0;
+    ext_landed[j] <= 1'b0;
+    ext_err[j] <= 1'b0;
+    alloc_q[j] <= '0;
+    alloc_q[j].is_cmd <= 1'b1;
+    alloc_q[j].cmd.op <= op;
+    alloc_q[j].cmd.ctx <= 16'd5;
+    desc_q[j] <= '0;
+    @(posedge clk);
+    alloc_fire <= 1'b0;
+  endtask
+
+  // The allocation is driven from the falling edge of the cycle in which the extension is
+  // asked, and the entry is written at the rising edge that ends it, as the job table does.
+  task automatic alloc_in_ask(input int j, input mel_alloc_t a);
+    int waited = 0;
+    @(negedge clk);
+    while (!ext_req_valid && waited < 20) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!ext_req_valid) begin
+      fail($sformatf("no extension asked while entry %0d waited for its allocation", j));
+      return;
+    end
+    alloc_fire <= 1'b1;
+    alloc_idx  <= MEL_JOB_W'(j);
+    @(posedge clk);
+    alloc_fire <= 1'b0;
+    landed[j] <= 1'b0;
+    desc_err[j] <= 1'b0;
+    is_cmd[j] <= 1'b0;
+    cmd_rsvd[j] <= 1'b0;
+    ext_landed[j] <= 1'b0;
+    ext_err[j] <= 1'b0;
+    alloc_q[j] <= a;
   endtask
 
   task automatic land(input int j, input mel_desc_t d, input bit err);
@@ -411,6 +468,63 @@ module tb_sched_admit;
     if (asked.size() != 3) fail("first slot read error: extension asked");
   endtask
 
+  // slot i + 1 allocated into a reused entry in the cycle that slot i asks for it
+  task automatic test_take_alloc();
+    int unsigned drops;
+
+    slot_committed[1] = 1'b1;
+    slot_committed[2] = 1'b1;
+    slot_fp8_in[2] = 1'b1;
+
+    // entry 10 last held a job of ring 2, entry 12 a posted command
+    alloc(10, 2, 5);
+    land(10, job_desc(1, 1'b0), 1'b0);
+    expect_admit(10, MEL_ERR_OK, 1'b1, "ring 2 job");
+    post_cmd(12, MEL_CMD_SUSPEND);
+    expect_admit(12, MEL_ERR_OK, 1'b0, "posted command");
+
+    // ring 1 slot 8 goes to entry 10 as slot 7 in entry 8 asks for it
+    answer_way = MEL_EXT_TAKE;
+    answer_job = 10;
+    alloc(8, 1, 7);
+    land(8, job_desc(2, 1'b1), 1'b0);
+    alloc_in_ask(10, ring_alloc(1, 8));
+    expect_quiet("take-over of entry 10 before arrival");
+    if (asked.size() != 1 || asked[0].job != 8 || asked[0].sq != 2'd1 ||
+        asked[0].sq_index != MEL_RING_W'(7))
+      fail($sformatf("take-over of entry 10: extension asked as %p", asked));
+    land(10, mel_desc_t'(good_ext()), 1'b0);
+    expect_admit(8, MEL_ERR_OK, 1'b1, "take-over of entry 10");
+    expect_quiet("take-over of entry 10, taken entry");
+    if (dropped.size() != 1 || dropped[0] != 10)
+      fail($sformatf("take-over of entry 10: dropped %p", dropped));
+    if (copied.size() != 1 || copied[0] != 10)
+      fail($sformatf("take-over of entry 10: copied %p", copied));
+
+    // ring 3 slot 1 goes to entry 12, and the ring's next job follows the pair
+    answer_job = 12;
+    drops = dropped.size();
+    alloc(9, 3, 0);
+    land(9, job_desc(2, 1'b1), 1'b0);
+    alloc_in_ask(12, ring_alloc(3, 1));
+    alloc(13, 3, 2);
+    land(13, job_desc(1, 1'b0), 1'b0);
+    if (asked.size() != 2 || asked[1].job != 9 || asked[1].sq != 2'd3 || asked[1].sq_index != '0)
+      fail($sformatf("take-over of entry 12: extension asked as %p", asked));
+    land(12, mel_desc_t'(good_ext()), 1'b0);
+    expect_admit(9, MEL_ERR_OK, 1'b1, "take-over of entry 12");
+    expect_admit(13, MEL_ERR_OK, 1'b1, "job behind the take-over of entry 12");
+    expect_quiet("take-over of entry 12, taken entry");
+    if (dropped.size() != drops + 1 || dropped[$] != 12)
+      fail($sformatf("take-over of entry 12: dropped %p", dropped));
+    if (copied.size() != 2 || copied[1] != 12)
+      fail($sformatf("take-over of entry 12: copied %p", copied));
+
+    if (taken_in_alloc != 2)
+      fail($sformatf(
+           "%0d extensions taken in the cycle of their allocation, expected 2", taken_in_alloc));
+  endtask
+
   string test_name = "checks";
 
   initial begin
@@ -428,8 +542,9 @@ module tb_sched_admit;
     wait_cycles(2);
     case (test_name)
       "checks": test_checks();
-      "take":   test_take();
-      default:  fail($sformatf("unknown test %s", test_name));
+      "take": test_take();
+      "take_alloc": test_take_alloc();
+      default: fail($sformatf("unknown test %s", test_name));
     endcase
     wait_cycles(5);
     if (errors != 0) begin
