@@ -142,7 +142,7 @@ and scale words written with byte strobes. BF16 jobs run as in release 1.1.
    * - Worst slack of mel_top at 333 MHz, slow corner
      - +85.7 ps
      - ``make gates``
-   * - Layout of the units whose RTL changed
+   * - Layout of every unit of ``PNR_UNITS``, with the unit reset timed
      - all pass
      - ``make pnr``
 

@@ -161,8 +161,8 @@ of OpenROAD-flow-scripts at 333 MHz, and timed after extraction at the slow
 ([syn/pnr/constraint.sdc](syn/pnr/constraint.sdc)) serve every unit. `make pnr`
 lays out the units of `PNR_UNITS` in turn, and `make pnr UNIT=mel_fp_fma` lays
 out one, in `build/pnr/<unit>/`. A unit fails on a missing report or count, an
-unrouted net, a router DRC violation, negative setup or hold slack, or any
-violation of a slew, capacitance or fanout limit at either corner
+unrouted net, a router DRC violation, negative setup, hold, recovery or
+removal slack, reset pins without a timed path, or any violation of a slew, capacitance or fanout limit at either corner
 ([syn/pnr/check_reports.py](syn/pnr/check_reports.py)), and when its
 routed netlist is not proved equal to its RTL. Hold repair after global
 routing is followed by one more repair of slew and capacitance, and of hold
@@ -170,7 +170,11 @@ where that takes it below the margin ([syn/pnr/grt_repair.tcl](syn/pnr/grt_repai
 
 Ports are timed from a virtual clock whose latency stands for the insertion
 delay of the mel_top clock tree, as the constraint file states, so that a port
-path is timed as one between registers on the same tree.
+path is timed as one between registers on the same tree. The unit reset
+`rst_n` is one of these ports, because in mel_top every unit takes its
+reset from the register of the reset synchronizer, so the release of each
+unit's reset tree is timed at both corners. Only the asynchronous input of
+mel_rst_sync is not timed.
 
 A block past 40,000 cells is laid out at a reduced size or by its parts:
 
@@ -262,18 +266,20 @@ step of `make gates`, which runs the recipe of `make synth`:
 | mel_err within mel_top | 0 ps or more | +1,247.9 ps | 0 | +46.3 ps or more | 3,592 | `make gates` |
 | mel_fp_mul, mel_fp_add, mel_fp_fma alone | 0 ps or more | +1,479.8, +1,095.6, +1,060.5 ps | 0 | +1,553.7 ps (mel_fp_mul), +1,176.5 ps (mel_fp_add), +1,176.8 ps (mel_fp_fma) | 3,375 (mel_fp_mul), 1,467 (mel_fp_add), 5,730 (mel_fp_fma) | `make synth-unit TOP=...` |
 | mel_array_cell alone | 0 ps or more | +1,115.2 ps | 0 | +1,213.0 ps | 12,417 | `make synth-unit TOP=mel_array_cell` |
-| mel_csr alone | 0 ps or more | +972.1 ps | 0 | +773.9 ps | 13,826 | `make synth-unit TOP=mel_csr` |
-| mel_rd alone | 0 ps or more | +350.0 ps | 0 | +457.1 ps | 20,202 | `make synth-unit TOP=mel_rd` |
+| mel_csr alone | 0 ps or more | +450.8 ps | 0 | +453.8 ps | 15,607 | `make synth-unit TOP=mel_csr` |
+| mel_rd alone | 0 ps or more | +226.3 ps | 0 | +342.2 ps | 20,167 | `make synth-unit TOP=mel_rd` |
 | mel_wr alone | 0 ps or more | +503.7 ps | 0 | +591.3 ps | 14,501 | `make synth-unit TOP=mel_wr` |
 
 The rows of units alone come from `make synth-unit`, whose ports carry the
-constraints' 600 ps input and output delays. The mel_wr row was measured
-with its registered readies. The rows of mel_fp_mul, mel_fp_add,
-mel_fp_fma and mel_array_cell come from release 1.0, whose RTL of those
-modules is unchanged. The mel_rd and mel_csr rows come from release 1.0
-too, before the beat strobe of mel_rd's performance counter was taken from
-the R handshake without a register and before CMD_CONFIG took its ring,
-first head and count fields.
+constraints' 600 ps input and output delays, rst_n among them. The rows
+of mel_csr, mel_rd and mel_wr were measured on the final RTL, and
+synthesis also times the recovery of their reset pins, met by 2,207.8 ps
+(mel_csr) and 2,285.1 ps (mel_rd and mel_wr) on the reset net without its
+tree, which layout builds. The mel_csr row is lower than in release 1.0
+because its latest path now runs from the extension ask of the scheduler
+into the fetch entries. The rows of mel_fp_mul, mel_fp_add, mel_fp_fma
+and mel_array_cell come from release 1.0, whose RTL of those modules is
+unchanged, and these units have no reset.
 
 The mel_top rows come from the third run of `make gates` on the RTL with
 E4M3 inputs and outputs, which meets 333 MHz with 85.7 ps to spare. Its
@@ -294,53 +300,58 @@ The synthesized mel_top passes the reset check from unknown state and
 decode_d128_h1 in `make gates`.
 
 Layout of single units at 333 MHz, slack after extraction at the slow (WC)
-and fast (BC) corners. Every unit of `PNR_UNITS` was laid out on the RTL
-with ring contexts (`make -j3 pnr PNR_CORES=2`, with the scheduler units
-and mel_rd in a run of their own) and passes. The units whose RTL the
-E4M3 work changed were laid out again on it and pass: mel_csr, mel_prof,
-mel_sched_jobs, mel_sched_pages, mel_sched, mel_fmap_lane, mel_fmap_fetch,
-mel_fmap and mel_norm, whose rows below give those layouts. The RTL of
-mel_wr changed only in assertions, and the other units not at all. mel_sched_pages and
-mel_sched were laid out again on the final RTL, after the upper addend of
-the snapshot step was registered, and pass. mel_norm failed its
-first layout on this RTL by 2.0 ps of hold at BC, where the extracted
-slack came out 7 ps below the estimate that hold repair works from, and
-passed its second with a hold margin of 15 ps
-([syn/pnr/config.mk](syn/pnr/config.mk)). Each unit has every net routed,
-no router DRC violation, setup and hold met at both corners and no slew,
-capacitance or fanout violation at either corner, and its routed netlist
-is proved equal to its RTL. Cells are counted after timing repair, and
-every unit was laid out with the port timing of the virtual clock. No
-fanout limit is set by the libraries or the constraints, so that count is
-zero by construction.
+and fast (BC) corners. Every unit of `PNR_UNITS` was laid out again on the
+final RTL with the unit reset timed (`make -j3 pnr PNR_CORES=2`, the
+scheduler units in a run of their own) and passes. mel_array failed its
+first layout by 5.1 ps of hold at BC on a register path of its operand
+delays, where the extracted slack came out 10 ps below the estimate that
+hold repair works from, and passed its second with a hold margin of 15 ps,
+as mel_norm has ([syn/pnr/config.mk](syn/pnr/config.mk)). Each unit has
+every net routed, no router DRC violation, setup, hold, recovery and
+removal met at both corners and no slew, capacitance or fanout violation
+at either corner, and its routed netlist is proved equal to its RTL. Cells
+are counted after timing repair, and every unit was laid out with the port
+timing of the virtual clock. No fanout limit is set by the libraries or
+the constraints, so that count is zero by construction.
 
-| Unit | Cells | Setup WC / BC | Hold WC / BC | Slew, capacitance and fanout violations WC / BC | Make target |
-|---|---|---|---|---|---|
-| mel_rst_sync | 28 | +2,295.2 / +2,579.3 ps | +83.7 / +11.1 ps | 0 | `make pnr UNIT=mel_rst_sync PNR_CORES=2` |
-| mel_fp_fma | 6,036 | +1,471.7 / +1,681.3 ps | +38.9 / +6.0 ps | 0 | `make pnr UNIT=mel_fp_fma PNR_CORES=2` |
-| mel_fp_mul | 3,353 | +1,590.6 / +1,740.6 ps | +54.1 / +7.2 ps | 0 | `make pnr UNIT=mel_fp_mul PNR_CORES=2` |
-| mel_fp_add | 1,605 | +1,349.6 / +1,627.8 ps | +43.5 / +6.0 ps | 0 | `make pnr UNIT=mel_fp_add PNR_CORES=2` |
-| mel_array_cell | 12,466 | +1,465.4 / +1,679.2 ps | +45.5 / +6.7 ps | 0 | `make pnr UNIT=mel_array_cell PNR_CORES=2` |
-| mel_array_tree | 23,006 | +1,303.0 / +1,606.3 ps | +64.9 / +5.1 ps | 0 | `make pnr UNIT=mel_array_tree PNR_CORES=2` |
-| mel_array_slice | 48,774 | +1,338.8 / +1,622.1 ps | +67.2 / +4.8 ps | 0 | `make pnr UNIT=mel_array_slice PNR_CORES=2` |
-| mel_array (cells and trees as stand-ins) | 132,520 | +1,362.2 / +1,892.1 ps | +55.5 / +2.3 ps | 0 | `make pnr UNIT=mel_array PNR_CORES=2` |
-| mel_norm_recip | 26,031 | +1,686.2 / +1,790.0 ps | +66.8 / +6.0 ps | 0 | `make pnr UNIT=mel_norm_recip PNR_CORES=2` |
-| mel_norm_slice | 72,769 | +1,293.2 / +1,603.2 ps | +68.3 / +5.9 ps | 0 | `make pnr UNIT=mel_norm_slice PNR_CORES=2` |
-| mel_norm (multipliers and FMAs as stand-ins) | 349,746 | +968.0 / +1,448.4 ps | +68.2 / +9.6 ps | 0 | `make pnr UNIT=mel_norm PNR_CORES=2` |
-| mel_csr | 20,836 | +924.2 / +1,401.2 ps | +58.1 / +7.8 ps | 0 | `make pnr UNIT=mel_csr PNR_CORES=2` |
-| mel_err | 5,248 | +919.2 / +1,433.0 ps | +58.9 / +7.7 ps | 0 | `make pnr UNIT=mel_err PNR_CORES=2` |
-| mel_wr | 22,714 | +664.2 / +1,630.7 ps | +52.0 / +7.7 ps | 0 | `make pnr UNIT=mel_wr PNR_CORES=2` |
-| mel_rd | 27,516 | +662.1 / +1,519.9 ps | +43.9 / +7.7 ps | 0 | `make pnr UNIT=mel_rd PNR_CORES=2` |
-| mel_ctx (256 contexts, 4 jobs) | 60,024 | +854.0 / +1,342.6 ps | +66.4 / +3.7 ps | 0 | `make pnr UNIT=mel_ctx PNR_CORES=2` |
-| mel_sched_jobs (256 contexts, 4 jobs) | 63,815 | +882.3 / +1,427.5 ps | +51.6 / +6.5 ps | 0 | `make pnr UNIT=mel_sched_jobs PNR_CORES=2` |
-| mel_sched_pages | 33,558 | +436.9 / +1,119.8 ps | +70.5 / +7.4 ps | 0 | `make pnr UNIT=mel_sched_pages PNR_CORES=2` |
-| mel_sched_copy | 13,539 | +1,147.2 / +1,470.6 ps | +70.3 / +6.1 ps | 0 | `make pnr UNIT=mel_sched_copy PNR_CORES=2` |
-| mel_sched (256 contexts, 4 jobs) | 106,885 | +507.5 / +1,147.5 ps | +45.7 / +3.6 ps | 0 | `make pnr UNIT=mel_sched PNR_CORES=2` |
-| mel_prof | 14,902 | +1,022.0 / +1,393.2 ps | +73.1 / +8.2 ps | 0 | `make pnr UNIT=mel_prof PNR_CORES=2` |
-| mel_fmap_lane | 25,421 | +1,554.5 / +1,729.5 ps | +44.3 / +5.6 ps | 0 | `make pnr UNIT=mel_fmap_lane PNR_CORES=2` |
-| mel_fmap_fetch | 29,581 | +663.0 / +1,236.2 ps | +35.7 / +6.3 ps | 0 | `make pnr UNIT=mel_fmap_fetch PNR_CORES=2` |
-| mel_fmap (lanes as stand-ins) | 199,423 | +503.9 / +963.4 ps | +27.9 / +5.4 ps | 0 | `make pnr UNIT=mel_fmap PNR_CORES=2` |
-| mel_sbuf (2 pages) | 109,004 | +1,054.5 / +1,467.7 ps | +70.2 / +6.0 ps | 0 | `make pnr UNIT=mel_sbuf PNR_CORES=2` |
+Recovery and removal are timed at the asynchronous set and clear pins of
+the registers. A unit with none of them (the arithmetic units, the array
+cell, tree and slice, the reciprocal and a feature-map lane) has no such
+check, written none below. The two registers of mel_rst_sync take the
+asynchronous reset input itself, which is not timed. Against the earlier
+layouts with the reset untimed, the units without a reset came out cell
+for cell the same. The cell counts of the others moved by up to 12.5%
+(mel_fmap from 199,423 to 174,481 cells), although synthesis gives the
+same netlist of mel_fmap under both constraint files (91,792 cells), so
+the difference lies in the repairs of the layout.
+
+| Unit | Cells | Setup WC / BC | Hold WC / BC | Recovery WC / BC | Removal WC / BC | Slew, capacitance and fanout violations WC / BC | Make target |
+|---|---|---|---|---|---|---|---|
+| mel_rst_sync | 28 | +2,295.2 / +2,579.3 ps | +83.7 / +11.1 ps | untimed | untimed | 0 | `make pnr UNIT=mel_rst_sync PNR_CORES=2` |
+| mel_fp_fma | 6,036 | +1,471.7 / +1,681.3 ps | +38.9 / +6.0 ps | none | none | 0 | `make pnr UNIT=mel_fp_fma PNR_CORES=2` |
+| mel_fp_mul | 3,353 | +1,590.6 / +1,740.6 ps | +54.1 / +7.2 ps | none | none | 0 | `make pnr UNIT=mel_fp_mul PNR_CORES=2` |
+| mel_fp_add | 1,605 | +1,349.6 / +1,627.8 ps | +43.5 / +6.0 ps | none | none | 0 | `make pnr UNIT=mel_fp_add PNR_CORES=2` |
+| mel_array_cell | 12,466 | +1,465.4 / +1,679.2 ps | +45.5 / +6.7 ps | none | none | 0 | `make pnr UNIT=mel_array_cell PNR_CORES=2` |
+| mel_array_tree | 23,006 | +1,303.0 / +1,606.3 ps | +64.9 / +5.1 ps | none | none | 0 | `make pnr UNIT=mel_array_tree PNR_CORES=2` |
+| mel_array_slice | 48,774 | +1,338.8 / +1,622.1 ps | +67.2 / +4.8 ps | none | none | 0 | `make pnr UNIT=mel_array_slice PNR_CORES=2` |
+| mel_array (cells and trees as stand-ins) | 131,145 | +1,352.3 / +1,876.6 ps | +64.4 / +7.8 ps | +2,189.6 / +2,044.7 ps | +95.9 / +277.4 ps | 0 | `make pnr UNIT=mel_array PNR_CORES=2` |
+| mel_norm_recip | 26,031 | +1,686.2 / +1,790.0 ps | +66.8 / +6.0 ps | none | none | 0 | `make pnr UNIT=mel_norm_recip PNR_CORES=2` |
+| mel_norm_slice | 72,987 | +1,315.3 / +1,612.9 ps | +70.8 / +7.0 ps | +2,159.7 / +2,013.4 ps | +118.8 / +301.4 ps | 0 | `make pnr UNIT=mel_norm_slice PNR_CORES=2` |
+| mel_norm (multipliers and FMAs as stand-ins) | 338,915 | +1,095.9 / +1,513.2 ps | +48.8 / +7.6 ps | +1,823.8 / +1,866.3 ps | +94.0 / +250.7 ps | 0 | `make pnr UNIT=mel_norm PNR_CORES=2` |
+| mel_csr | 21,108 | +927.0 / +1,430.7 ps | +36.9 / +8.0 ps | +1,781.2 / +1,830.1 ps | +259.9 / +374.9 ps | 0 | `make pnr UNIT=mel_csr PNR_CORES=2` |
+| mel_err | 5,250 | +917.9 / +1,431.4 ps | +57.9 / +7.4 ps | +2,057.7 / +1,964.7 ps | +226.3 / +352.8 ps | 0 | `make pnr UNIT=mel_err PNR_CORES=2` |
+| mel_wr | 22,668 | +649.6 / +1,635.5 ps | +49.5 / +8.0 ps | +2,004.2 / +1,947.1 ps | +194.8 / +336.8 ps | 0 | `make pnr UNIT=mel_wr PNR_CORES=2` |
+| mel_rd | 27,389 | +665.3 / +1,473.5 ps | +43.3 / +7.7 ps | +1,462.9 / +1,674.0 ps | +250.4 / +365.5 ps | 0 | `make pnr UNIT=mel_rd PNR_CORES=2` |
+| mel_ctx (256 contexts, 4 jobs) | 60,029 | +970.1 / +1,374.5 ps | +64.9 / +7.7 ps | +1,513.0 / +1,704.2 ps | +189.1 / +330.7 ps | 0 | `make pnr UNIT=mel_ctx PNR_CORES=2` |
+| mel_sched_jobs (256 contexts, 4 jobs) | 64,124 | +897.1 / +1,415.0 ps | +59.0 / +7.3 ps | +1,634.3 / +1,767.0 ps | +248.5 / +361.5 ps | 0 | `make pnr UNIT=mel_sched_jobs PNR_CORES=2` |
+| mel_sched_pages | 33,573 | +451.2 / +1,120.6 ps | +70.6 / +7.5 ps | +1,753.1 / +1,833.7 ps | +187.9 / +333.5 ps | 0 | `make pnr UNIT=mel_sched_pages PNR_CORES=2` |
+| mel_sched_copy | 13,738 | +1,146.0 / +1,470.0 ps | +70.9 / +7.0 ps | +2,024.7 / +1,947.8 ps | +184.5 / +333.5 ps | 0 | `make pnr UNIT=mel_sched_copy PNR_CORES=2` |
+| mel_sched (256 contexts, 4 jobs) | 106,714 | +460.0 / +1,124.9 ps | +64.4 / +6.9 ps | +1,120.3 / +1,523.7 ps | +259.4 / +359.6 ps | 0 | `make pnr UNIT=mel_sched PNR_CORES=2` |
+| mel_prof | 15,019 | +999.7 / +1,398.5 ps | +73.8 / +8.2 ps | +1,615.0 / +1,762.8 ps | +284.3 / +373.4 ps | 0 | `make pnr UNIT=mel_prof PNR_CORES=2` |
+| mel_fmap_lane | 25,421 | +1,554.5 / +1,729.5 ps | +44.3 / +5.6 ps | none | none | 0 | `make pnr UNIT=mel_fmap_lane PNR_CORES=2` |
+| mel_fmap_fetch | 29,629 | +637.4 / +1,223.6 ps | +40.4 / +5.3 ps | +1,815.9 / +1,858.4 ps | +145.8 / +311.7 ps | 0 | `make pnr UNIT=mel_fmap_fetch PNR_CORES=2` |
+| mel_fmap (lanes as stand-ins) | 174,481 | +661.2 / +1,294.6 ps | +27.1 / +6.9 ps | +1,231.2 / +1,625.4 ps | +240.2 / +298.9 ps | 0 | `make pnr UNIT=mel_fmap PNR_CORES=2` |
+| mel_sbuf (2 pages) | 103,204 | +926.1 / +1,404.9 ps | +74.8 / +7.5 ps | +1,352.7 / +1,673.0 ps | +106.5 / +246.3 ps | 0 | `make pnr UNIT=mel_sbuf PNR_CORES=2` |
 
 mel_fmap is laid out at 25% utilization, with the clock skew limit of mel_ctx
 and mel_sbuf, and takes its wire estimates from the platform's extraction
@@ -390,8 +401,8 @@ command descriptors to release 1.0. Its features and figures are listed in
 [doc/releases.rst](doc/releases.rst). The code here adds FP8 E4M3 inputs
 and outputs with row scales and descriptor pairs, built in the RTL and
 tested at the top level against the C model. On it the whole design meets
-333 MHz in `make gates` with 85.7 ps to spare, every unit whose RTL
-changed was laid out again and passes, the E4M3 and BF16 targets are met,
+333 MHz in `make gates` with 85.7 ps to spare, every unit was laid out
+again with its reset timed and passes, the E4M3 and BF16 targets are met,
 and lint, the elaboration check, the mutants, the proofs, coverage-ci and
 every test of `make test` pass. It is not yet a release, because its
 `.ci/run` has not been measured on two cores. The remaining limits are
