@@ -53,15 +53,18 @@ No test is listed as a known failure.
        router builds the tree of each unit to it. At BC the tree reaches
        the registers at about half that latency, so input paths are
        timed at BC as if launched 260 ps late, and the output min delay
-       carries the same gap. Hold at the ports is therefore checked in
-       full only at WC, and a unit whose own tree is longer than 500 ps
-       still pads its input paths for the difference at WC.
+       carries the same gap. Hold at the ports, and removal at the reset
+       port, are therefore checked in full only at WC, and a unit whose
+       own tree is longer than 500 ps still pads its input paths for the
+       difference at WC.
    * - Parts not laid out
      - mel_top whole (4,731,771 cells in the last whole-design synthesis),
-       which leaves its own logic between the units unplaced, mel_sbuf at
-       eight pages, and mel_array, mel_norm and mel_fmap whole. Their
-       product modules are laid out alone and in the slices, and their own
-       logic with stand-ins for the product modules.
+       mel_sbuf at eight pages, and mel_array, mel_norm and mel_fmap whole.
+       Their product modules are laid out alone and in the slices, and
+       their own logic with stand-ins for the product modules. The logic
+       of mel_top between the units stays unplaced, so the reset net from
+       the synchronizer to the units is timed only in synthesis, without
+       its buffer tree.
    * - Formal proofs bounded
      - The context cache is proved to 12 cycles in ``make formal`` and to 17
        in ``make formal-deep``, which CI does not run. The write engine is
