@@ -145,7 +145,9 @@ and scale words written with byte strobes. BF16 jobs run as in release 1.1.
    * - Layout of every unit of ``PNR_UNITS``, with the unit reset timed
      - all pass
      - ``make pnr``
+   * - ``.ci/run`` on two cores (aim 60 minutes)
+     - 47.0 minutes
+     - ``.ci/run``
 
-It is not yet a release, because its ``.ci/run`` has not been measured on
-two cores against the figure of release 1.1, and the scheduler proof no
-longer takes descriptors with EXT (see the known issues).
+It is not yet a release, because the scheduler proof no longer takes
+descriptors with EXT (see the known issues).

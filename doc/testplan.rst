@@ -2108,3 +2108,46 @@ run to one core did not lower its CPU time when both lanes share the cores.
      - ``make elab``
      - 29 s
      - 54 s
+
+A clean clone of the code with E4M3 inputs and outputs at commit 598d7ac,
+whose later commits change only documents and the layout settings, passed
+``.ci/run`` with an empty home folder in 2,819 s (47.0 minutes), held to
+cores 0 and 1 (``taskset``) while the other six cores ran only a few short
+synthesis and layout runs. The steps used 5,617 s of CPU time. An earlier
+run of the same kind on commit 67de4fb, before the unit test of the
+extension take-over, passed in 2,286 s of steps (38.1 minutes), with
+``make formal`` at 1,681 s against 2,038 s here, so two runs of nearly the
+same code differ by 23%.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 48 20 20
+
+   * - Lane
+     - Step
+     - Wall
+     - CPU
+   * - main
+     - ``make coverage-ci`` (165 tests)
+     - 669 s
+     - 885 s
+   * - main
+     - ``make test`` (318 passed, 156 taken from the record)
+     - 1,757 s
+     - 2,270 s
+   * - side
+     - ``make formal`` (10 proofs passed)
+     - 2,038 s
+     - 1,329 s
+   * - side
+     - ``make lint``
+     - 587 s
+     - 516 s
+   * - side
+     - ``make elab``
+     - 82 s
+     - 51 s
+   * - main, after ``make test``
+     - ``make mutants`` (43 killed, 7 equivalent, the 2 waivers)
+     - 389 s
+     - 566 s

@@ -135,9 +135,10 @@ other six cores of the machine, against an aim of 60 minutes. The same code
 before that structure took 3,995 s (66.6 minutes). Release 1.0 took 2,374 s
 (39.6 minutes) on two cores and 783 s (13.1 minutes) on eight, against an
 aim of 30. The code with E4M3 inputs and outputs passed `.ci/run` on a
-clean clone with an empty home folder on eight cores in 614 s of steps
-(10.2 minutes), and has not been measured on two cores. The steps' figures
-are in the test plan (section CI).
+clean clone with an empty home folder in 2,819 s (47.0 minutes), held to
+two cores with `taskset` while the other six did little else, and on
+eight cores in 614 s of steps (10.2 minutes). The steps' figures are in
+the test plan (section CI).
 
 CI runs every test of `make test`, either in `make test` or under coverage.
 The tests below are run only by the make target named:
@@ -404,6 +405,7 @@ tested at the top level against the C model. On it the whole design meets
 333 MHz in `make gates` with 85.7 ps to spare, every unit was laid out
 again with its reset timed and passes, the E4M3 and BF16 targets are met,
 and lint, the elaboration check, the mutants, the proofs, coverage-ci and
-every test of `make test` pass. It is not yet a release, because its
-`.ci/run` has not been measured on two cores. The remaining limits are
-listed in [doc/known_issues.rst](doc/known_issues.rst).
+every test of `make test` pass, with `.ci/run` at 47.0 minutes on two
+cores. It is not yet a release, because the scheduler proof no longer
+takes descriptors with EXT. The remaining limits are listed in
+[doc/known_issues.rst](doc/known_issues.rst).
