@@ -298,7 +298,12 @@ mends changes a cycle, and the fmap unit tests and the top-level tests pass
 on each. Release 1.1 met 333 MHz with 141.0 ps to spare.
 
 The synthesized mel_top passes the reset check from unknown state and
-decode_d128_h1 in `make gates`.
+decode_d128_h1 in `make gates`. Run again after the synthesis script began
+to report recovery, `make gates` gave the same netlist figures and passed
+both again. Its recovery check, from the register of the reset
+synchronizer to the 71,924 asynchronous pins, is met by 2,607.7 ps on the
+reset net without its buffer tree, which the layout of mel_top would
+build.
 
 Layout of single units at 333 MHz, slack after extraction at the slow (WC)
 and fast (BC) corners. Every unit of `PNR_UNITS` was laid out again on the
