@@ -184,42 +184,38 @@ module tb_sched_admit;
     return e;
   endfunction
 
-  task automatic alloc(input int j, input int sq, input int index);
-    @(posedge clk);
-    alloc_fire <= 1'b1;
-    alloc_idx <= MEL_JOB_W'(j);
+  // the entry flags that a new allocation clears
+  task automatic clear_entry(input int j);
     landed[j] <= 1'b0;
     desc_err[j] <= 1'b0;
     is_cmd[j] <= 1'b0;
     cmd_rsvd[j] <= 1'b0;
     ext_landed[j] <= 1'b0;
     ext_err[j] <= 1'b0;
-    alloc_q[j] <= '{
-        is_cmd: 1'b0,
-        sq: 2'(sq),
-        sq_index: MEL_RING_W'(index),
-        cq: 2'(sq),
-        cmd: '0
-    };
-    @(posedge clk);
-    alloc_fire <= 1'b0;
   endtask
 
   function automatic mel_alloc_t ring_alloc(input int sq, input int index);
     return '{is_cmd: 1'b0, sq: 2'(sq), sq_index: MEL_RING_W'(index), cq: 2'(sq), cmd: '0};
   endfunction
 
+  task automatic alloc(input int j, input int sq, input int index);
+    @(posedge clk);
+    alloc_fire <= 1'b1;
+    alloc_idx  <= MEL_JOB_W'(j);
+    clear_entry(j);
+    alloc_q[j] <= ring_alloc(sq, index);
+    @(posedge clk);
+    alloc_fire <= 1'b0;
+  endtask
+
   // a posted command lands with its allocation
   task automatic post_cmd(input int j, input mel_cmd_op_e op);
     @(posedge clk);
     alloc_fire <= 1'b1;
-    alloc_idx <= MEL_JOB_W'(j);
+    alloc_idx  <= MEL_JOB_W'(j);
+    clear_entry(j);
     landed[j] <= 1'b1;
-    desc_err[j] <= 1'b0;
     is_cmd[j] <= 1'b1;
-    cmd_rsvd[j] <= 1'b0;
-    ext_landed[j] <= 1'b0;
-    ext_err[j] <= 1'b0;
     alloc_q[j] <= '0;
     alloc_q[j].is_cmd <= 1'b1;
     alloc_q[j].cmd.op <= op;
@@ -246,12 +242,7 @@ module tb_sched_admit;
     alloc_idx  <= MEL_JOB_W'(j);
     @(posedge clk);
     alloc_fire <= 1'b0;
-    landed[j] <= 1'b0;
-    desc_err[j] <= 1'b0;
-    is_cmd[j] <= 1'b0;
-    cmd_rsvd[j] <= 1'b0;
-    ext_landed[j] <= 1'b0;
-    ext_err[j] <= 1'b0;
+    clear_entry(j);
     alloc_q[j] <= a;
   endtask
 
