@@ -163,7 +163,8 @@ of OpenROAD-flow-scripts at 333 MHz, and timed after extraction at the slow
 lays out the units of `PNR_UNITS` in turn, and `make pnr UNIT=mel_fp_fma` lays
 out one, in `build/pnr/<unit>/`. A unit fails on a missing report or count, an
 unrouted net, a router DRC violation, negative setup, hold, recovery or
-removal slack, reset pins without a timed path, or any violation of a slew, capacitance or fanout limit at either corner
+removal slack, reset pins without a timed path, or any violation of a
+slew, capacitance or fanout limit at either corner
 ([syn/pnr/check_reports.py](syn/pnr/check_reports.py)), and when its
 routed netlist is not proved equal to its RTL. Hold repair after global
 routing is followed by one more repair of slew and capacitance, and of hold
