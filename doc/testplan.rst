@@ -2110,8 +2110,9 @@ run to one core did not lower its CPU time when both lanes share the cores.
      - 54 s
 
 A clean clone of the code with E4M3 inputs and outputs at commit 598d7ac,
-whose later commits change documents, the layout settings and one task of
-the admission testbench shared by its allocation tasks, passed
+whose later commits change documents, the layout settings and two shared
+tasks of the admission testbench (clearing an entry and checking an ask),
+passed
 ``.ci/run`` with an empty home folder in 2,819 s (47.0 minutes), held to
 cores 0 and 1 (``taskset``) while the other six cores ran only a few short
 synthesis and layout runs. The steps used 5,617 s of CPU time. An earlier

@@ -291,6 +291,14 @@ module tb_sched_admit;
       fail($sformatf("%s: entry %0d admitted early", label, admitted[0].idx));
   endtask
 
+  // ask number k names the entry and ring slot of the first slot
+  task automatic check_ask(input string label, input int k, input int j, input int sq,
+                           input int index);
+    if (asked[k].job != MEL_JOB_W'(j) || asked[k].sq != 2'(sq) ||
+        asked[k].sq_index != MEL_RING_W'(index))
+      fail($sformatf("%s: extension asked for %p", label, asked[k]));
+  endtask
+
   // one pair read at SQ_HEAD, with the extension given
   task automatic read_pair(input int j, input int sq, input int index, input mel_desc_t d,
                            input mel_ext_desc_t e, input bit ext_fail, input mel_err_e code,
@@ -303,9 +311,7 @@ module tb_sched_admit;
     expect_quiet(label);
     if (asked.size() != asks + 1)
       fail($sformatf("%s: extension asked %0d times", label, asked.size() - asks));
-    else if (asked[$].job != MEL_JOB_W'(j) || asked[$].sq != 2'(sq) ||
-             asked[$].sq_index != MEL_RING_W'(index))
-      fail($sformatf("%s: extension asked for %p", label, asked[$]));
+    else check_ask(label, asks, j, sq, index);
     land_ext(j, e, ext_fail);
     expect_admit(j, code, acquire, label);
   endtask
@@ -481,9 +487,9 @@ module tb_sched_admit;
     land(8, job_desc(2, 1'b1), 1'b0);
     alloc_in_ask(10, ring_alloc(1, 8));
     expect_quiet("take-over of entry 10 before arrival");
-    if (asked.size() != 1 || asked[0].job != 8 || asked[0].sq != 2'd1 ||
-        asked[0].sq_index != MEL_RING_W'(7))
-      fail($sformatf("take-over of entry 10: extension asked as %p", asked));
+    if (asked.size() != 1)
+      fail($sformatf("take-over of entry 10: extension asked %0d times", asked.size()));
+    else check_ask("take-over of entry 10", 0, 8, 1, 7);
     land(10, mel_desc_t'(good_ext()), 1'b0);
     expect_admit(8, MEL_ERR_OK, 1'b1, "take-over of entry 10");
     expect_quiet("take-over of entry 10, taken entry");
@@ -500,8 +506,9 @@ module tb_sched_admit;
     alloc_in_ask(12, ring_alloc(3, 1));
     alloc(13, 3, 2);
     land(13, job_desc(1, 1'b0), 1'b0);
-    if (asked.size() != 2 || asked[1].job != 9 || asked[1].sq != 2'd3 || asked[1].sq_index != '0)
-      fail($sformatf("take-over of entry 12: extension asked as %p", asked));
+    if (asked.size() != 2)
+      fail($sformatf("take-over of entry 12: extension asked %0d times", asked.size() - 1));
+    else check_ask("take-over of entry 12", 1, 9, 3, 0);
     land(12, mel_desc_t'(good_ext()), 1'b0);
     expect_admit(9, MEL_ERR_OK, 1'b1, "take-over of entry 12");
     expect_admit(13, MEL_ERR_OK, 1'b1, "job behind the take-over of entry 12");
