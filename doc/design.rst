@@ -67,8 +67,9 @@ Units
        exponents and scale words, output packing and the z spill, which
        reads the store in place and leaves it as it was
    * - mel_err
-     - the first error of every job, completion record formatting and
-       writes, the record drop of a faulted ring, and the response watchdog
+     - the first error reported for every job, completion record
+       formatting and writes, the record drop of a faulted ring, and the
+       response watchdog
 
 Unit boundaries
 ---------------
@@ -144,6 +145,13 @@ advanced by W, which flips the select of an A/B head, and updates the cache
 on the OKAY response. mel_err then writes the completion
 record. The job-table entry, the profile reference and the pin are released
 when the record's write response returns.
+
+mel_err keeps the first error reported for each job. mel_rd reports a read
+error once the last beat of every burst of its request has arrived, mel_wr
+reports a write error with its response, and the scheduler reports its own
+codes (admission refusals, context and table entry errors) as it loads the
+record. A state fill is one request of many bursts, so the
+kept code need not be that of the first error response at the port.
 
 Descriptor pairs
 ----------------
@@ -660,10 +668,11 @@ error unit records their errors. The engine lets the migration go once
 nothing it issued is still in the buffer. The entry then waits like a job
 for its writes to be acknowledged. If every copy read and write returned
 OKAY it writes the table with the new areas and every select A, otherwise
-it completes with the first error (STATE_READ or STATE_WRITE) and writes
-nothing. When the migration is stopped by an error or an abort, the engine
-issues no new read or write request, lets the issued reads complete and the
-issued writes drain, and leaves full and failed halves undrained.
+it completes with the code of the first copy error reported to the error
+unit (STATE_READ or STATE_WRITE) and writes nothing. When the migration is
+stopped by an error or an abort, the engine issues no new read or write
+request, lets the issued reads complete and the issued writes drain, and
+leaves full and failed halves undrained.
 
 Read and write arbitration
 --------------------------

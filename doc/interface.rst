@@ -1174,9 +1174,9 @@ has not started completes at once with ABORTED. One that has started stops
 issuing passes, discards its pages without writing them back, waits for all
 its outstanding reads and writes, and completes with ABORTED, so the
 context keeps the selects it had. A started job that had already met an
-error when it was aborted completes with that error's code or with
-ABORTED and writes no FAULTED entry. The host may change a table entry in
-memory only for a context that is suspended, deleted or not cached, and
+error when it was aborted completes with ABORTED or with the code of an
+error it met, and writes no FAULTED entry. The host may change a table
+entry in memory only for a context that is suspended, deleted or not cached, and
 then issues INVALIDATE.
 
 RESET and DELETE abort an older ROLLBACK that has not issued its entry
@@ -1322,10 +1322,10 @@ new areas until then, so the host keeps both.
 Other contexts keep running through every case but the watchdog fault. A
 failed job writes its context's table entry with state FAULTED and the
 code, and leaves the selects unchanged. Its output tensor, the areas it
-wrote and its NONFINITE flag are undefined. When a job meets several
-errors, its record carries the first that the engine observed. A read or
-write error counts for a job only when it hits bytes that the job uses:
-4d^2 bytes of state and 4d bytes of ``z`` per head, 2d bytes per BF16
+wrote and its NONFINITE flag are undefined. When a job or a MIGRATE meets
+several errors, its record carries the code of one of them, and which one
+is free. A read or write error counts for a job only when it hits bytes
+that the job uses: 4d^2 bytes of state and 4d bytes of ``z`` per head, 2d bytes per BF16
 token row, d bytes per E4M3 row, the beat that holds a scalar g and the
 beat that holds a row scale. No g is read when gating is none, and
 the areas of a FRESH head are never read. FAULTED clears with RESUME or RESET. A job completes only after every

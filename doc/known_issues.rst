@@ -176,6 +176,16 @@ No test is listed as a known failure.
      - The exact E4M3-to-FP32 widening is a function in mel_fmap_map (for
        the lanes of q and k) and again in mel_fmap_v. One function in
        mel_pkg could serve both.
+   * - One code expected for a job with several errors
+     - The interface leaves free which error code a job or MIGRATE that
+       meets several errors carries. The reference model picks one by rank
+       (state read, token input read, state write, output write, and a
+       job's own error before a failed write of its FAULTED entry), and
+       the scoreboard compares the record with it. A test that gave one
+       job errors of two codes at random times could therefore fail on a
+       code that the interface allows. Only fault_write_error gives one
+       job errors of two codes, a state read error and then a failed
+       write of its FAULTED entry.
    * - Scheduler proof without pairs
      - The scheduler proof takes descriptors without EXT, with a lemma
        that admission then holds no pair and drops no entry. With EXT free
