@@ -299,6 +299,14 @@ module tb_sched_admit;
       fail($sformatf("%s: extension asked for %p", label, asked[k]));
   endtask
 
+  // one descriptor read at SQ_HEAD and landed without error
+  task automatic read_single(input int j, input int sq, input int index, input mel_desc_t d,
+                             input mel_err_e code, input bit acquire, input string label);
+    alloc(j, sq, index);
+    land(j, d, 1'b0);
+    expect_admit(j, code, acquire, label);
+  endtask
+
   // one pair read at SQ_HEAD, with the extension given
   task automatic read_pair(input int j, input int sq, input int index, input mel_desc_t d,
                            input mel_ext_desc_t e, input bit ext_fail, input mel_err_e code,
@@ -327,9 +335,7 @@ module tb_sched_admit;
     slot_fp8_out[3] = 1'b1;
 
     // a job without EXT on a BF16 profile asks nothing
-    alloc(0, 0, 0);
-    land(0, job_desc(1, 1'b0), 1'b0);
-    expect_admit(0, MEL_ERR_OK, 1'b1, "bf16 job");
+    read_single(0, 0, 0, job_desc(1, 1'b0), MEL_ERR_OK, 1'b1, "bf16 job");
     if (asked.size() != 0) fail("bf16 job: extension asked");
 
     read_pair(1, 0, 1, job_desc(2, 1'b1), good_ext(), 1'b0, MEL_ERR_OK, 1'b1, "fp8 in pair");
@@ -373,20 +379,14 @@ module tb_sched_admit;
     // EXT against the profile, after the commit check
     read_pair(2, 2, 0, job_desc(1, 1'b1), good_ext(), 1'b0, MEL_ERR_BAD_DESC, 1'b0,
               "ext on bf16 profile");
-    alloc(3, 2, 2);
-    land(3, job_desc(2, 1'b0), 1'b0);
-    expect_admit(3, MEL_ERR_BAD_DESC, 1'b0, "fp8 profile without ext");
-    alloc(4, 2, 3);
-    land(4, job_desc(3, 1'b0), 1'b0);
-    expect_admit(4, MEL_ERR_BAD_DESC, 1'b0, "fp8 out profile without ext");
+    read_single(3, 2, 2, job_desc(2, 1'b0), MEL_ERR_BAD_DESC, 1'b0, "fp8 profile without ext");
+    read_single(4, 2, 3, job_desc(3, 1'b0), MEL_ERR_BAD_DESC, 1'b0, "fp8 out profile without ext");
     read_pair(5, 2, 4, job_desc(6, 1'b1), good_ext(), 1'b0, MEL_ERR_BAD_PROFILE, 1'b0,
               "ext on an uncommitted slot");
 
     // a half-published pair
     answer_way = MEL_EXT_MISSING;
-    alloc(6, 3, 7);
-    land(6, job_desc(2, 1'b1), 1'b0);
-    expect_admit(6, MEL_ERR_BAD_DESC, 1'b0, "half published");
+    read_single(6, 3, 7, job_desc(2, 1'b1), MEL_ERR_BAD_DESC, 1'b0, "half published");
 
     // an extension slot and a command with EXT, fetched as descriptors
     alloc(7, 3, 8);
@@ -474,9 +474,7 @@ module tb_sched_admit;
     slot_fp8_in[2] = 1'b1;
 
     // entry 10 last held a job of ring 2, entry 12 a posted command
-    alloc(10, 2, 5);
-    land(10, job_desc(1, 1'b0), 1'b0);
-    expect_admit(10, MEL_ERR_OK, 1'b1, "ring 2 job");
+    read_single(10, 2, 5, job_desc(1, 1'b0), MEL_ERR_OK, 1'b1, "ring 2 job");
     post_cmd(12, MEL_CMD_SUSPEND);
     expect_admit(12, MEL_ERR_OK, 1'b0, "posted command");
 
